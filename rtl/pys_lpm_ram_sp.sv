@@ -33,6 +33,12 @@ module pys_lpm_ram_sp #(
 
   // TESTBENCH BACKDOOR
 `ifdef PYS_LPM_BACKDOOR
+  import "DPI-C" function void pys_lpm_scope_register(
+    input string path,
+    input string kind,
+    input int unsigned depth,
+    input int unsigned width
+  );
   export "DPI-C" function pys_lpm_ram_peek;
   export "DPI-C" function pys_lpm_ram_poke;
 
@@ -44,6 +50,8 @@ module pys_lpm_ram_sp #(
   function automatic void pys_lpm_ram_poke(input int unsigned addr, input bit [127:0] data);
     mem_q[addr] = data[Width-1:0];
   endfunction
+
+  initial pys_lpm_scope_register($sformatf("%m"), "ram", Depth, Width);
 `endif
 
   `PYS_ASSERT(addr_in_range_a, req_i |-> (32'(addr_i) < Depth), clk_i, rst_ni)
