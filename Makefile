@@ -1,0 +1,43 @@
+BUILD ?= $(CURDIR)/build
+TOP := pys_lpm_top
+FILELIST := $(CURDIR)/rtl/pys_lpm.f
+VERILATOR ?= verilator
+SLANG ?= slang
+YOSYS ?= yosys
+
+UNIT_TESTS := lookup copy alloc cmd
+
+.PHONY: all lint test test-unit test-top elab model synth clean
+
+all: lint elab test
+
+# LINT
+lint:
+	$(VERILATOR) --lint-only -Wall --top-module $(TOP) -F $(FILELIST)
+	$(VERILATOR) --lint-only -Wall --top-module $(TOP) -DPYS_LPM_BACKDOOR -F $(FILELIST)
+	$(SLANG) --top $(TOP) -F $(FILELIST)
+
+# TESTS
+test: test-unit test-top
+
+test-unit:
+	@set -e; for unit in $(UNIT_TESTS); do \
+	  $(MAKE) -C dv/unit/$$unit BUILD=$(BUILD)/unit_$$unit run; \
+	done
+
+test-top:
+	$(MAKE) -C dv BUILD=$(BUILD)/top run
+
+# ELABORATION
+elab:
+	mkdir -p $(BUILD)
+	PYS_LPM_FILELIST=$(FILELIST) PYS_LPM_TOP=$(TOP) $(YOSYS) -l $(BUILD)/elab.log -c syn/elab.tcl
+
+model:
+	$(MAKE) -C model BUILD=$(BUILD)/model run
+
+synth:
+	$(MAKE) -C syn BUILD=$(BUILD)/syn synth
+
+clean:
+	rm -rf $(BUILD)
