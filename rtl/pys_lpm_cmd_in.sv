@@ -5,24 +5,27 @@ module pys_lpm_cmd_in
   import pys_lpm_pkg::*;
 #(
   parameter int unsigned QueueDepth = 4,
-  localparam int unsigned LevelW = $clog2(QueueDepth) + 1
+  localparam int unsigned QueueLevelW = $clog2(QueueDepth) + 1
 ) (
-  input  logic              clk_i,
-  input  logic              rst_ni,
-  input  logic              enable_i,  // allocator sweep done
+  input  logic                   clk_i,
+  // Assertions read rst_ni in disable iff, which Verilator counts as a synchronous use
+  /* verilator lint_off SYNCASYNCNET */
+  input  logic                   rst_ni,
+  /* verilator lint_on SYNCASYNCNET */
+  input  logic                   enable_i,  // allocator sweep done
 
   // COMMAND STREAM
-  input  logic              s_axis_cmd_tvalid_i,
-  output logic              s_axis_cmd_tready_o,
-  input  logic [AxisW-1:0]  s_axis_cmd_tdata_i,
-  input  logic              s_axis_cmd_tlast_i,
+  input  logic                   s_axis_cmd_tvalid_i,
+  output logic                   s_axis_cmd_tready_o,
+  input  logic [AxisW-1:0]       s_axis_cmd_tdata_i,
+  input  logic                   s_axis_cmd_tlast_i,
 
   // DECODED COMMANDS
-  output logic              cmd_valid_o,
-  input  logic              cmd_ready_i,
-  output cmd_t              cmd_o,
+  output logic                   cmd_valid_o,
+  input  logic                   cmd_ready_i,
+  output cmd_t                   cmd_o,
 
-  output logic [LevelW-1:0] level_o
+  output logic [QueueLevelW-1:0] level_o
 );
 
   localparam int unsigned CmdW = $bits(cmd_t);
@@ -36,6 +39,15 @@ module pys_lpm_cmd_in
     FRAME_PREFIX_LO,
     FRAME_DISCARD
   } frame_e;
+
+  // Ones in the first len bits of a key, counted from the top
+  function automatic logic [KeyW-1:0] prefix_mask(input logic [LenW-1:0] len);
+    logic [KeyW-1:0] mask;
+    for (int unsigned i = 0; i < KeyW; i++) begin
+      mask[KeyW-1-i] = 32'(len) > i;
+    end
+    return mask;
+  endfunction
 
   frame_e            frame_q;
   frame_e            frame_d;
@@ -55,6 +67,7 @@ module pys_lpm_cmd_in
   logic [KeyW-1:0]   host_mask;
   cmd_t              cmd;
   logic [CmdW-1:0]   cmd_bits;
+  logic              unused_spare;
 
   // BEAT ACCEPT
   assign s_axis_cmd_tready_o = enable_i & queue_ready;
@@ -83,7 +96,6 @@ module pys_lpm_cmd_in
         FRAME_DISCARD: begin
           frame_d = s_axis_cmd_tlast_i ? FRAME_HEADER : FRAME_DISCARD;
         end
-        default: frame_d = FRAME_HEADER;
       endcase
     end
   end
@@ -114,16 +126,13 @@ module pys_lpm_cmd_in
   assign len_ok = header_q.len <= ((header_q.family == FAM_IPV6) ? Ipv6MaxLen : Ipv4MaxLen);
   assign malformed = !(framed && op_ok && len_ok);
   assign header = (frame_q == FRAME_HEADER) ? beat_header : header_q;
+  assign unused_spare = ^header.spare;
 
   assign raw_prefix = (header_q.family == FAM_IPV6)
                     ? {prefix_hi_q, s_axis_cmd_tdata_i}
                     : {s_axis_cmd_tdata_i[AxisW-1 -: Ipv4W], {(KeyW - Ipv4W){1'b0}}};
 
-  always_comb begin
-    for (int unsigned i = 0; i < KeyW; i++) begin
-      host_mask[KeyW-1-i] = 32'(header_q.len) > i;
-    end
-  end
+  assign host_mask = prefix_mask(header_q.len);
 
   always_comb begin
     cmd.malformed = malformed;
@@ -155,17 +164,39 @@ module pys_lpm_cmd_in
   assign cmd_o = cmd_t'(cmd_bits);
 
   // ASSERTIONS
-  `PYS_ASSUME(tvalid_held_m, s_axis_cmd_tvalid_i && !s_axis_cmd_tready_o |=> s_axis_cmd_tvalid_i, clk_i, rst_ni)
-  `PYS_ASSUME(tdata_held_m, s_axis_cmd_tvalid_i && !s_axis_cmd_tready_o |=> $stable(s_axis_cmd_tdata_i) && $stable(s_axis_cmd_tlast_i), clk_i, rst_ni)
+  `PYS_ASSUME(tvalid_held_m,
+              s_axis_cmd_tvalid_i && !s_axis_cmd_tready_o
+              |=> s_axis_cmd_tvalid_i,
+              clk_i, rst_ni)
+  `PYS_ASSUME(tdata_held_m,
+              s_axis_cmd_tvalid_i && !s_axis_cmd_tready_o
+              |=> $stable(s_axis_cmd_tdata_i) && $stable(s_axis_cmd_tlast_i),
+              clk_i, rst_ni)
   `PYS_ASSERT(tready_needs_enable_a, s_axis_cmd_tready_o |-> enable_i, clk_i, rst_ni)
-  `PYS_ASSERT(cmd_held_a, cmd_valid_o && !cmd_ready_i |=> cmd_valid_o && $stable(cmd_o), clk_i, rst_ni)
-  `PYS_ASSERT(cmd_op_legal_a, cmd_valid_o && !cmd_o.malformed |-> cmd_o.op inside {OP_INSERT, OP_DELETE}, clk_i, rst_ni)
-  `PYS_ASSERT(cmd_len_legal_a, cmd_valid_o && !cmd_o.malformed |-> cmd_o.len <= ((cmd_o.family == FAM_IPV6) ? Ipv6MaxLen : Ipv4MaxLen), clk_i, rst_ni)
-  `PYS_ASSERT(malformed_prefix_zero_a, cmd_valid_o && cmd_o.malformed |-> cmd_o.prefix == '0, clk_i, rst_ni)
+  `PYS_ASSERT(cmd_held_a,
+              cmd_valid_o && !cmd_ready_i
+              |=> cmd_valid_o && $stable(cmd_o),
+              clk_i, rst_ni)
+  `PYS_ASSERT(cmd_op_legal_a,
+              cmd_valid_o && !cmd_o.malformed
+              |-> cmd_o.op inside {OP_INSERT, OP_DELETE},
+              clk_i, rst_ni)
+  `PYS_ASSERT(cmd_len_legal_a,
+              cmd_valid_o && !cmd_o.malformed
+              |-> cmd_o.len <= ((cmd_o.family == FAM_IPV6) ? Ipv6MaxLen : Ipv4MaxLen),
+              clk_i, rst_ni)
+  `PYS_ASSERT(host_bits_clear_a,
+              cmd_valid_o
+              |-> (cmd_o.prefix & ~prefix_mask(cmd_o.len)) == '0,
+              clk_i, rst_ni)
+  `PYS_ASSERT(malformed_prefix_zero_a,
+              cmd_valid_o && cmd_o.malformed
+              |-> cmd_o.prefix == '0,
+              clk_i, rst_ni)
   `PYS_ASSERT_KNOWN(tvalid_known_a, s_axis_cmd_tvalid_i, clk_i, rst_ni)
   `PYS_ASSERT_KNOWN(tlast_known_a, s_axis_cmd_tvalid_i ? s_axis_cmd_tlast_i : 1'b0, clk_i, rst_ni)
   `PYS_ASSERT_KNOWN(enable_known_a, enable_i, clk_i, rst_ni)
-  `PYS_COVER(queue_full_c, level_o == LevelW'(QueueDepth), clk_i, rst_ni)
+  `PYS_COVER(queue_full_c, level_o == QueueLevelW'(QueueDepth), clk_i, rst_ni)
   `PYS_COVER(discard_c, frame_q == FRAME_DISCARD && push, clk_i, rst_ni)
 
 endmodule

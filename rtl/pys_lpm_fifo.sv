@@ -8,7 +8,10 @@ module pys_lpm_fifo #(
   localparam int unsigned LevelW = PtrW + 1
 ) (
   input  logic              clk_i,
+  // Assertions read rst_ni in disable iff, which Verilator counts as a synchronous use
+  /* verilator lint_off SYNCASYNCNET */
   input  logic              rst_ni,
+  /* verilator lint_on SYNCASYNCNET */
 
   input  logic              push_valid_i,
   output logic              push_ready_o,
@@ -84,7 +87,7 @@ module pys_lpm_fifo #(
   `PYS_ASSERT(level_in_range_a, level_q <= FullLevel, clk_i, rst_ni)
   `PYS_ASSERT(no_push_when_full_a, push |-> level_q != FullLevel, clk_i, rst_ni)
   `PYS_ASSERT(no_pop_when_empty_a, pop |-> level_q != '0, clk_i, rst_ni)
-  `PYS_ASSERT(pointers_match_level_a, PtrW'(write_ptr_q - read_ptr_q) == PtrW'(level_q), clk_i, rst_ni)
+  `PYS_ASSERT(pointers_match_level_a, (write_ptr_q - read_ptr_q) == PtrW'(level_q), clk_i, rst_ni)
   `PYS_ASSERT_KNOWN(push_valid_known_a, push_valid_i, clk_i, rst_ni)
   `PYS_ASSERT_KNOWN(pop_ready_known_a, pop_ready_i, clk_i, rst_ni)
 

@@ -1,0 +1,42 @@
+ROOT := $(abspath $(CURDIR)/../../..)
+BUILD ?= $(ROOT)/build/unit/cmd
+SEEDS ?= 1 2 3 4 5 6 7 8
+CYCLES ?= 200000
+JOBS ?= 2
+
+TOP := pys_lpm_cmd_tb
+RTL := $(ROOT)/rtl/pys_lpm_pkg.sv \
+       $(ROOT)/rtl/pys_lpm_fifo.sv \
+       $(ROOT)/rtl/pys_lpm_cmd_in.sv \
+       $(ROOT)/rtl/pys_lpm_cpl_out.sv \
+       $(ROOT)/rtl/pys_lpm_regs.sv \
+       $(CURDIR)/$(TOP).sv
+
+# The unit top uses only part of the shared package
+VFLAGS := --cc --exe --build --build-jobs $(JOBS) -j $(JOBS) \
+          -Wall -Wno-UNUSEDPARAM \
+          --assert --x-assign unique --x-initial unique \
+          -I$(ROOT)/rtl --top-module $(TOP) \
+          -CFLAGS "-O2 -std=c++17" \
+          --Mdir $(BUILD)/obj -o $(BUILD)/V$(TOP)
+
+.PHONY: all build run clean
+
+all: run
+
+build: $(BUILD)/V$(TOP)
+
+$(BUILD)/V$(TOP): $(RTL) $(ROOT)/rtl/pys_lpm_assert.svh $(CURDIR)/cmd_tb.cpp $(CURDIR)/Makefile
+	mkdir -p $(BUILD)
+	verilator $(VFLAGS) $(RTL) $(CURDIR)/cmd_tb.cpp
+
+run: build
+	@status=0; \
+	for seed in $(SEEDS); do \
+	  $(BUILD)/V$(TOP) +seed=$$seed +cycles=$(CYCLES) \
+	    +verilator+rand+reset+2 +verilator+seed+$$seed || status=1; \
+	done; \
+	exit $$status
+
+clean:
+	rm -rf $(BUILD)
