@@ -1,0 +1,184 @@
+Verification plan
+=================
+
+We verify the block in C++ Verilator testbenches against one transaction-level reference model. The model is a plain binary trie per table in the canonical form of the reference documents, plus a record of every committed table version with the cycle in which it became visible. The model and the tests are written from ``interface.rst`` and the specification, and where they disagree with the RTL the specification decides which side is fixed. Expected values always come from the model or from an independent C++ implementation, never from the design.
+
+Every run has these properties:
+
+- assertions on (``--assert``), including the handshake, FIFO and invariant assertions of every module;
+- random initial state in every flop and RAM (``--x-assign unique``, ``--x-initial unique`` and ``+verilator+rand+reset+2``), so nothing can rely on initial values;
+- fixed seeds, so a failure replays exactly;
+- backpressure, gaps, errors and resets under traffic, with an access in the first cycle after each reset.
+
+A test fails when a check cannot run. Each test keeps counters for the events it is meant to reach, and a counter that stays at zero fails the run.
+
+Top-level checks
+----------------
+
+The top-level harness checks these rules on every lookup and command, in every test:
+
+- A lookup presented in cycle t has its result in cycle t+46, and the result equals the model's longest match over some version v with v(t) <= v <= v(t+46).
+- The versions that successive lookups reflect never go backward.
+- Each command gets exactly one completion, in command order, with the status and version that the model gives.
+- After every commit the testbench reads the node banks, the result memory and the allocator state through the backdoor and audits them. Blocks reachable from the root table and free blocks never overlap, no block is lost, and no block freed since the last audit is reachable by a lookup still in flight.
+
+Tests
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 10 50 16
+
+   * - Test
+     - Level
+     - What it shows
+     - Status
+   * - Lookup pipeline
+     - Unit
+     - Walk stages, root table and result stage on tables written through the backdoor in every node kind. Random keys against the model, latency of exactly 46 cycles for both families, prefixes at every relative length of every level.
+     - In progress
+   * - Array copier and memories
+     - Unit
+     - Copies with an element inserted, removed or neither, in node banks and the result memory. Update port taken only in idle cycles, all columns of a granted write in one cycle, live neighbours in the same result rows left untouched.
+     - In progress
+   * - Allocator
+     - Unit
+     - Buddy allocation with tail trimming, merge only of free heads of matching order, ready blocks, the reserve, and frees held for at least the pipeline latency. Includes the allocate A, B, C and free B, A sequence of the design review.
+     - In progress
+   * - Command path
+     - Unit
+     - Framing, decode and host-bit clearing against an independent decoder, every malformed kind, both queues full, random backpressure, reset in mid-command and a command in the first cycle after reset, TREADY held low until the sweep is done, APB4 stub response.
+     - Passes, eight seeds
+   * - Walk-through
+     - Top
+     - The table 0.0.0.0/0, 192.168.0.0/16, 192.168.1.0/24 and 192.168.1.128/25 of the Step-by-Step Example in "Understanding Routing Table Lookup Algorithm: Network Algorithm", loaded through the command port. Lookups of 192.168.1.200, 192.168.1.10 and 8.8.8.8 must return the /25, the /24 and the default route.
+     - Planned
+   * - Default route
+     - Top
+     - Insert and delete of /0 in IPv4 and IPv6 tables, with and without other routes, and lookups that fall back to it.
+     - Planned
+   * - Host routes and stride edges
+     - Top
+     - /32 and /128 routes, and prefixes one bit short of a stride boundary and one bit past it (/7, /9, /15, /17, /23, /25, /31 and the IPv6 equivalents).
+     - Planned
+   * - Replace and absent delete
+     - Top
+     - A duplicate insert that replaces a next hop completes as replaced, and a delete of an absent prefix completes as not-found with the version unchanged.
+     - Planned
+   * - Memory exhausted
+     - Top
+     - Fill the banks until an insert fails in mid-update. It completes as no-memory, the version does not advance, the table and the audit are unchanged, and every route can then be deleted without a failure.
+     - Planned
+   * - Root replacement
+     - Top
+     - Lookups to a VRF in every cycle while its root pointer is replaced (leaf to node, node to leaf, first route, last route).
+     - Planned
+   * - Design review cases
+     - Top and unit
+     - One test per row of the table in ``design_review.rst``, as named in its covering column. This includes both load orders of the placement case with banks pre-filled, commits to wide anchors while lookups hit other nodes of the same stage, two small result arrays sharing a row, and the fill-and-drain case of the reserve.
+     - Planned
+   * - Random differential
+     - Top
+     - Random inserts, deletes and lookups over many VRFs in both families, with command gaps, completion backpressure, malformed commands and resets in mid-traffic. Tables are shaped random, evenly spread and in bursts.
+     - Planned
+   * - Reset
+     - Top
+     - Reset in mid-traffic and during a commit, then a lookup, a command beat and an APB4 access in the first cycle after reset. Lookups return miss and TREADY rises within 4,096 cycles.
+     - Planned
+   * - Latency and throughput
+     - Top
+     - A lookup in every cycle for the whole run, and every result exactly 46 cycles after its lookup.
+     - Planned
+   * - Update rate
+     - Top
+     - 2,000 single-prefix updates with lookups at 297.6 Mpps (74.4 percent of cycles at 400 MHz). The average must stay within 400 cycles per update.
+     - Planned
+   * - Density
+     - Top
+     - The team-generated 16K BGP-like IPv4 table loaded through the update path, counting every allocated block in the node banks and the result memory. The target is at most 16 bytes per prefix. The evenly spread table is reported beside it.
+     - Planned
+   * - Capacity
+     - Top
+     - 256K BGP-like IPv4 routes, both IPv6 profiles of the design review and 64K random /128 routes, loaded through the update path.
+     - Planned
+
+Cover points
+------------
+
+Cover points are either ``PYS_COVER`` properties in the RTL or counters in a testbench that fail the run when they stay at zero.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 50 20
+
+   * - Cover point
+     - Event
+     - Status
+   * - ``cmd_in.queue_full_c``
+     - Command queue full, TREADY held low
+     - Exists
+   * - ``cmd_in.discard_c``
+     - Missing TLAST, beats discarded up to the next TLAST
+     - Exists
+   * - Malformed kinds
+     - Each of bad opcode, length over the family limit, early TLAST, missing TLAST and one-beat command
+     - Exists (command path test)
+   * - ``cpl_out.queue_full_c``
+     - Completion queue full, engine held
+     - Exists
+   * - ``cpl_out.backpressure_c``
+     - Completion valid with TREADY low
+     - Exists
+   * - Reset in mid-command
+     - Reset while a command is partly transferred
+     - Exists (command path test)
+   * - Command after reset
+     - A beat presented in the first cycle after reset and decoded correctly
+     - Exists (command path test)
+   * - Completion status
+     - Each of inserted, replaced, deleted, not-found, no-memory and malformed at the top level
+     - Planned
+   * - Node-kind transitions
+     - Each of none to leaf, leaf to list, list to bitmap, bitmap to list, list to leaf and leaf to none, under a root pointer and under a node
+     - Planned
+   * - Lookup meets commit
+     - A lookup reads the anchor in the cycle before and in the cycle after its commit
+     - Planned
+   * - Root replaced in flight
+     - A lookup to a VRF is in flight while its root entry is rewritten
+     - Planned
+   * - Commit spacing
+     - A commit waits for the 46-cycle spacing after the previous one
+     - Planned
+   * - Update stalled
+     - The update port is refused because lookups use the memory
+     - Planned
+   * - Memory exhausted in mid-update
+     - An allocation fails after earlier blocks of the same command were taken
+     - Planned
+   * - Retry after reclamation
+     - An allocation succeeds only after the reclamation queue drains
+     - Planned
+   * - Reserve used
+     - A delete or next-hop change takes blocks from the reserve
+     - Planned
+   * - ``reclaim.full_c``
+     - Reclamation queue full
+     - Exists
+   * - ``alloc_buddy.merge_refused_c``
+     - A buddy is not merged because its order differs
+     - Exists
+   * - ``copy.insert_cover_c``, ``copy.remove_cover_c``
+     - Copy with an element inserted, and with one removed
+     - Exists
+   * - ``copy.ring_full_c``, ``copy.read_held_c``
+     - Copier read ring full, copier read held off by lookups
+     - Exists
+   * - Deep matches
+     - A hit at every IPv6 level from 0 to 15, and a leaf compare over 127 skipped bits
+     - Planned
+
+Later runs
+----------
+
+Once every unit runs at the top level, we add line and branch coverage with a target of 90 percent, SymbiYosys proofs of ordering and ownership at small sizes (each property also run as concurrent SVA in Verilator), and the table of 30 drawn RTL mutants with the test that kills each. These runs are planned and not yet part of CI.
