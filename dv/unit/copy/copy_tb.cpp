@@ -1,0 +1,977 @@
+#include <cstdint>
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <map>
+#include <memory>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "Vpys_lpm_copy_tb.h"
+#include "Vpys_lpm_copy_tb__Dpi.h"
+#include "svdpi.h"
+#include "verilated.h"
+
+// GEOMETRY
+static const int kStages = 20;
+static const int kBankUnits = 32768;
+static const int kRowUnits = 16;
+static const int kBankRows = 2048;
+static const int kResultEntries = 393216;
+static const int kResultLanes = 8;
+static const int kRootEntries = 8192;
+static const int kRootW = 65;
+static const int kMemBank = 0;
+static const int kMemRoot = 1;
+static const int kMemResult = 2;
+static const int kEditNone = 0;
+static const int kEditInsert = 1;
+static const int kEditRemove = 2;
+static const int kSrcEngine = 0;
+static const int kSrcCopy = 1;
+static const int kSrcAlloc = 2;
+
+// BACKDOOR SCOPES
+static std::map<std::string, svScope> g_scopes;
+
+extern "C" void pys_lpm_scope_register(const char* path, const char* kind, unsigned depth,
+                                       unsigned width) {
+  (void)kind;
+  (void)depth;
+  (void)width;
+  g_scopes[path] = svGetScopeFromName(path);
+}
+
+static svScope scope_of(const std::string& suffix) {
+  for (auto& entry : g_scopes) {
+    const std::string& name = entry.first;
+    if (name.size() >= suffix.size() &&
+        name.compare(name.size() - suffix.size(), suffix.size(), suffix) == 0) {
+      if (!entry.second) {
+        fprintf(stderr, "FATAL: no scope handle for %s\n", name.c_str());
+        exit(2);
+      }
+      return entry.second;
+    }
+  }
+  fprintf(stderr, "FATAL: scope %s not registered\n", suffix.c_str());
+  exit(2);
+}
+
+// WIDE SIGNAL ACCESS
+template <class W>
+static uint64_t get_bits(const W& wide, int lsb, int width) {
+  uint64_t value = 0;
+  for (int b = 0; b < width; b++) {
+    int bit = lsb + b;
+    if ((wide[bit / 32] >> (bit % 32)) & 1u) value |= (uint64_t)1 << b;
+  }
+  return value;
+}
+
+template <class W>
+static uint64_t get_unit(const W& wide, int word_base, int unit) {
+  return (uint64_t)wide[word_base + 2 * unit] | ((uint64_t)wide[word_base + 2 * unit + 1] << 32);
+}
+
+template <class W>
+static void set_bits(W& wide, int lsb, int width, uint64_t value) {
+  for (int b = 0; b < width; b++) {
+    int bit = lsb + b;
+    uint32_t mask = 1u << (bit % 32);
+    if ((value >> b) & 1)
+      wide[bit / 32] |= mask;
+    else
+      wide[bit / 32] &= ~mask;
+  }
+}
+
+// REFERENCE STATE
+struct RootEntry {
+  uint64_t low;
+  uint64_t high;  // bit 0 only
+};
+
+struct Model {
+  std::vector<uint64_t> bank[kStages];
+  std::vector<uint32_t> result;
+  std::vector<RootEntry> root;
+  std::vector<bool> root_valid;
+};
+
+struct Row {
+  uint64_t unit[kRowUnits];
+};
+
+struct CopyJob {
+  int mem = kMemBank;
+  int stage = 0;
+  uint32_t src = 0;
+  uint32_t dst = 0;
+  int count = 0;
+  int elem = 1;
+  int edit = kEditNone;
+  int edit_index = 0;
+  uint64_t insert[kRowUnits] = {};
+  std::vector<uint64_t> expect;  // destination contents, one value per unit or entry
+  std::vector<int> written;
+};
+
+struct BusReq {
+  bool valid = false;
+  int mem = 0;
+  int stage = 0;
+  bool write = false;
+  uint32_t row = 0;
+  uint32_t mask = 0;
+  uint64_t wdata[kRowUnits] = {};
+  int wait = 0;
+};
+
+struct Pending {
+  bool valid = false;
+  int src = 0;
+  bool write = false;
+  Row rdata{};
+};
+
+class Bench {
+ public:
+  Bench(VerilatedContext* context, uint64_t seed) : ctx(context), rng(seed) {
+    top = std::make_unique<Vpys_lpm_copy_tb>(ctx, "TOP");
+  }
+
+  std::unique_ptr<Vpys_lpm_copy_tb> top;
+  VerilatedContext* ctx;
+  std::mt19937_64 rng;
+  Model model;
+  long errors = 0;
+  long cycle = 0;
+
+  // stimulus knobs
+  int lookup_percent = 0;
+  int master_percent = 0;
+  bool in_reset = false;
+  bool first_after_reset = false;
+
+  // bus state
+  BusReq master[2];
+  Pending pending_rsp;
+  Pending pending_lk_bank[kStages];
+  uint32_t lk_bank_row = 0;
+  bool lk_bank_valid[kStages] = {};
+  bool lk_root_valid = false;
+  uint32_t lk_root_index = 0;
+  bool lk_result_valid = false;
+  uint32_t lk_result_index = 0;
+  bool pend_lk_root = false;
+  RootEntry pend_root_value{};
+  bool pend_lk_result = false;
+  uint32_t pend_result_value = 0;
+  int rr_wait[3] = {};
+
+  // copy state
+  bool copy_presented = false;
+  bool copy_active = false;
+  CopyJob job;
+  long copy_start = 0;
+  long copy_reads = 0;
+  long copy_writes = 0;
+  long copy_done_cycle = 0;
+  long last_write_cycle = -1;
+  bool copy_finished = false;
+  bool drop_copy_valid = false;
+
+  uint64_t rand64() { return rng(); }
+  uint32_t rand_below(uint32_t bound) { return (uint32_t)(rng() % bound); }
+  bool chance(int percent) { return (int)rand_below(100) < percent; }
+
+  void fail(const char* what) {
+    errors++;
+    if (errors <= 20) fprintf(stderr, "ERROR cycle %ld: %s\n", cycle, what);
+  }
+
+  // BACKDOOR
+  void poke_unit(int stage, uint32_t unit, uint64_t value) {
+    svSetScope(bank_scope[stage][unit % kRowUnits]);
+    svBitVecVal data[4] = {(uint32_t)value, (uint32_t)(value >> 32), 0, 0};
+    pys_lpm_ram_poke(unit / kRowUnits, data);
+  }
+  uint64_t peek_unit(int stage, uint32_t unit) {
+    svSetScope(bank_scope[stage][unit % kRowUnits]);
+    svBitVecVal data[4];
+    pys_lpm_ram_peek(unit / kRowUnits, data);
+    return (uint64_t)data[0] | ((uint64_t)data[1] << 32);
+  }
+  void poke_result(uint32_t index, uint32_t value) {
+    svSetScope(result_scope[index % kResultLanes]);
+    svBitVecVal data[4] = {value, 0, 0, 0};
+    pys_lpm_ram_poke(index / kResultLanes, data);
+  }
+  uint32_t peek_result(uint32_t index) {
+    svSetScope(result_scope[index % kResultLanes]);
+    svBitVecVal data[4];
+    pys_lpm_ram_peek(index / kResultLanes, data);
+    return data[0];
+  }
+
+  svScope bank_scope[kStages][kRowUnits];
+  svScope result_scope[kResultLanes];
+  svScope root_ram_scope;
+  svScope root_scope;
+
+  void bind_scopes() {
+    char name[128];
+    for (int s = 0; s < kStages; s++)
+      for (int c = 0; c < kRowUnits; c++) {
+        snprintf(name, sizeof(name), "g_bank[%d].u_bank.g_col[%d].u_ram", s, c);
+        bank_scope[s][c] = scope_of(name);
+      }
+    for (int k = 0; k < kResultLanes; k++) {
+      snprintf(name, sizeof(name), "u_result.g_lane[%d].u_ram", k);
+      result_scope[k] = scope_of(name);
+    }
+    root_ram_scope = scope_of("u_root.u_ram");
+    root_scope = scope_of("u_root");
+  }
+
+  void load_memories() {
+    for (int s = 0; s < kStages; s++) {
+      model.bank[s].resize(kBankUnits);
+      for (int u = 0; u < kBankUnits; u++) {
+        model.bank[s][u] = rand64();
+        poke_unit(s, u, model.bank[s][u]);
+      }
+    }
+    model.result.resize(kResultEntries);
+    for (int i = 0; i < kResultEntries; i++) {
+      model.result[i] = (uint32_t)rand64() & 0xfffff;
+      poke_result(i, model.result[i]);
+    }
+    model.root.resize(kRootEntries);
+    model.root_valid.assign(kRootEntries, false);
+    svSetScope(root_ram_scope);
+    for (int i = 0; i < kRootEntries; i++) {
+      model.root[i].low = rand64();
+      model.root[i].high = rand64() & 1;
+      svBitVecVal data[4] = {(uint32_t)model.root[i].low, (uint32_t)(model.root[i].low >> 32),
+                             (uint32_t)model.root[i].high, 0};
+      pys_lpm_ram_poke(i, data);
+    }
+  }
+
+  void full_compare(const char* when) {
+    long mismatches = 0;
+    for (int s = 0; s < kStages; s++)
+      for (int u = 0; u < kBankUnits; u++)
+        if (peek_unit(s, u) != model.bank[s][u]) mismatches++;
+    for (int i = 0; i < kResultEntries; i++)
+      if (peek_result(i) != model.result[i]) mismatches++;
+    svSetScope(root_scope);
+    for (int i = 0; i < kRootEntries; i++) {
+      svBit valid = 0;
+      pys_lpm_root_valid_peek(i, &valid);
+      if ((bool)valid != model.root_valid[i]) mismatches++;
+    }
+    svSetScope(root_ram_scope);
+    for (int i = 0; i < kRootEntries; i++) {
+      svBitVecVal data[4];
+      pys_lpm_ram_peek(i, data);
+      uint64_t low = (uint64_t)data[0] | ((uint64_t)data[1] << 32);
+      if (low != model.root[i].low || (data[2] & 1) != model.root[i].high) mismatches++;
+    }
+    if (mismatches) {
+      char text[160];
+      snprintf(text, sizeof(text), "full compare %s: %ld words differ", when, mismatches);
+      fail(text);
+    }
+  }
+
+  // ROW VIEWS OF THE MODEL
+  Row model_row(int mem, int stage, uint32_t row) {
+    Row value{};
+    if (mem == kMemBank) {
+      for (int c = 0; c < kRowUnits; c++) value.unit[c] = model.bank[stage][row * kRowUnits + c];
+    } else if (mem == kMemResult) {
+      // eight 20-bit lanes packed from bit 0, zero above bit 159
+      for (int k = 0; k < kResultLanes; k++) {
+        uint64_t lane = model.result[row * kResultLanes + k];
+        int lsb = 20 * k;
+        value.unit[lsb / 64] |= lane << (lsb % 64);
+        if (lsb % 64 > 44) value.unit[lsb / 64 + 1] |= lane >> (64 - lsb % 64);
+      }
+    } else {
+      if (model.root_valid[row]) {
+        value.unit[0] = model.root[row].low;
+        value.unit[1] = model.root[row].high;
+      }
+    }
+    return value;
+  }
+
+  bool target_ready(int mem, int stage) {
+    if (mem == kMemBank) return !lk_bank_valid[stage];
+    if (mem == kMemRoot) return !lk_root_valid;
+    return !lk_result_valid;
+  }
+
+  // COPY JOBS
+  std::vector<uint64_t> source_values(const CopyJob& c) {
+    std::vector<uint64_t> values;
+    int units = c.count * c.elem;
+    for (int u = 0; u < units; u++)
+      values.push_back(c.mem == kMemBank ? model.bank[c.stage][c.src + u] : model.result[c.src + u]);
+    return values;
+  }
+
+  // Element-wise reference edit of the source array.
+  void build_expect(CopyJob& c) {
+    std::vector<uint64_t> src = source_values(c);
+    std::vector<std::vector<uint64_t>> elements;
+    for (int e = 0; e < c.count; e++)
+      elements.emplace_back(src.begin() + e * c.elem, src.begin() + (e + 1) * c.elem);
+    if (c.edit == kEditInsert) {
+      std::vector<uint64_t> fresh;
+      for (int u = 0; u < c.elem; u++)
+        fresh.push_back(c.mem == kMemBank ? c.insert[u] : (c.insert[0] & 0xfffff));
+      elements.insert(elements.begin() + c.edit_index, fresh);
+    } else if (c.edit == kEditRemove) {
+      elements.erase(elements.begin() + c.edit_index);
+    }
+    c.expect.clear();
+    for (auto& element : elements)
+      for (uint64_t v : element) c.expect.push_back(v);
+    c.written.assign(c.expect.size(), 0);
+  }
+
+  int out_units(const CopyJob& c) {
+    int n = c.count + (c.edit == kEditInsert ? 1 : 0) - (c.edit == kEditRemove ? 1 : 0);
+    return n * c.elem;
+  }
+
+  void present_copy(const CopyJob& c) {
+    top->copy_mem_i = c.mem;
+    top->copy_stage_i = c.stage;
+    top->copy_src_i = c.src;
+    top->copy_dst_i = c.dst;
+    top->copy_count_i = c.count;
+    top->copy_elem_i = c.mem == kMemBank ? c.elem : 1;
+    top->copy_edit_i = c.edit;
+    top->copy_edit_index_i = c.edit_index;
+    for (int w = 0; w < 32; w++) top->copy_insert_i[w] = 0;
+    for (int u = 0; u < kRowUnits; u++) set_bits(top->copy_insert_i, 64 * u, 64, c.insert[u]);
+    top->copy_valid_i = 1;
+  }
+
+  // Random copy, with the destination placed near the source or at random.
+  CopyJob random_copy() {
+    CopyJob c;
+    c.mem = chance(30) ? kMemResult : kMemBank;
+    c.stage = rand_below(kStages);
+    if (c.mem == kMemBank) {
+      static const int sizes[3] = {1, 4, 16};
+      c.elem = sizes[rand_below(3)];
+    } else {
+      c.elem = 1;
+    }
+    int edit_pick = rand_below(3);
+    c.edit = edit_pick;
+    int max_count = c.mem == kMemResult ? 255 : 64;
+    if (chance(5)) max_count = c.mem == kMemResult ? 511 : (c.elem == 1 ? 511 : 64);
+    int pick = rand_below(10);
+    if (pick == 0)
+      c.count = 0;
+    else if (pick < 4)
+      c.count = 1 + rand_below(4);
+    else
+      c.count = rand_below(max_count + 1);
+    if (c.count >= 511) c.count = 510;
+    if (c.edit == kEditRemove && c.count == 0) c.edit = kEditInsert;
+    if (c.count == 0 && c.edit == kEditNone && chance(70)) c.edit = kEditInsert;
+    int slots = c.edit == kEditInsert ? c.count + 1 : c.count;
+    int where = rand_below(4);
+    if (c.edit != kEditNone) {
+      if (where == 0)
+        c.edit_index = 0;
+      else if (where == 1)
+        c.edit_index = slots - 1;
+      else
+        c.edit_index = rand_below(slots);
+    }
+    for (int u = 0; u < kRowUnits; u++) c.insert[u] = rand64();
+    int space = c.mem == kMemBank ? kBankUnits : kResultEntries;
+    int in_units = c.count * c.elem;
+    int out = out_units(c);
+    for (int attempt = 0;; attempt++) {
+      uint32_t src = rand_below((space - in_units) / c.elem + 1) * c.elem;
+      uint32_t dst;
+      int layout = rand_below(4);
+      if (layout == 0) {
+        // destination right after the source, sharing its last row
+        dst = (src + in_units + c.elem - 1) / c.elem * c.elem;
+      } else if (layout == 1) {
+        // destination right before the source
+        int room = (int)src - out;
+        dst = room < 0 ? 0 : (uint32_t)room / c.elem * c.elem;
+      } else {
+        dst = rand_below((space - out) / c.elem + 1) * c.elem;
+      }
+      bool fits = (int)dst + out <= space;
+      bool apart = (src + in_units <= dst) || (dst + out <= src) || in_units == 0 || out == 0;
+      if (fits && apart) {
+        c.src = src;
+        c.dst = dst;
+        break;
+      }
+      if (attempt > 1000) {
+        fprintf(stderr, "FATAL: no placement\n");
+        exit(2);
+      }
+    }
+    return c;
+  }
+
+  bool unit_in_copy(int mem, int stage, uint32_t unit) {
+    if (!copy_active && !copy_presented) return false;
+    if (job.mem != mem || (mem == kMemBank && job.stage != stage)) return false;
+    uint32_t in_units = job.count * job.elem;
+    uint32_t out = out_units(job);
+    return (unit >= job.src && unit < job.src + in_units) || (unit >= job.dst && unit < job.dst + out);
+  }
+
+  // DIRECT MASTERS
+  void new_master_request(BusReq& r) {
+    r = BusReq();
+    r.valid = true;
+    int pick = rand_below(10);
+    r.mem = pick < 6 ? kMemBank : (pick < 8 ? kMemRoot : kMemResult);
+    r.stage = rand_below(kStages);
+    r.write = chance(50);
+    bool near_copy = (copy_active || copy_presented) && chance(60);
+    if (r.mem == kMemBank) {
+      if (near_copy && job.mem == kMemBank) {
+        r.stage = job.stage;
+        uint32_t base = chance(50) ? job.dst : job.src;
+        r.row = base / kRowUnits + rand_below(2);
+        if (r.row >= (uint32_t)kBankRows) r.row = kBankRows - 1;
+      } else {
+        r.row = rand_below(kBankRows);
+      }
+      r.mask = rand_below(0x10000);
+      for (int c = 0; c < kRowUnits; c++)
+        if (unit_in_copy(kMemBank, r.stage, r.row * kRowUnits + c)) r.mask &= ~(1u << c);
+    } else if (r.mem == kMemResult) {
+      if (near_copy && job.mem == kMemResult) {
+        uint32_t base = chance(50) ? job.dst : job.src;
+        r.row = base / kResultLanes + rand_below(2);
+        if (r.row >= (uint32_t)(kResultEntries / kResultLanes)) r.row = kResultEntries / kResultLanes - 1;
+      } else {
+        r.row = rand_below(kResultEntries / kResultLanes);
+      }
+      r.mask = rand_below(0x100);
+      for (int k = 0; k < kResultLanes; k++)
+        if (unit_in_copy(kMemResult, 0, r.row * kResultLanes + k)) r.mask &= ~(1u << k);
+      if (chance(20)) r.mask |= 0xff00;  // lane enables above 7 are ignored
+    } else {
+      r.row = rand_below(kRootEntries);
+      r.mask = rand_below(0x10000);
+    }
+    if (r.write && r.mem != kMemRoot && (r.mask & (r.mem == kMemResult ? 0xff : 0xffff)) == 0)
+      r.write = false;
+    for (int u = 0; u < kRowUnits; u++) r.wdata[u] = rand64();
+  }
+
+  void drive_masters() {
+    for (int m = 0; m < 2; m++) {
+      if (!master[m].valid && !in_reset && chance(master_percent)) new_master_request(master[m]);
+      if (in_reset) master[m].valid = false;
+    }
+    top->m_valid_i = (master[0].valid ? 1 : 0) | (master[1].valid ? 2 : 0);
+    top->m_mem_i = master[0].mem | (master[1].mem << 2);
+    top->m_stage_i = master[0].stage | (master[1].stage << 5);
+    top->m_write_i = (master[0].write ? 1 : 0) | (master[1].write ? 2 : 0);
+    top->m_row_i = master[0].row | (master[1].row << 16);
+    top->m_mask_i = master[0].mask | (master[1].mask << 16);
+    for (int m = 0; m < 2; m++)
+      for (int u = 0; u < kRowUnits; u++)
+        set_bits(top->m_wdata_i, 1024 * m + 64 * u, 64, master[m].wdata[u]);
+  }
+
+  // Apply a write taken on the bus to the model.
+  void apply_master_write(const BusReq& r) {
+    if (r.mem == kMemBank) {
+      for (int c = 0; c < kRowUnits; c++)
+        if ((r.mask >> c) & 1) model.bank[r.stage][r.row * kRowUnits + c] = r.wdata[c];
+    } else if (r.mem == kMemResult) {
+      for (int k = 0; k < kResultLanes; k++)
+        if ((r.mask >> k) & 1) {
+          int lsb = 20 * k;
+          uint64_t lane = r.wdata[lsb / 64] >> (lsb % 64);
+          if (lsb % 64 > 44) lane |= r.wdata[lsb / 64 + 1] << (64 - lsb % 64);
+          model.result[r.row * kResultLanes + k] = (uint32_t)(lane & 0xfffff);
+        }
+    } else {
+      model.root[r.row].low = r.wdata[0];
+      model.root[r.row].high = r.wdata[1] & 1;
+      model.root_valid[r.row] = true;
+    }
+  }
+
+  // LOOKUP SIDE
+  void drive_lookups() {
+    lk_bank_row = rand_below(kBankRows);
+    uint32_t valid = 0;
+    for (int s = 0; s < kStages; s++) {
+      lk_bank_valid[s] = !in_reset && chance(lookup_percent);
+      if (lk_bank_valid[s]) valid |= 1u << s;
+    }
+    lk_root_valid = !in_reset && chance(lookup_percent);
+    lk_root_index = rand_below(kRootEntries);
+    lk_result_valid = !in_reset && chance(lookup_percent);
+    lk_result_index = rand_below(kResultEntries);
+    top->bank_lk_valid_i = valid;
+    top->bank_lk_row_i = lk_bank_row;
+    top->root_lk_valid_i = lk_root_valid;
+    top->root_lk_index_i = lk_root_index;
+    top->result_lk_valid_i = lk_result_valid;
+    top->result_lk_index_i = lk_result_index;
+  }
+
+  void check_lookups() {
+    char text[200];
+    for (int s = 0; s < kStages; s++) {
+      if (!pending_lk_bank[s].valid) continue;
+      for (int c = 0; c < kRowUnits; c++) {
+        uint64_t got = get_unit(top->bank_rdata_o, s * 32, c);
+        if (got != pending_lk_bank[s].rdata.unit[c]) {
+          snprintf(text, sizeof(text), "lookup bank %d column %d: expected %016llx got %016llx", s, c,
+                   (unsigned long long)pending_lk_bank[s].rdata.unit[c], (unsigned long long)got);
+          fail(text);
+        }
+      }
+    }
+    if (pend_lk_root) {
+      uint64_t low = get_bits(top->root_rdata_o, 0, 64);
+      uint64_t high = get_bits(top->root_rdata_o, 64, 1);
+      if (low != pend_root_value.low || high != pend_root_value.high) fail("lookup root data");
+    }
+    if (pend_lk_result && top->result_lk_rdata_o != pend_result_value) {
+      snprintf(text, sizeof(text), "lookup result: expected %05x got %05x", pend_result_value,
+               top->result_lk_rdata_o);
+      fail(text);
+    }
+  }
+
+  void record_lookups() {
+    for (int s = 0; s < kStages; s++) {
+      pending_lk_bank[s].valid = lk_bank_valid[s];
+      if (lk_bank_valid[s]) pending_lk_bank[s].rdata = model_row(kMemBank, s, lk_bank_row);
+    }
+    pend_lk_root = lk_root_valid;
+    if (lk_root_valid) {
+      pend_root_value = model.root_valid[lk_root_index] ? model.root[lk_root_index] : RootEntry{0, 0};
+    }
+    pend_lk_result = lk_result_valid;
+    if (lk_result_valid) pend_result_value = model.result[lk_result_index];
+  }
+
+  // BUS CHECKS
+  void check_response() {
+    char text[200];
+    uint32_t valid = top->rsp_valid_o;
+    if (!pending_rsp.valid) {
+      if (valid) fail("answer without a request taken in the previous cycle");
+      return;
+    }
+    if (valid != (1u << pending_rsp.src)) {
+      snprintf(text, sizeof(text), "answer valid %x, expected source %d", valid, pending_rsp.src);
+      fail(text);
+      return;
+    }
+    if ((int)top->rsp_src_o != pending_rsp.src) fail("answer source");
+    if ((bool)top->rsp_write_o != pending_rsp.write) fail("answer write flag");
+    if (!pending_rsp.write) {
+      for (int u = 0; u < kRowUnits; u++) {
+        uint64_t got = get_unit(top->rsp_rdata_o, 0, u);
+        if (got != pending_rsp.rdata.unit[u]) {
+          snprintf(text, sizeof(text), "read answer to source %d unit %d: expected %016llx got %016llx",
+                   pending_rsp.src, u, (unsigned long long)pending_rsp.rdata.unit[u],
+                   (unsigned long long)got);
+          fail(text);
+          break;
+        }
+      }
+    }
+  }
+
+  void copier_write(uint32_t row, uint32_t mask) {
+    char text[200];
+    if (!copy_active) {
+      fail("copier write with no copy in flight");
+      return;
+    }
+    int lanes = job.mem == kMemBank ? kRowUnits : kResultLanes;
+    uint32_t out = out_units(job);
+    if ((int)top->cp_mem_o != job.mem || (job.mem == kMemBank && (int)top->cp_stage_o != job.stage))
+      fail("copier write to the wrong memory");
+    if (mask == 0) fail("copier write with an empty mask");
+    if (mask >> lanes) fail("copier write enables lanes beyond the row");
+    for (int c = 0; c < lanes; c++) {
+      if (!((mask >> c) & 1)) continue;
+      uint32_t unit = row * lanes + c;
+      if (unit < job.dst || unit >= job.dst + out) {
+        snprintf(text, sizeof(text), "copier write outside the destination: unit %u, range %u+%u", unit,
+                 job.dst, out);
+        fail(text);
+        continue;
+      }
+      uint32_t offset = unit - job.dst;
+      if (job.written[offset]++) fail("copier wrote a destination unit twice");
+      uint64_t expect = job.expect[offset];
+      uint64_t got;
+      if (job.mem == kMemBank) {
+        got = get_unit(top->cp_wdata_o, 0, c);
+        model.bank[job.stage][unit] = expect;
+      } else {
+        got = get_bits(top->cp_wdata_o, 20 * c, 20);
+        model.result[unit] = (uint32_t)expect;
+      }
+      if (got != expect) {
+        snprintf(text, sizeof(text), "copy %s unit %u (offset %u): expected %016llx got %016llx",
+                 job.mem == kMemBank ? "bank" : "result", unit, offset, (unsigned long long)expect,
+                 (unsigned long long)got);
+        fail(text);
+      }
+    }
+  }
+
+  void observe_bus() {
+    uint32_t ready = top->m_ready_o;
+    bool cp_take = top->cp_valid_o && top->cp_ready_o;
+    if (getenv("COPY_TB_TRACE") && (top->cp_valid_o || top->done_o))
+      fprintf(stderr, "cycle %ld copier %s row %u mask %04x taken %d done %d\n", cycle,
+              top->cp_write_o ? "write" : "read", top->cp_row_o, top->cp_mask_o, (int)cp_take,
+              (int)top->done_o);
+    bool valid[3] = {master[0].valid, (bool)top->cp_valid_o, master[1].valid};
+    bool granted[3] = {(bool)(ready & 1), (bool)top->cp_ready_o, (bool)(ready & 2)};
+    int mems[3] = {master[0].mem, (int)top->cp_mem_o, master[1].mem};
+    int stages[3] = {master[0].stage, (int)top->cp_stage_o, master[1].stage};
+    int grants = 0;
+    for (int k = 0; k < 3; k++) {
+      bool eligible = valid[k] && target_ready(mems[k], stages[k]);
+      if (granted[k]) {
+        grants++;
+        if (!eligible) fail("ready given to a source that is not valid or whose target is busy");
+      }
+      if (first_after_reset || in_reset) {
+        if (granted[k]) fail("request taken in reset or in the first cycle after it");
+        rr_wait[k] = 0;
+        continue;
+      }
+      rr_wait[k] = (eligible && !granted[k]) ? rr_wait[k] + 1 : 0;
+      if (rr_wait[k] > 2) fail("round-robin: an eligible source waited more than two grants");
+    }
+    if (grants > 1) fail("more than one source taken in a cycle");
+
+    pending_rsp = Pending();
+    for (int m = 0; m < 2; m++) {
+      if (!master[m].valid || !((ready >> m) & 1)) continue;
+      BusReq& r = master[m];
+      pending_rsp.valid = true;
+      pending_rsp.src = m == 0 ? kSrcEngine : kSrcAlloc;
+      pending_rsp.write = r.write;
+      if (r.write)
+        apply_master_write(r);
+      else
+        pending_rsp.rdata = model_row(r.mem, r.stage, r.row);
+      r.valid = false;
+    }
+    if (cp_take) {
+      pending_rsp.valid = true;
+      pending_rsp.src = kSrcCopy;
+      pending_rsp.write = top->cp_write_o;
+      if (top->cp_write_o) {
+        copy_writes++;
+        last_write_cycle = cycle;
+        copier_write(top->cp_row_o, top->cp_mask_o);
+      } else {
+        copy_reads++;
+        int mem = top->cp_mem_o;
+        if (mem == kMemRoot) fail("copier read of the root table");
+        uint32_t rows = mem == kMemBank ? kBankRows : kResultEntries / kResultLanes;
+        if (top->cp_row_o >= rows)
+          fail("copier read row out of range");
+        else
+          pending_rsp.rdata = model_row(mem, top->cp_stage_o, top->cp_row_o);
+      }
+    }
+  }
+
+  // ONE CLOCK CYCLE
+  void step() {
+    if (drop_copy_valid) top->copy_valid_i = 0;
+    drop_copy_valid = false;
+    drive_lookups();
+    drive_masters();
+    top->rst_ni = in_reset ? 0 : 1;
+    top->clk_i = 0;
+    top->eval();
+
+    check_response();
+    check_lookups();
+    observe_bus();
+
+    if (top->copy_valid_i && top->copy_ready_o) {
+      if (in_reset || first_after_reset) fail("copy request taken in reset or the cycle after");
+      copy_presented = false;
+      copy_active = true;
+      copy_start = cycle;
+      copy_reads = 0;
+      copy_writes = 0;
+      last_write_cycle = -1;
+      drop_copy_valid = true;
+    }
+    if (top->done_o) {
+      if (!copy_active) {
+        fail("done with no copy in flight");
+      } else {
+        if (copy_start == cycle) fail("done in the accept cycle");
+        if (last_write_cycle >= 0 && last_write_cycle >= cycle) fail("done before the last write answer");
+        copy_active = false;
+        copy_finished = true;
+        copy_done_cycle = cycle;
+      }
+    }
+    record_lookups();
+
+    top->clk_i = 1;
+    top->eval();
+    cycle++;
+    first_after_reset = false;
+  }
+
+  void reset(int cycles) {
+    in_reset = true;
+    top->copy_valid_i = 0;
+    copy_presented = false;
+    copy_active = false;
+    pending_rsp = Pending();
+    for (int s = 0; s < kStages; s++) pending_lk_bank[s].valid = false;
+    pend_lk_root = false;
+    pend_lk_result = false;
+    for (int i = 0; i < cycles; i++) step();
+    model.root_valid.assign(kRootEntries, false);
+    in_reset = false;
+    first_after_reset = true;
+  }
+
+  // Run one copy to completion and check its destination rows by backdoor.
+  bool run_copy(CopyJob c, long timeout, long* cycles_out = nullptr) {
+    build_expect(c);
+    job = c;
+    copy_presented = true;
+    copy_finished = false;
+    present_copy(job);
+    long start = cycle;
+    while (!copy_finished) {
+      step();
+      if (cycle - start > timeout) {
+        char text[200];
+        snprintf(text, sizeof(text),
+                 "copy did not finish: mem %d stage %d src %u dst %u count %d elem %d edit %d at %d",
+                 job.mem, job.stage, job.src, job.dst, job.count, job.elem, job.edit, job.edit_index);
+        fail(text);
+        return false;
+      }
+    }
+    for (size_t u = 0; u < job.written.size(); u++)
+      if (job.written[u] != 1) {
+        char text[160];
+        snprintf(text, sizeof(text), "destination offset %zu written %d times", u, job.written[u]);
+        fail(text);
+        break;
+      }
+    check_rows_around(job);
+    if (cycles_out) *cycles_out = copy_done_cycle - copy_start;
+    return true;
+  }
+
+  void check_rows_around(const CopyJob& c) {
+    int lanes = c.mem == kMemBank ? kRowUnits : kResultLanes;
+    int space = c.mem == kMemBank ? kBankUnits : kResultEntries;
+    uint32_t first = c.dst / lanes * lanes;
+    uint32_t last = (c.dst + out_units(c) + lanes - 1) / lanes * lanes;
+    if (first >= (uint32_t)lanes) first -= lanes;
+    if (last + lanes <= (uint32_t)space) last += lanes;
+    for (uint32_t u = first; u < last; u++) {
+      uint64_t got = c.mem == kMemBank ? peek_unit(c.stage, u) : peek_result(u);
+      uint64_t expect = c.mem == kMemBank ? model.bank[c.stage][u] : model.result[u];
+      if (got != expect) {
+        char text[200];
+        snprintf(text, sizeof(text), "after copy: %s unit %u holds %016llx, expected %016llx",
+                 c.mem == kMemBank ? "bank" : "result", u, (unsigned long long)got,
+                 (unsigned long long)expect);
+        fail(text);
+        return;
+      }
+    }
+  }
+};
+
+static CopyJob make_copy(int mem, int stage, uint32_t src, uint32_t dst, int count, int elem, int edit,
+                         int edit_index, std::mt19937_64& rng) {
+  CopyJob c;
+  c.mem = mem;
+  c.stage = stage;
+  c.src = src;
+  c.dst = dst;
+  c.count = count;
+  c.elem = elem;
+  c.edit = edit;
+  c.edit_index = edit_index;
+  for (int u = 0; u < kRowUnits; u++) c.insert[u] = rng();
+  return c;
+}
+
+int main(int argc, char** argv) {
+  auto ctx = std::make_unique<VerilatedContext>();
+  ctx->commandArgs(argc, argv);
+  uint64_t seed = 1;
+  long copies = 400;
+  const char* arg = ctx->commandArgsPlusMatch("seed=");
+  if (arg && *arg) seed = strtoull(arg + 6, nullptr, 10);
+  arg = ctx->commandArgsPlusMatch("copies=");
+  if (arg && *arg) copies = strtol(arg + 8, nullptr, 10);
+
+  Bench bench(ctx.get(), seed);
+  // Reset is entered with a falling edge so the asynchronous branches run.
+  bench.top->clk_i = 0;
+  bench.top->rst_ni = 1;
+  bench.top->copy_valid_i = 0;
+  bench.top->m_valid_i = 0;
+  bench.top->bank_lk_valid_i = 0;
+  bench.top->root_lk_valid_i = 0;
+  bench.top->result_lk_valid_i = 0;
+  bench.top->eval();
+  bench.bind_scopes();
+  bench.load_memories();
+  bench.reset(4);
+
+  // COST OF TYPICAL COPIES, NO LOAD
+  std::mt19937_64& rng = bench.rng;
+  struct Named {
+    const char* name;
+    CopyJob job;
+  };
+  std::vector<Named> costed = {
+      {"IPv4 leaf array, 64 elements, aligned, no edit",
+       make_copy(kMemBank, 3, 1024, 4096, 64, 1, kEditNone, 0, rng)},
+      {"IPv4 leaf array, 63+1 elements, insert in the middle, offsets 5 and 9",
+       make_copy(kMemBank, 3, 2053, 6153, 63, 1, kEditInsert, 30, rng)},
+      {"IPv4 leaf array, 64-1 elements, remove in the middle, aligned",
+       make_copy(kMemBank, 3, 8192, 12288, 64, 1, kEditRemove, 31, rng)},
+      {"result array, 255 entries, no edit, aligned",
+       make_copy(kMemResult, 0, 1024, 4096, 255, 1, kEditNone, 0, rng)},
+      {"result array, 254+1 entries, insert in the middle, offsets 3 and 6",
+       make_copy(kMemResult, 0, 8195, 16390, 254, 1, kEditInsert, 100, rng)},
+      {"bitmap array, 64 elements, no edit",
+       make_copy(kMemBank, 7, 0, 2048, 64, 16, kEditNone, 0, rng)},
+      {"bitmap array, 63+1 elements, insert at 20",
+       make_copy(kMemBank, 7, 4096, 8192, 63, 16, kEditInsert, 20, rng)},
+      {"bitmap array, 64-1 elements, remove at 20",
+       make_copy(kMemBank, 7, 12288, 16384, 64, 16, kEditRemove, 20, rng)},
+  };
+  printf("seed %llu\n", (unsigned long long)seed);
+  bench.lookup_percent = 0;
+  bench.master_percent = 0;
+  for (auto& item : costed) {
+    long cycles = 0;
+    bench.run_copy(item.job, 100000, &cycles);
+    printf("cost: %-70s reads %3ld writes %3ld cycles %4ld\n", item.name, bench.copy_reads,
+           bench.copy_writes, cycles);
+  }
+
+  // Same copies with lookups in three of four cycles on every memory.
+  bench.lookup_percent = 75;
+  for (int i : {0, 3, 5}) {
+    long total = 0;
+    const int repeats = 20;
+    for (int r = 0; r < repeats; r++) {
+      long cycles = 0;
+      CopyJob c = costed[i].job;
+      c.dst += (r % 2) ? 16384 : 0;
+      if (c.mem == kMemResult) c.dst = costed[i].job.dst + (r % 2) * 65536;
+      bench.run_copy(c, 100000, &cycles);
+      total += cycles;
+    }
+    printf("cost at 75%% lookup load: %-54s mean cycles %6.1f\n", costed[i].name,
+           (double)total / repeats);
+  }
+  bench.lookup_percent = 0;
+
+  // CORNER CASES
+  std::vector<CopyJob> corners = {
+      make_copy(kMemBank, 0, 100, 200, 0, 1, kEditInsert, 0, rng),
+      make_copy(kMemBank, 1, 100, 204, 0, 4, kEditInsert, 0, rng),
+      make_copy(kMemBank, 2, 160, 320, 0, 16, kEditInsert, 0, rng),
+      make_copy(kMemResult, 0, 100, 203, 0, 1, kEditInsert, 0, rng),
+      make_copy(kMemBank, 4, 96, 17, 1, 1, kEditRemove, 0, rng),
+      make_copy(kMemBank, 4, 96, 200, 0, 1, kEditNone, 0, rng),
+      make_copy(kMemBank, 5, 0, 32768 - 65, 64, 1, kEditInsert, 64, rng),
+      make_copy(kMemBank, 6, 32768 - 64 * 16, 0, 64, 16, kEditRemove, 63, rng),
+      make_copy(kMemResult, 0, 393216 - 256, 3, 256, 1, kEditRemove, 0, rng),
+      make_copy(kMemBank, 8, 36, 44, 2, 4, kEditNone, 0, rng),
+      make_copy(kMemBank, 8, 3, 9, 3, 1, kEditInsert, 3, rng),
+      make_copy(kMemBank, 9, 7, 0, 5, 1, kEditInsert, 2, rng),
+      make_copy(kMemBank, 19, 500, 2000, 510, 1, kEditInsert, 255, rng),
+  };
+  for (auto& c : corners) bench.run_copy(c, 100000);
+
+  // RANDOM COPIES UNDER LOAD
+  // Every 250th copy is cut short by a reset, and a copy and direct
+  // accesses are offered in the first cycle after it.
+  static const int loads[5] = {0, 25, 50, 75, 95};
+  long resets = 0;
+  long resets_mid_copy = 0;
+  for (long n = 0; n < copies && bench.errors == 0; n++) {
+    bench.lookup_percent = loads[bench.rand_below(5)];
+    bench.master_percent = bench.chance(50) ? 0 : 10 + bench.rand_below(60);
+    CopyJob c = bench.random_copy();
+    if (n % 250 == 125) {
+      bench.build_expect(c);
+      bench.job = c;
+      bench.copy_presented = true;
+      bench.copy_finished = false;
+      bench.present_copy(c);
+      int run = 3 + bench.rand_below(40);
+      for (int i = 0; i < run && !bench.copy_finished; i++) bench.step();
+      resets++;
+      if (bench.copy_active) resets_mid_copy++;
+      bench.reset(1 + bench.rand_below(3));
+      bench.master_percent = 100;
+      c = bench.random_copy();
+    }
+    bench.run_copy(c, 400000);
+  }
+  printf("resets %ld, %ld of them in the middle of a copy\n", resets, resets_mid_copy);
+
+  bench.lookup_percent = 0;
+  bench.master_percent = 0;
+  for (int i = 0; i < 8; i++) bench.step();
+  bench.full_compare("at the end");
+
+#if VM_COVERAGE
+  ctx->coveragep()->write("coverage.dat");
+#endif
+  if (bench.errors) {
+    printf("FAIL seed %llu: %ld errors in %ld cycles\n", (unsigned long long)seed, bench.errors,
+           bench.cycle);
+    bench.top->final();
+    return 1;
+  }
+  printf("PASS seed %llu: %ld copies in %ld cycles\n", (unsigned long long)seed,
+         copies + (long)corners.size() + (long)costed.size(), bench.cycle);
+  bench.top->final();
+  return 0;
+}

@@ -1,0 +1,213 @@
+// Unit testbench top: node banks, root table, result memory, update bus and array copier.
+`include "pys_lpm_assert.svh"
+
+module pys_lpm_copy_tb
+  import pys_lpm_pkg::*;
+(
+  input  logic                                clk_i,
+  input  logic                                rst_ni,
+
+  // LOOKUP SIDE
+  input  logic [NumStages-1:0]                bank_lk_valid_i,
+  input  logic [RowAddrW-1:0]                 bank_lk_row_i,
+  output logic [NumStages-1:0][RowW-1:0]      bank_rdata_o,
+  input  logic                                root_lk_valid_i,
+  input  logic [RootIdxW-1:0]                 root_lk_index_i,
+  output logic [RootW-1:0]                    root_rdata_o,
+  input  logic                                result_lk_valid_i,
+  input  logic [ResultIdxW-1:0]               result_lk_index_i,
+  output logic [NextHopW-1:0]                 result_lk_rdata_o,
+
+  // COPY REQUEST
+  input  logic                                copy_valid_i,
+  output logic                                copy_ready_o,
+  input  logic [1:0]                          copy_mem_i,
+  input  logic [StageW-1:0]                   copy_stage_i,
+  input  logic [AllocAddrW-1:0]               copy_src_i,
+  input  logic [AllocAddrW-1:0]               copy_dst_i,
+  input  logic [8:0]                          copy_count_i,
+  input  logic [4:0]                          copy_elem_i,
+  input  logic [1:0]                          copy_edit_i,
+  input  logic [8:0]                          copy_edit_index_i,
+  input  logic [RowW-1:0]                     copy_insert_i,
+  output logic                                done_o,
+
+  // DIRECT MASTERS (ENGINE AND ALLOCATOR SLOTS)
+  input  logic [1:0]                          m_valid_i,
+  output logic [1:0]                          m_ready_o,
+  input  logic [1:0][1:0]                     m_mem_i,
+  input  logic [1:0][StageW-1:0]              m_stage_i,
+  input  logic [1:0]                          m_write_i,
+  input  logic [1:0][UpdRowW-1:0]             m_row_i,
+  input  logic [1:0][UnitsPerRow-1:0]         m_mask_i,
+  input  logic [1:0][RowW-1:0]                m_wdata_i,
+
+  // BUS MONITOR
+  output logic [2:0]                          rsp_valid_o,
+  output logic [UpdSrcW-1:0]                  rsp_src_o,
+  output logic                                rsp_write_o,
+  output logic [RowW-1:0]                     rsp_rdata_o,
+  output logic                                cp_valid_o,
+  output logic                                cp_ready_o,
+  output logic                                cp_write_o,
+  output logic [1:0]                          cp_mem_o,
+  output logic [StageW-1:0]                   cp_stage_o,
+  output logic [UpdRowW-1:0]                  cp_row_o,
+  output logic [UnitsPerRow-1:0]              cp_mask_o,
+  output logic [RowW-1:0]                     cp_wdata_o
+);
+
+  localparam int unsigned NumSrc = 3;
+
+  copy_req_t                             copy_req;
+  logic     [NumSrc-1:0]                 req_valid;
+  logic     [NumSrc-1:0]                 req_ready;
+  upd_req_t [NumSrc-1:0]                 req;
+  upd_rsp_t                              rsp;
+  logic     [NumStages-1:0]              bank_up_valid;
+  logic     [NumStages-1:0]              bank_up_ready;
+  logic                                  root_up_valid;
+  logic                                  root_up_ready;
+  logic                                  result_up_valid;
+  logic                                  result_up_ready;
+  logic [ResultLanes*NextHopW-1:0]       result_up_rdata;
+  logic                                  up_write;
+  logic     [UpdRowW-1:0]                up_row;
+  logic     [UnitsPerRow-1:0]            up_mask;
+  logic     [RowW-1:0]                   up_wdata;
+
+  // STIMULUS PACKING
+  always_comb begin
+    copy_req             = '0;
+    copy_req.mem         = mem_e'(copy_mem_i);
+    copy_req.stage       = copy_stage_i;
+    copy_req.src_addr    = copy_src_i;
+    copy_req.dst_addr    = copy_dst_i;
+    copy_req.count       = copy_count_i;
+    copy_req.elem_size   = copy_elem_i;
+    copy_req.edit        = edit_e'(copy_edit_i);
+    copy_req.edit_index  = copy_edit_index_i;
+    copy_req.insert_data = copy_insert_i;
+  end
+
+  always_comb begin
+    req_valid[UpdSrcEngine] = m_valid_i[0];
+    req_valid[UpdSrcAlloc]  = m_valid_i[1];
+    for (int m = 0; m < 2; m++) begin
+      upd_req_t direct;
+      direct       = '0;
+      direct.mem   = mem_e'(m_mem_i[m]);
+      direct.stage = m_stage_i[m];
+      direct.write = m_write_i[m];
+      direct.row   = m_row_i[m];
+      direct.mask  = m_mask_i[m];
+      direct.wdata = m_wdata_i[m];
+      direct.src   = (m == 0) ? UpdSrcEngine : UpdSrcAlloc;
+      if (m == 0) begin
+        req[UpdSrcEngine] = direct;
+      end else begin
+        req[UpdSrcAlloc] = direct;
+      end
+    end
+  end
+
+  assign m_ready_o = {req_ready[UpdSrcAlloc], req_ready[UpdSrcEngine]};
+
+  // COPIER
+  pys_lpm_copy u_copy (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .copy_valid_i(copy_valid_i),
+    .copy_ready_o(copy_ready_o),
+    .copy_i      (copy_req),
+    .done_o      (done_o),
+    .req_valid_o (req_valid[UpdSrcCopy]),
+    .req_ready_i (req_ready[UpdSrcCopy]),
+    .req_o       (req[UpdSrcCopy]),
+    .rsp_valid_i (rsp_valid_o[UpdSrcCopy]),
+    .rsp_i       (rsp)
+  );
+
+  // BUS
+  pys_lpm_upd_arb u_arb (
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .req_valid_i      (req_valid),
+    .req_ready_o      (req_ready),
+    .req_i            (req),
+    .rsp_valid_o      (rsp_valid_o),
+    .rsp_o            (rsp),
+    .bank_up_valid_o  (bank_up_valid),
+    .bank_up_ready_i  (bank_up_ready),
+    .bank_rdata_i     (bank_rdata_o),
+    .root_up_valid_o  (root_up_valid),
+    .root_up_ready_i  (root_up_ready),
+    .root_rdata_i     (root_rdata_o),
+    .result_up_valid_o(result_up_valid),
+    .result_up_ready_i(result_up_ready),
+    .result_rdata_i   (result_up_rdata),
+    .up_write_o       (up_write),
+    .up_row_o         (up_row),
+    .up_mask_o        (up_mask),
+    .up_wdata_o       (up_wdata)
+  );
+
+  // MEMORIES
+  for (genvar s = 0; s < NumStages; s++) begin : g_bank
+    pys_lpm_node_bank u_bank (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .lk_valid_i(bank_lk_valid_i[s]),
+      .lk_row_i  (bank_lk_row_i),
+      .up_valid_i(bank_up_valid[s]),
+      .up_ready_o(bank_up_ready[s]),
+      .up_write_i(up_write),
+      .up_row_i  (up_row[RowAddrW-1:0]),
+      .up_mask_i (up_mask),
+      .up_wdata_i(up_wdata),
+      .rdata_o   (bank_rdata_o[s])
+    );
+  end
+
+  pys_lpm_root_table u_root (
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .lk_valid_i(root_lk_valid_i),
+    .lk_index_i(root_lk_index_i),
+    .up_valid_i(root_up_valid),
+    .up_ready_o(root_up_ready),
+    .up_write_i(up_write),
+    .up_index_i(up_row[RootIdxW-1:0]),
+    .up_wdata_i(up_wdata[RootW-1:0]),
+    .rdata_o   (root_rdata_o)
+  );
+
+  pys_lpm_result_mem u_result (
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .lk_valid_i(result_lk_valid_i),
+    .lk_index_i(result_lk_index_i),
+    .lk_rdata_o(result_lk_rdata_o),
+    .up_valid_i(result_up_valid),
+    .up_ready_o(result_up_ready),
+    .up_write_i(up_write),
+    .up_row_i  (up_row[ResultRowAddrW-1:0]),
+    .up_mask_i (up_mask[ResultLanes-1:0]),
+    .up_wdata_i(up_wdata[ResultLanes*NextHopW-1:0]),
+    .up_rdata_o(result_up_rdata)
+  );
+
+  // MONITOR
+  assign rsp_src_o   = rsp.src;
+  assign rsp_write_o = rsp.write;
+  assign rsp_rdata_o = rsp.rdata;
+  assign cp_valid_o  = req_valid[UpdSrcCopy];
+  assign cp_ready_o  = req_ready[UpdSrcCopy];
+  assign cp_write_o  = req[UpdSrcCopy].write;
+  assign cp_mem_o    = req[UpdSrcCopy].mem;
+  assign cp_stage_o  = req[UpdSrcCopy].stage;
+  assign cp_row_o    = req[UpdSrcCopy].row;
+  assign cp_mask_o   = req[UpdSrcCopy].mask;
+  assign cp_wdata_o  = req[UpdSrcCopy].wdata;
+
+endmodule
