@@ -1,0 +1,47 @@
+ROOT := $(abspath $(CURDIR)/../../..)
+BUILD ?= $(ROOT)/build/unit/alloc
+SEEDS ?= 1 2 3
+OPS ?= 1500
+ROUNDS ?= 40
+JOBS ?= 2
+
+TOP := pys_lpm_alloc_tb
+RTL := $(ROOT)/rtl/pys_lpm_pkg.sv \
+       $(ROOT)/rtl/pys_lpm_ram_sp.sv \
+       $(ROOT)/rtl/pys_lpm_reclaim.sv \
+       $(ROOT)/rtl/pys_lpm_alloc_place.sv \
+       $(ROOT)/rtl/pys_lpm_alloc_head_bits.sv \
+       $(ROOT)/rtl/pys_lpm_alloc_buddy.sv \
+       $(ROOT)/rtl/pys_lpm_alloc.sv \
+       $(CURDIR)/$(TOP).sv
+
+# Assertions use rst_ni synchronously in disable iff, which Verilator reports
+# as SYNCASYNCNET although the flops only use it asynchronously.
+VFLAGS := --cc --exe --build --build-jobs $(JOBS) -j $(JOBS) \
+          -Wall -Wno-UNUSEDPARAM -Wno-SYNCASYNCNET \
+          --assert --x-assign unique --x-initial unique \
+          -DPYS_LPM_BACKDOOR \
+          -I$(ROOT)/rtl --top-module $(TOP) \
+          -CFLAGS "-O2 -std=c++17" \
+          --Mdir $(BUILD)/obj -o $(BUILD)/V$(TOP)
+
+.PHONY: all build run clean
+
+all: run
+
+build: $(BUILD)/V$(TOP)
+
+$(BUILD)/V$(TOP): $(RTL) $(CURDIR)/alloc_tb.cpp $(CURDIR)/Makefile
+	mkdir -p $(BUILD)
+	verilator $(VFLAGS) $(RTL) $(CURDIR)/alloc_tb.cpp
+
+run: build
+	@status=0; \
+	for seed in $(SEEDS); do \
+	  $(BUILD)/V$(TOP) +seed=$$seed +ops=$(OPS) +rounds=$(ROUNDS) \
+	    +verilator+rand+reset+2 +verilator+seed+$$seed || status=1; \
+	done; \
+	exit $$status
+
+clean:
+	rm -rf $(BUILD)

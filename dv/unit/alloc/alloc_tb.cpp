@@ -1,0 +1,1366 @@
+#include "Vpys_lpm_alloc_tb.h"
+#include "Vpys_lpm_alloc_tb__Dpi.h"
+#include "svdpi.h"
+#include "verilated.h"
+
+#include <algorithm>
+#include <cinttypes>
+#include <cstdarg>
+#include <cstdio>
+#include <cstdlib>
+#include <deque>
+#include <map>
+#include <random>
+#include <set>
+#include <string>
+#include <utility>
+#include <vector>
+
+// GEOMETRY
+static const unsigned kBanks = 20;
+static const unsigned kMems = 21;
+static const unsigned kResult = 20;
+static const unsigned kBankUnits = 32768;
+static const unsigned kResultPairs = 196608;
+static const unsigned kTopOrder = 15;
+static const unsigned kLookupLatency = 46;
+static const unsigned kSweepLimit = 4096;
+static const unsigned kEarlyHeadroom = 4096;
+static const unsigned kHbRows = 3328;
+static const unsigned kHbBankRows = 128;
+static const unsigned kMemBank = 0;
+static const unsigned kMemRoot = 1;
+static const unsigned kMemResult = 2;
+static const unsigned kSrcAlloc = 2;
+
+// DPI SCOPES
+static svScope g_alloc_scope = nullptr;
+static svScope g_hb_low = nullptr;
+static svScope g_hb_high = nullptr;
+
+extern "C" void pys_lpm_scope_register(const char* path, const char* kind, unsigned depth, unsigned width) {
+  (void)depth;
+  (void)width;
+  std::string name(path);
+  std::string what(kind);
+  svScope scope = svGetScopeFromName(path);
+  if (scope == nullptr) {
+    std::fprintf(stderr, "ERROR: no DPI scope named %s\n", path);
+    std::exit(1);
+  }
+  if (what == "alloc") {
+    g_alloc_scope = scope;
+  } else if (name.find("u_hb_low") != std::string::npos) {
+    g_hb_low = scope;
+  } else if (name.find("u_hb_high") != std::string::npos) {
+    g_hb_high = scope;
+  }
+}
+
+// ERRORS
+static unsigned g_errors = 0;
+static std::string g_test = "setup";
+
+static void fail(const char* fmt, ...) {
+  va_list args;
+  va_start(args, fmt);
+  std::fprintf(stderr, "ERROR [%s]: ", g_test.c_str());
+  std::vfprintf(stderr, fmt, args);
+  std::fprintf(stderr, "\n");
+  va_end(args);
+  g_errors++;
+  if (g_errors > 20) {
+    std::fprintf(stderr, "too many errors\n");
+    std::exit(1);
+  }
+}
+
+// REFERENCE MODEL OF FREE SPACE
+// Owners per unit (bank) or pair (result). Free units are also counted per
+// aligned block at every order, so the buddy state that a correct allocator
+// must hold is the set of fully free blocks whose parent is not fully free.
+enum Owner : uint8_t { kFree = 0, kAllocated = 1, kHeld = 2 };
+
+struct Space {
+  unsigned size = 0;
+  unsigned tops = 0;
+  std::vector<uint8_t> owner;
+  std::vector<uint64_t> held_since;
+  std::vector<std::vector<uint32_t>> count;
+  std::vector<long> full;
+  long free_total = 0;
+  long held_total = 0;
+
+  void reset(unsigned units) {
+    size = units;
+    tops = units >> kTopOrder;
+    owner.assign(units, kFree);
+    held_since.assign(units, 0);
+    count.assign(kTopOrder + 1, {});
+    full.assign(kTopOrder + 1, 0);
+    for (unsigned level = 0; level <= kTopOrder; level++) {
+      count[level].assign(units >> level, 1u << level);
+      full[level] = units >> level;
+    }
+    free_total = units;
+    held_total = 0;
+  }
+
+  void change(unsigned unit, bool now_free) {
+    for (unsigned level = 0; level <= kTopOrder; level++) {
+      uint32_t& c = count[level][unit >> level];
+      uint32_t whole = 1u << level;
+      if (c == whole) {
+        full[level]--;
+      }
+      c = now_free ? c + 1 : c - 1;
+      if (c == whole) {
+        full[level]++;
+      }
+    }
+    free_total += now_free ? 1 : -1;
+  }
+
+  bool block_free(unsigned addr, unsigned order) const {
+    return count[order][addr >> order] == (1u << order);
+  }
+
+  // Canonical free block: fully free, and its parent is not
+  bool canonical(unsigned addr, unsigned order) const {
+    if (addr % (1u << order) != 0 || addr + (1u << order) > size) {
+      return false;
+    }
+    if (!block_free(addr, order)) {
+      return false;
+    }
+    return order == kTopOrder || !block_free(addr & ~((2u << order) - 1), order + 1);
+  }
+
+  void collect(unsigned level, unsigned index, std::set<std::pair<unsigned, unsigned>>& out) const {
+    uint32_t c = count[level][index];
+    if (c == (1u << level)) {
+      out.insert({index << level, level});
+    } else if (c != 0 && level > 0) {
+      collect(level - 1, 2 * index, out);
+      collect(level - 1, 2 * index + 1, out);
+    }
+  }
+
+  std::set<std::pair<unsigned, unsigned>> blocks() const {
+    std::set<std::pair<unsigned, unsigned>> out;
+    for (unsigned top = 0; top < tops; top++) {
+      collect(kTopOrder, top, out);
+    }
+    return out;
+  }
+
+  // Smallest order at or above need that has a canonical free block
+  int smallest_order(unsigned need) const {
+    int best = -1;
+    for (auto& block : blocks()) {
+      if (block.second >= need && (best < 0 || (int)block.second < best)) {
+        best = block.second;
+      }
+    }
+    return best;
+  }
+};
+
+static unsigned order_for(unsigned units) {
+  unsigned order = 0;
+  while ((1u << order) < units) {
+    order++;
+  }
+  return order;
+}
+
+// DUT HARNESS
+struct AllocReq {
+  unsigned mem = kMemBank;
+  unsigned lo = 0;
+  unsigned hi = 0;
+  unsigned policy = 0;
+  unsigned size = 0;
+};
+
+struct FreeReq {
+  unsigned mem = kMemBank;
+  unsigned stage = 0;
+  unsigned addr = 0;
+  unsigned size = 0;
+  bool deferred = false;
+};
+
+struct AllocRsp {
+  bool ok = false;
+  unsigned stage = 0;
+  unsigned addr = 0;
+};
+
+struct Live {
+  unsigned memory;  // 0 to 19 banks, 20 results
+  unsigned base;    // units or pairs
+  unsigned length;  // units or pairs
+};
+
+struct Stats {
+  std::vector<unsigned> samples;
+  void add(unsigned value) { samples.push_back(value); }
+  void print(const char* name) const {
+    if (samples.empty()) {
+      std::printf("  %-34s no samples\n", name);
+      return;
+    }
+    unsigned low = *std::min_element(samples.begin(), samples.end());
+    unsigned high = *std::max_element(samples.begin(), samples.end());
+    double sum = 0;
+    for (unsigned s : samples) {
+      sum += s;
+    }
+    std::printf("  %-34s n=%zu min=%u avg=%.1f max=%u cycles\n", name, samples.size(), low, sum / samples.size(), high);
+  }
+};
+
+class Bench {
+ public:
+  Vpys_lpm_alloc_tb* dut;
+  std::mt19937_64 rng;
+  uint64_t cycle = 0;
+  double bus_ready_prob = 1.0;
+
+  // memory models
+  std::vector<std::vector<uint64_t>> bank;
+  std::vector<uint32_t> result;
+
+  // reference model
+  std::vector<Space> space;
+  std::vector<Live> live;
+
+  // drivers
+  std::deque<AllocReq> alloc_queue;
+  uint64_t alloc_presented = 0;  // first cycle the head request was valid
+  std::deque<FreeReq> free_queue;
+  struct Pending {
+    AllocReq req;
+    uint64_t accepted;
+    uint64_t presented;
+    bool predict;
+    int expect_memory;  // -1 when no block fits
+    int expect_order;
+  };
+  std::deque<Pending> outstanding;
+  std::vector<std::pair<AllocReq, AllocRsp>> answers;
+  uint64_t last_free_accept = 0;
+
+  // bus
+  bool rsp_valid_next = false;
+  bool rsp_write_next = false;
+  uint32_t rsp_data_next[32];
+  uint64_t bus_accesses = 0;
+
+  Stats alloc_latency;
+  Stats alloc_busy;
+  Stats free_immediate;
+  Stats free_deferred;
+  Stats stream_alloc_latency;
+  Stats stream_alloc_wait;
+  Stats burst_wait;
+  bool free_backpressure = false;
+
+  explicit Bench(uint64_t seed) : rng(seed) {
+    dut = new Vpys_lpm_alloc_tb;
+    bank.assign(kBanks, std::vector<uint64_t>(kBankUnits));
+    result.assign(2 * kResultPairs, 0);
+    for (auto& b : bank) {
+      for (auto& unit : b) {
+        unit = rng();
+      }
+    }
+    for (auto& entry : result) {
+      entry = rng() & 0xFFFFF;
+    }
+    reset_model();
+  }
+
+  ~Bench() {
+    dut->final();
+    delete dut;
+  }
+
+  uint64_t rand_below(uint64_t n) { return n ? rng() % n : 0; }
+  bool chance(double p) { return std::uniform_real_distribution<double>(0.0, 1.0)(rng) < p; }
+
+  void reset_model() {
+    space.assign(kMems, Space());
+    for (unsigned m = 0; m < kBanks; m++) {
+      space[m].reset(kBankUnits);
+    }
+    space[kResult].reset(kResultPairs);
+    live.clear();
+    alloc_queue.clear();
+    free_queue.clear();
+    outstanding.clear();
+    rsp_valid_next = false;
+  }
+
+  // ONE CLOCK CYCLE
+  void step() {
+    if (!alloc_queue.empty()) {
+      const AllocReq& r = alloc_queue.front();
+      if (!dut->alloc_valid_i) {
+        alloc_presented = cycle;
+      }
+      dut->alloc_valid_i = 1;
+      dut->alloc_mem_i = r.mem;
+      dut->alloc_stage_lo_i = r.lo;
+      dut->alloc_stage_hi_i = r.hi;
+      dut->alloc_policy_i = r.policy;
+      dut->alloc_size_i = r.size;
+    } else {
+      dut->alloc_valid_i = 0;
+      dut->alloc_mem_i = rand_below(4);
+      dut->alloc_size_i = rand_below(65536);
+    }
+    if (!free_queue.empty()) {
+      const FreeReq& f = free_queue.front();
+      dut->free_valid_i = 1;
+      dut->free_mem_i = f.mem;
+      dut->free_stage_i = f.stage;
+      dut->free_addr_i = f.addr;
+      dut->free_size_i = f.size;
+      dut->free_deferred_i = f.deferred;
+    } else {
+      dut->free_valid_i = 0;
+      dut->free_size_i = rand_below(65536);
+    }
+    dut->bus_req_ready_i = chance(bus_ready_prob);
+    dut->bus_rsp_valid_i = rsp_valid_next;
+    dut->bus_rsp_src_i = kSrcAlloc;
+    dut->bus_rsp_write_i = rsp_write_next;
+    for (int i = 0; i < 32; i++) {
+      dut->bus_rsp_rdata_i[i] = rsp_valid_next ? rsp_data_next[i] : (uint32_t)rng();
+    }
+    rsp_valid_next = false;
+    dut->eval();
+
+    // responses, then handshakes of this cycle
+    if (dut->rst_ni && dut->alloc_rsp_valid_o) {
+      take_response();
+    }
+    if (dut->rst_ni && dut->alloc_valid_i && dut->alloc_ready_o) {
+      accept_alloc();
+    }
+    if (dut->rst_ni && dut->free_valid_i && dut->free_ready_o) {
+      accept_free();
+    } else if (dut->rst_ni && dut->free_valid_i && dut->sweep_done_o) {
+      free_backpressure = true;
+    }
+    if (dut->rst_ni && dut->bus_req_valid_o && dut->bus_req_ready_i) {
+      bus_access();
+    }
+    if (!dut->rst_ni && (dut->alloc_ready_o || dut->free_ready_o || dut->bus_req_valid_o || dut->alloc_rsp_valid_o)) {
+      fail("a port is open during reset");
+    }
+
+    dut->clk_i = 1;
+    dut->eval();
+    cycle++;
+    dut->clk_i = 0;
+    dut->eval();
+  }
+
+  void run(unsigned cycles) {
+    for (unsigned i = 0; i < cycles; i++) {
+      step();
+    }
+  }
+
+  // RESET AND SWEEP
+  void reset(unsigned low_cycles, bool alloc_at_release) {
+    dut->rst_ni = 0;
+    dut->clk_i = 0;
+    dut->eval();
+    reset_model();
+    for (unsigned i = 0; i < low_cycles; i++) {
+      step();
+    }
+    dut->rst_ni = 1;
+    if (alloc_at_release) {
+      AllocReq r;
+      r.mem = kMemBank;
+      r.lo = 3;
+      r.hi = 9;
+      r.policy = 0;
+      r.size = 5;
+      alloc_queue.push_back(r);
+    }
+    unsigned waited = 0;
+    while (!dut->sweep_done_o) {
+      if (dut->alloc_ready_o) {
+        fail("allocation port open before the sweep is done");
+      }
+      step();
+      if (++waited > kSweepLimit + 8) {
+        fail("sweep not done within %u cycles", kSweepLimit);
+        return;
+      }
+    }
+    if (waited > kSweepLimit) {
+      fail("sweep took %u cycles", waited);
+    }
+    std::printf("  sweep done %u cycles after reset\n", waited);
+  }
+
+  // ALLOCATION CHANNEL
+  // Expected bank and order from the placement rules, on the model state
+  void predict(const AllocReq& r, int& memory, int& order) {
+    memory = -1;
+    order = -1;
+    unsigned need = r.mem == kMemResult ? (r.size + 1) / 2 : r.size;
+    if (need == 0 || need > (1u << kTopOrder) || r.mem == kMemRoot || r.mem > kMemResult) {
+      return;
+    }
+    unsigned k = order_for(need);
+    if (r.mem == kMemResult) {
+      if (space[kResult].full[k] > 0) {
+        memory = kResult;
+      }
+    } else {
+      int best = -1;
+      int early = -1;
+      for (unsigned b = r.lo; b <= r.hi && b < kBanks; b++) {
+        if (space[b].full[k] == 0) {
+          continue;
+        }
+        if (early < 0 && space[b].free_total >= kEarlyHeadroom) {
+          early = b;
+        }
+        if (best < 0 || space[b].free_total > space[best].free_total) {
+          best = b;
+        }
+      }
+      memory = (r.policy == 0 && early >= 0) ? early : best;
+    }
+    if (memory >= 0) {
+      order = space[memory].smallest_order(k);
+    }
+  }
+
+  void accept_alloc() {
+    Pending p;
+    p.req = alloc_queue.front();
+    alloc_queue.pop_front();
+    p.accepted = cycle;
+    p.presented = alloc_presented;
+    p.predict = outstanding.empty() && quiet_model();
+    if (p.predict) {
+      predict(p.req, p.expect_memory, p.expect_order);
+    }
+    outstanding.push_back(p);
+  }
+
+  bool quiet_model() const {
+    for (auto& s : space) {
+      if (s.held_total != 0) {
+        return false;
+      }
+    }
+    return free_queue.empty() && dut->idle_o;
+  }
+
+  void take_response() {
+    if (outstanding.empty()) {
+      fail("allocation response without a request");
+      return;
+    }
+    Pending p = outstanding.front();
+    outstanding.pop_front();
+    AllocRsp rsp;
+    rsp.ok = dut->alloc_rsp_ok_o;
+    rsp.stage = dut->alloc_rsp_stage_o;
+    rsp.addr = dut->alloc_rsp_addr_o;
+    answers.push_back({p.req, rsp});
+    if (p.predict && bus_ready_prob == 1.0) {
+      alloc_latency.add(cycle - p.accepted);
+    } else if (!p.predict) {
+      stream_alloc_latency.add(cycle - p.accepted);
+      stream_alloc_wait.add(cycle - p.presented);
+    }
+
+    if (p.predict) {
+      if (rsp.ok != (p.expect_memory >= 0)) {
+        fail("alloc mem %u stages %u..%u policy %u size %u: ok %u, model expects %u", p.req.mem, p.req.lo, p.req.hi,
+             p.req.policy, p.req.size, rsp.ok, p.expect_memory >= 0);
+        return;
+      }
+      if (rsp.ok && p.req.mem == kMemBank && (int)rsp.stage != p.expect_memory) {
+        fail("alloc stages %u..%u policy %u size %u: bank %u, model expects %d", p.req.lo, p.req.hi, p.req.policy,
+             p.req.size, rsp.stage, p.expect_memory);
+      }
+    }
+    if (!rsp.ok) {
+      return;
+    }
+
+    unsigned memory = p.req.mem == kMemResult ? kResult : rsp.stage;
+    unsigned need = p.req.mem == kMemResult ? (p.req.size + 1) / 2 : p.req.size;
+    unsigned base = rsp.addr;
+    if (p.req.mem == kMemResult) {
+      if (rsp.addr & 1) {
+        fail("result allocation at odd entry %u", rsp.addr);
+      }
+      base = rsp.addr / 2;
+    } else if (p.req.mem != kMemBank || memory < p.req.lo || memory > p.req.hi) {
+      fail("allocation answered ok outside its range (stage %u)", memory);
+      return;
+    }
+    Space& s = space[memory];
+    if (base + need > s.size) {
+      fail("allocation %u+%u beyond memory %u", base, need, memory);
+      return;
+    }
+    if (p.predict) {
+      int j = p.expect_order;
+      if (!s.canonical(base, j)) {
+        fail("allocation of %u at %u in memory %u is not the start of a free block of order %d", need, base, memory,
+             j);
+      }
+    }
+    for (unsigned u = base; u < base + need; u++) {
+      if (s.owner[u] == kAllocated) {
+        fail("allocation %u+%u in memory %u overlaps a live block at %u", base, need, memory, u);
+        return;
+      }
+      if (s.owner[u] == kHeld && cycle - s.held_since[u] < kLookupLatency) {
+        fail("allocation %u+%u in memory %u reuses %u only %" PRIu64 " cycles after its deferred free", base, need,
+             memory, u, cycle - s.held_since[u]);
+        return;
+      }
+    }
+    for (unsigned u = base; u < base + need; u++) {
+      if (s.owner[u] == kFree) {
+        s.change(u, false);
+      } else {
+        s.held_total--;
+      }
+      s.owner[u] = kAllocated;
+    }
+    live.push_back({memory, base, need});
+  }
+
+  // FREE CHANNEL
+  void accept_free() {
+    FreeReq f = free_queue.front();
+    free_queue.pop_front();
+    last_free_accept = cycle;
+    unsigned memory = f.mem == kMemResult ? kResult : f.stage;
+    unsigned base = f.mem == kMemResult ? f.addr / 2 : f.addr;
+    unsigned length = f.mem == kMemResult ? (f.size + 1) / 2 : f.size;
+    Space& s = space[memory];
+    for (unsigned u = base; u < base + length; u++) {
+      if (s.owner[u] != kAllocated) {
+        fail("testbench frees %u in memory %u that is not allocated", u, memory);
+      }
+      s.owner[u] = kHeld;
+      s.held_since[u] = f.deferred ? cycle : 0;
+      s.held_total++;
+    }
+  }
+
+  // Every queued free has been applied once the allocator is idle
+  void settle() {
+    for (unsigned m = 0; m < kMems; m++) {
+      Space& s = space[m];
+      if (s.held_total == 0) {
+        continue;
+      }
+      for (unsigned u = 0; u < s.size; u++) {
+        if (s.owner[u] == kHeld) {
+          s.owner[u] = kFree;
+          s.change(u, true);
+        }
+      }
+      s.held_total = 0;
+    }
+  }
+
+  void drain(unsigned limit = 2000000) {
+    unsigned waited = 0;
+    while (!alloc_queue.empty() || !free_queue.empty() || !outstanding.empty() || !dut->idle_o) {
+      step();
+      if (++waited > limit) {
+        fail("allocator not idle after %u cycles", limit);
+        return;
+      }
+    }
+    settle();
+  }
+
+  // BUS MODEL
+  void bus_access() {
+    bus_accesses++;
+    if (dut->bus_src_o != kSrcAlloc) {
+      fail("bus request with source %u", dut->bus_src_o);
+    }
+    unsigned mem = dut->bus_mem_o;
+    unsigned row = dut->bus_row_o;
+    unsigned mask = dut->bus_mask_o;
+    bool write = dut->bus_write_o;
+    std::fill(rsp_data_next, rsp_data_next + 32, 0);
+    if (mem == kMemBank) {
+      unsigned stage = dut->bus_stage_o;
+      if (stage >= kBanks || row >= kBankUnits / 16) {
+        fail("bank access out of range: stage %u row %u", stage, row);
+        return;
+      }
+      if (write) {
+        if (__builtin_popcount(mask) != 1) {
+          fail("bank write with column mask %04x", mask);
+        }
+        for (unsigned c = 0; c < 16; c++) {
+          if (!(mask >> c & 1)) {
+            continue;
+          }
+          unsigned unit = row * 16 + c;
+          check_write(stage, unit);
+          bank[stage][unit] = (uint64_t)dut->bus_wdata_o[2 * c] | ((uint64_t)dut->bus_wdata_o[2 * c + 1] << 32);
+        }
+      }
+      for (unsigned c = 0; c < 16; c++) {
+        uint64_t unit = bank[stage][row * 16 + c];
+        rsp_data_next[2 * c] = (uint32_t)unit;
+        rsp_data_next[2 * c + 1] = (uint32_t)(unit >> 32);
+      }
+    } else if (mem == kMemResult) {
+      if (row >= kResultPairs / 4) {
+        fail("result access out of range: row %u", row);
+        return;
+      }
+      if (write) {
+        unsigned pair = 0;
+        bool pair_mask = false;
+        for (unsigned q = 0; q < 4; q++) {
+          if (mask == (3u << (2 * q))) {
+            pair = q;
+            pair_mask = true;
+          }
+        }
+        if (!pair_mask) {
+          fail("result write with lane mask %04x", mask);
+        } else {
+          check_write(kResult, row * 4 + pair);
+        }
+        for (unsigned lane = 0; lane < 8; lane++) {
+          if (mask >> lane & 1) {
+            result[row * 8 + lane] = get_bits(dut->bus_wdata_o, 20 * lane, 20);
+          }
+        }
+      }
+      for (unsigned lane = 0; lane < 8; lane++) {
+        put_bits(rsp_data_next, 20 * lane, 20, result[row * 8 + lane]);
+      }
+    } else {
+      fail("bus access to memory kind %u", mem);
+      return;
+    }
+    rsp_valid_next = true;
+    rsp_write_next = write;
+  }
+
+  void check_write(unsigned memory, unsigned unit) {
+    const Space& s = space[memory];
+    if (s.owner[unit] == kAllocated) {
+      fail("allocator writes live block at %u in memory %u", unit, memory);
+    } else if (s.owner[unit] == kHeld && s.held_since[unit] != 0 && cycle - s.held_since[unit] < kLookupLatency) {
+      fail("allocator writes %u in memory %u %" PRIu64 " cycles after its deferred free", unit, memory,
+           cycle - s.held_since[unit]);
+    }
+  }
+
+  template <typename W>
+  static uint32_t get_bits(const W& words, unsigned low, unsigned count) {
+    uint64_t value = 0;
+    for (unsigned i = 0; i < count; i++) {
+      unsigned bit = low + i;
+      value |= (uint64_t)((words[bit / 32] >> (bit % 32)) & 1) << i;
+    }
+    return (uint32_t)value;
+  }
+
+  static void put_bits(uint32_t* words, unsigned low, unsigned count, uint32_t value) {
+    for (unsigned i = 0; i < count; i++) {
+      unsigned bit = low + i;
+      words[bit / 32] &= ~(1u << (bit % 32));
+      words[bit / 32] |= ((value >> i) & 1u) << (bit % 32);
+    }
+  }
+
+  // BACKDOOR
+  unsigned dut_free(unsigned memory) {
+    unsigned units = 0;
+    svSetScope(g_alloc_scope);
+    pys_lpm_alloc_free_units(memory, &units);
+    return units;
+  }
+
+  unsigned dut_held(unsigned memory) {
+    unsigned units = 0;
+    svSetScope(g_alloc_scope);
+    pys_lpm_alloc_held_units(memory, &units);
+    return units;
+  }
+
+  // Free-list record of a unit or pair, read from the memory models
+  struct Link {
+    unsigned order;
+    bool prev_valid;
+    unsigned prev;
+    bool next_valid;
+    unsigned next;
+  };
+
+  Link read_link(unsigned memory, unsigned addr) {
+    Link link;
+    if (memory == kResult) {
+      uint64_t word = (uint64_t)result[2 * addr] | ((uint64_t)result[2 * addr + 1] << 20);
+      unsigned next = word & 0x3FFFF;
+      unsigned prev = (word >> 18) & 0x3FFFF;
+      link.order = (word >> 36) & 0xF;
+      link.prev_valid = prev != 0x3FFFF;
+      link.prev = prev;
+      link.next_valid = next != 0x3FFFF;
+      link.next = next;
+    } else {
+      uint64_t word = bank[memory][addr];
+      link.next = word & 0x7FFF;
+      link.next_valid = (word >> 15) & 1;
+      link.prev = (word >> 16) & 0x7FFF;
+      link.prev_valid = (word >> 31) & 1;
+      link.order = (word >> 32) & 0xF;
+    }
+    return link;
+  }
+
+  // AUDIT
+  // Walks every free list through the memory models and compares with the
+  // model: same blocks, links both ways, head bits exactly at free heads.
+  void audit(const char* where) {
+    if (!dut->idle_o || !outstanding.empty()) {
+      fail("audit at %s while the allocator is busy", where);
+      return;
+    }
+    std::vector<std::set<unsigned>> heads(kMems);
+    for (unsigned m = 0; m < kMems; m++) {
+      const Space& s = space[m];
+      unsigned before = g_errors;
+      std::set<std::pair<unsigned, unsigned>> found;
+      for (unsigned order = 0; order <= kTopOrder; order++) {
+        svBit valid = 0;
+        unsigned addr = 0;
+        svSetScope(g_alloc_scope);
+        pys_lpm_alloc_head(m, order, &valid, &addr);
+        bool prev_valid = false;
+        unsigned prev = 0;
+        unsigned steps = 0;
+        while (valid) {
+          if (addr >= s.size || addr % (1u << order) != 0) {
+            fail("%s: memory %u order %u list holds bad address %u", where, m, order, addr);
+            break;
+          }
+          if (++steps > s.size) {
+            fail("%s: memory %u order %u list loops", where, m, order);
+            break;
+          }
+          Link link = read_link(m, addr);
+          if (link.order != order) {
+            fail("%s: memory %u block %u on list %u stores order %u", where, m, addr, order, link.order);
+          }
+          if (link.prev_valid != prev_valid || (prev_valid && link.prev != prev)) {
+            fail("%s: memory %u block %u on list %u has prev %u/%u, expected %u/%u", where, m, addr, order,
+                 link.prev_valid, link.prev, prev_valid, prev);
+          }
+          if (!found.insert({addr, order}).second) {
+            fail("%s: memory %u block %u listed twice", where, m, addr);
+            break;
+          }
+          heads[m].insert(addr);
+          prev_valid = true;
+          prev = addr;
+          valid = link.next_valid;
+          addr = link.next;
+        }
+        if (g_errors != before) {
+          break;
+        }
+      }
+      std::set<std::pair<unsigned, unsigned>> expected = s.blocks();
+      if (found != expected) {
+        for (auto& b : found) {
+          if (!expected.count(b)) {
+            fail("%s: memory %u lists free block %u order %u that the model does not have", where, m, b.first,
+                 b.second);
+            break;
+          }
+        }
+        for (auto& b : expected) {
+          if (!found.count(b)) {
+            fail("%s: memory %u misses free block %u order %u", where, m, b.first, b.second);
+            break;
+          }
+        }
+      }
+      unsigned scale = m == kResult ? 2 : 1;
+      if (dut_free(m) != scale * s.free_total) {
+        fail("%s: memory %u free count %u, model %ld", where, m, dut_free(m), scale * s.free_total);
+      }
+      if (dut_held(m) != 0 || s.held_total != 0) {
+        fail("%s: memory %u holds %u units while idle", where, m, dut_held(m));
+      }
+      long allocated = 0;
+      for (auto& l : live) {
+        if (l.memory == m) {
+          allocated += l.length;
+        }
+      }
+      if (allocated + s.free_total != (long)s.size) {
+        fail("%s: memory %u allocated %ld + free %ld is not %u", where, m, allocated, s.free_total, s.size);
+      }
+      if (m < kBanks) {
+        unsigned port = get_bits(dut->bank_free_units_o, 16 * m, 16);
+        if (port != s.free_total) {
+          fail("%s: bank_free_units_o[%u] = %u, model %ld", where, m, port, s.free_total);
+        }
+      } else if (dut->result_free_entries_o != 2 * s.free_total) {
+        fail("%s: result_free_entries_o = %u, model %ld", where, dut->result_free_entries_o, 2 * s.free_total);
+      }
+    }
+
+    // head bits, straight from the RAM
+    for (unsigned row = 0; row < kHbRows; row++) {
+      svBitVecVal low[4];
+      svBitVecVal high[4];
+      svSetScope(g_hb_low);
+      pys_lpm_ram_peek(row, low);
+      svSetScope(g_hb_high);
+      pys_lpm_ram_peek(row, high);
+      unsigned memory = row < kBanks * kHbBankRows ? row / kHbBankRows : kResult;
+      unsigned first = row < kBanks * kHbBankRows ? (row % kHbBankRows) * 256 : (row - kBanks * kHbBankRows) * 256;
+      for (unsigned bit = 0; bit < 256; bit++) {
+        bool set = bit < 128 ? (low[bit / 32] >> (bit % 32)) & 1 : (high[(bit - 128) / 32] >> (bit % 32)) & 1;
+        bool head = heads[memory].count(first + bit) != 0;
+        if (set != head) {
+          fail("%s: memory %u head bit of %u is %u, free head %u", where, memory, first + bit, set, head);
+          return;
+        }
+      }
+    }
+  }
+
+  // QUIET OPERATIONS
+  AllocRsp alloc(unsigned mem, unsigned lo, unsigned hi, unsigned policy, unsigned size) {
+    AllocReq r;
+    r.mem = mem;
+    r.lo = lo;
+    r.hi = hi;
+    r.policy = policy;
+    r.size = size;
+    size_t count = answers.size();
+    uint64_t start = cycle;
+    alloc_queue.push_back(r);
+    drain();
+    if (bus_ready_prob == 1.0) {
+      alloc_busy.add(cycle - start);
+    }
+    if (answers.size() != count + 1) {
+      fail("allocation got %zu answers", answers.size() - count);
+      return AllocRsp();
+    }
+    return answers.back().second;
+  }
+
+  void free_range(unsigned memory, unsigned base, unsigned length, bool deferred) {
+    FreeReq f;
+    f.mem = memory == kResult ? kMemResult : kMemBank;
+    f.stage = memory == kResult ? 0 : memory;
+    f.addr = memory == kResult ? 2 * base : base;
+    f.size = memory == kResult ? result_size(length) : length;
+    f.deferred = deferred;
+    uint64_t start = cycle;
+    free_queue.push_back(f);
+    drain();
+    (deferred ? free_deferred : free_immediate).add(cycle - start);
+    remove_live(memory, base, length);
+  }
+
+  // Entries for a number of pairs, sometimes odd, and within the 16-bit size
+  unsigned result_size(unsigned pairs) {
+    if (2 * pairs > 0xFFFF || chance(0.3)) {
+      return 2 * pairs - 1;
+    }
+    return 2 * pairs;
+  }
+
+  // Splits the live records around a freed range
+  void remove_live(unsigned memory, unsigned base, unsigned length) {
+    std::vector<Live> next;
+    for (auto& l : live) {
+      if (l.memory != memory || l.base + l.length <= base || base + length <= l.base) {
+        next.push_back(l);
+        continue;
+      }
+      if (l.base < base) {
+        next.push_back({memory, l.base, base - l.base});
+      }
+      if (l.base + l.length > base + length) {
+        next.push_back({memory, base + length, l.base + l.length - (base + length)});
+      }
+    }
+    live = next;
+  }
+
+  // Picks a live block, and a slice of it a third of the time
+  bool pick_free(FreeReq& f, unsigned& memory, unsigned& base, unsigned& length) {
+    if (live.empty()) {
+      return false;
+    }
+    size_t index = rand_below(live.size());
+    Live l = live[index];
+    memory = l.memory;
+    base = l.base;
+    length = l.length;
+    if (length > 1 && chance(0.33)) {
+      unsigned offset = rand_below(length);
+      unsigned span = 1 + rand_below(length - offset);
+      base += offset;
+      length = span;
+    }
+    f.mem = memory == kResult ? kMemResult : kMemBank;
+    f.stage = memory == kResult ? 0 : memory;
+    f.addr = memory == kResult ? 2 * base : base;
+    f.size = memory == kResult ? result_size(length) : length;
+    f.deferred = chance(0.5);
+    return true;
+  }
+
+  unsigned random_size(bool result) {
+    unsigned pick = rand_below(10);
+    if (pick < 4) {
+      return 1 + rand_below(result ? 16 : 4);
+    }
+    if (pick < 7) {
+      static const unsigned common[] = {1, 4, 16, 2, 64};
+      return common[rand_below(5)];
+    }
+    if (pick < 9) {
+      return 1 + rand_below(300);
+    }
+    return 1 + rand_below(5000);
+  }
+};
+
+// TESTS
+static void test_reset(Bench& tb) {
+  g_test = "reset_sweep";
+  tb.reset(5, false);
+  tb.drain();
+  tb.audit("after reset");
+}
+
+// Allocate A (units 0 to 1), B (2) and C (3), free B then A. A must not
+// merge with 2 to 3 while C is live, and C must survive the next allocation.
+static void test_finding6(Bench& tb) {
+  g_test = "finding6_buddy_order";
+  const unsigned bank = 11;
+  AllocRsp a = tb.alloc(kMemBank, bank, bank, 0, 2);
+  AllocRsp b = tb.alloc(kMemBank, bank, bank, 0, 1);
+  AllocRsp c = tb.alloc(kMemBank, bank, bank, 0, 1);
+  if (!a.ok || !b.ok || !c.ok || a.addr != 0 || b.addr != 2 || c.addr != 3) {
+    fail("setup expected A=0 B=2 C=3, got %u/%u %u/%u %u/%u", a.ok, a.addr, b.ok, b.addr, c.ok, c.addr);
+    return;
+  }
+  uint64_t marker = 0x0123456789ABCDEFull;
+  tb.bank[bank][3] = marker;
+  tb.free_range(bank, 2, 1, false);
+  tb.audit("after free B");
+  tb.free_range(bank, 0, 2, false);
+  tb.audit("after free A");
+  if (!tb.space[bank].canonical(0, 1) || !tb.space[bank].canonical(2, 0)) {
+    fail("model does not hold blocks 0 order 1 and 2 order 0");
+  }
+  AllocRsp d = tb.alloc(kMemBank, bank, bank, 0, 4);
+  if (!d.ok || d.addr < 4) {
+    fail("order-2 allocation returned %u/%u, which overlaps C", d.ok, d.addr);
+  }
+  if (tb.bank[bank][3] != marker) {
+    fail("C was overwritten");
+  }
+  tb.audit("after order-2 allocation");
+  tb.free_range(bank, 3, 1, false);
+  tb.free_range(bank, d.addr, 4, false);
+  tb.audit("after cleanup");
+  if (tb.dut_free(bank) != kBankUnits) {
+    fail("bank %u not whole again", bank);
+  }
+}
+
+static void fill_bank(Bench& tb, unsigned bank, unsigned keep_free) {
+  while (tb.space[bank].free_total > keep_free) {
+    unsigned excess = tb.space[bank].free_total - keep_free;
+    unsigned size = 1;
+    while (size * 2 <= excess && size * 2 <= 8192) {
+      size *= 2;
+    }
+    AllocRsp r = tb.alloc(kMemBank, bank, bank, 1, size);
+    if (!r.ok) {
+      fail("could not fill bank %u", bank);
+      return;
+    }
+  }
+}
+
+static void test_placement(Bench& tb) {
+  g_test = "placement_policy";
+  AllocRsp r = tb.alloc(kMemBank, 2, 6, 0, 4);
+  if (!r.ok || r.stage != 2) {
+    fail("early placement on empty banks chose %u/%u, expected bank 2", r.ok, r.stage);
+  }
+  fill_bank(tb, 2, 4095);
+  r = tb.alloc(kMemBank, 2, 6, 0, 4);
+  if (!r.ok || r.stage != 3) {
+    fail("early placement skipped to %u/%u, expected bank 3", r.ok, r.stage);
+  }
+  fill_bank(tb, 3, 1000);
+  fill_bank(tb, 4, 2000);
+  fill_bank(tb, 5, 2000);
+  fill_bank(tb, 6, 100);
+  r = tb.alloc(kMemBank, 2, 6, 0, 4);
+  if (!r.ok || r.stage != 2) {
+    fail("early placement with no headroom chose %u/%u, expected bank 2 (most free)", r.ok, r.stage);
+  }
+  fill_bank(tb, 7, 4096);
+  r = tb.alloc(kMemBank, 7, 8, 0, 4);
+  if (!r.ok || r.stage != 7) {
+    fail("early placement chose %u/%u, expected bank 7 with exactly 4096 units free", r.ok, r.stage);
+  }
+  r = tb.alloc(kMemBank, 3, 6, 1, 4);
+  if (!r.ok || r.stage != 4) {
+    fail("empty placement chose %u/%u, expected bank 4 (tie with 5 goes low)", r.ok, r.stage);
+  }
+  r = tb.alloc(kMemBank, 0, 19, 1, 4);
+  if (!r.ok || r.stage != 0) {
+    fail("empty placement over all banks chose %u/%u, expected bank 0", r.ok, r.stage);
+  }
+  r = tb.alloc(kMemBank, 2, 6, 0, 8192);
+  if (r.ok) {
+    fail("8192 units fit nowhere in banks 2 to 6 but got bank %u", r.stage);
+  }
+  r = tb.alloc(kMemBank, 2, 6, 1, 4096);
+  if (r.ok) {
+    fail("4096 units fit nowhere in banks 2 to 6 but got bank %u", r.stage);
+  }
+  r = tb.alloc(kMemBank, 9, 8, 0, 1);
+  if (r.ok) {
+    fail("empty stage range answered ok");
+  }
+  r = tb.alloc(kMemRoot, 0, 19, 0, 1);
+  if (r.ok) {
+    fail("root table request answered ok");
+  }
+  r = tb.alloc(kMemBank, 0, 19, 0, 0);
+  if (r.ok) {
+    fail("zero-size request answered ok");
+  }
+  r = tb.alloc(kMemResult, 0, 0, 0, 7);
+  if (!r.ok || (r.addr & 1)) {
+    fail("result allocation answered %u/%u", r.ok, r.addr);
+  }
+  tb.audit("after placement");
+}
+
+static void free_everything(Bench& tb) {
+  while (!tb.live.empty()) {
+    Live l = tb.live.back();
+    tb.free_range(l.memory, l.base, l.length, tb.chance(0.5));
+  }
+}
+
+static void test_exhaustion(Bench& tb) {
+  g_test = "exhaustion";
+  const unsigned bank = 7;
+  unsigned taken = 0;
+  for (;;) {
+    AllocRsp r = tb.alloc(kMemBank, bank, bank, 0, 1000);
+    if (!r.ok) {
+      break;
+    }
+    taken++;
+  }
+  if (taken != 32) {
+    fail("bank took %u arrays of 1000 units, expected 32", taken);
+  }
+  tb.audit("bank exhausted for 1000");
+  while (tb.alloc(kMemBank, bank, bank, 0, 1).ok) {
+  }
+  if (tb.space[bank].free_total != 0) {
+    fail("bank reported full with %ld units free", tb.space[bank].free_total);
+  }
+  tb.audit("bank full");
+  unsigned blocks = 0;
+  while (tb.alloc(kMemResult, 0, 0, 0, 65535).ok) {
+    blocks++;
+  }
+  if (blocks != 6) {
+    fail("result memory took %u top blocks, expected 6", blocks);
+  }
+  if (tb.alloc(kMemResult, 0, 0, 0, 1).ok) {
+    fail("full result memory answered ok");
+  }
+  tb.audit("result memory full");
+  free_everything(tb);
+  tb.audit("after freeing everything");
+}
+
+// A deferred free must not come back before the pipeline latency has passed
+static void test_deferred(Bench& tb) {
+  g_test = "deferred_reclaim";
+  const unsigned bank = 13;
+  AllocRsp x = tb.alloc(kMemBank, bank, bank, 0, 16);
+  if (!x.ok) {
+    fail("setup allocation failed");
+    return;
+  }
+  FreeReq f;
+  f.mem = kMemBank;
+  f.stage = bank;
+  f.addr = x.addr;
+  f.size = 16;
+  f.deferred = true;
+  tb.free_queue.push_back(f);
+  while (!tb.free_queue.empty()) {
+    tb.step();
+  }
+  uint64_t queued = tb.last_free_accept;
+  AllocReq again;
+  again.mem = kMemBank;
+  again.lo = bank;
+  again.hi = bank;
+  again.size = 16;
+  tb.alloc_queue.push_back(again);
+  tb.remove_live(bank, x.addr, 16);
+  uint64_t returned = 0;
+  do {
+    tb.step();
+    unsigned held = tb.dut_held(bank);
+    if (held < 16 && returned == 0) {
+      returned = tb.cycle;
+    }
+    if (tb.cycle - queued < kLookupLatency && held < 16) {
+      fail("only %u units held %" PRIu64 " cycles after the deferred free", held, tb.cycle - queued);
+    }
+  } while (!tb.dut->idle_o || !tb.outstanding.empty() || !tb.alloc_queue.empty());
+  tb.settle();
+  if (returned == 0 || returned - queued < kLookupLatency) {
+    fail("deferred free returned to the lists %" PRIu64 " cycles after it was queued", returned - queued);
+  }
+  std::printf("  deferred free back on the lists %" PRIu64 " cycles after it was queued\n", returned - queued);
+  if (tb.answers.back().second.ok && tb.answers.back().second.addr == x.addr) {
+    fail("reallocated the held block");
+  }
+  tb.audit("after deferred free");
+  AllocRsp y = tb.alloc(kMemBank, bank, bank, 0, 16);
+  if (!y.ok) {
+    fail("allocation after the deferred free failed");
+  }
+  free_everything(tb);
+  tb.audit("after deferred cleanup");
+}
+
+// Deferred frees faster than the queue drains: it fills, holds off the
+// sender and loses nothing
+static void test_queue_full(Bench& tb) {
+  g_test = "reclaim_queue_full";
+  const unsigned bank = 15;
+  const unsigned blocks = 48;
+  std::vector<unsigned> addrs;
+  for (unsigned i = 0; i < blocks; i++) {
+    AllocRsp r = tb.alloc(kMemBank, bank, bank, 0, 1 + (i % 3));
+    if (!r.ok) {
+      fail("setup allocation failed");
+      return;
+    }
+    addrs.push_back(r.addr);
+  }
+  tb.free_backpressure = false;
+  for (unsigned i = 0; i < blocks; i++) {
+    FreeReq f;
+    f.mem = kMemBank;
+    f.stage = bank;
+    f.addr = addrs[i];
+    f.size = 1 + (i % 3);
+    f.deferred = true;
+    tb.free_queue.push_back(f);
+    tb.remove_live(bank, addrs[i], f.size);
+  }
+  tb.drain();
+  if (!tb.free_backpressure) {
+    fail("the reclamation queue never held off a free");
+  }
+  tb.audit("after a full queue");
+  if (tb.dut_free(bank) != kBankUnits) {
+    fail("bank %u has %u units free, expected all", bank, tb.dut_free(bank));
+  }
+}
+
+// Back-to-back allocations are answered while earlier tails still wait
+static void test_burst(Bench& tb) {
+  g_test = "allocation_burst";
+  tb.drain();
+  size_t first = tb.stream_alloc_wait.samples.size();
+  for (unsigned i = 0; i < 4; i++) {
+    AllocReq r;
+    r.mem = i == 3 ? kMemResult : kMemBank;
+    r.lo = 16 + i;
+    r.hi = 16 + i;
+    r.size = 1 + i;
+    tb.alloc_queue.push_back(r);
+  }
+  tb.step();
+  tb.drain();
+  tb.audit("after burst");
+  for (size_t i = first; i < tb.stream_alloc_wait.samples.size(); i++) {
+    tb.burst_wait.add(tb.stream_alloc_wait.samples[i]);
+  }
+  free_everything(tb);
+  tb.audit("after burst cleanup");
+}
+
+static void test_random_quiet(Bench& tb, unsigned operations) {
+  g_test = "random_quiet";
+  for (unsigned i = 0; i < operations; i++) {
+    if (tb.live.empty() || tb.chance(0.55)) {
+      bool result = tb.chance(0.25);
+      unsigned lo = tb.rand_below(kBanks);
+      unsigned hi = std::min<unsigned>(kBanks - 1, lo + tb.rand_below(6));
+      if (tb.chance(0.2)) {
+        lo = hi = 1 + tb.rand_below(3);
+      }
+      tb.alloc(result ? kMemResult : kMemBank, lo, hi, tb.rand_below(2), tb.random_size(result));
+    } else {
+      FreeReq f;
+      unsigned memory = 0;
+      unsigned base = 0;
+      unsigned length = 0;
+      tb.pick_free(f, memory, base, length);
+      tb.free_range(memory, base, length, f.deferred);
+    }
+    tb.audit("random quiet");
+    if (g_errors) {
+      std::fprintf(stderr, "  stopped after operation %u\n", i);
+      return;
+    }
+  }
+  free_everything(tb);
+  tb.audit("random quiet cleanup");
+}
+
+// Overlapping traffic with bus backpressure and periodic audits
+static void test_random_stream(Bench& tb, unsigned rounds, bool reset_midway) {
+  g_test = reset_midway ? "reset_mid_traffic" : "random_stream";
+  tb.bus_ready_prob = 0.6;
+  for (unsigned round = 0; round < rounds; round++) {
+    unsigned cycles = 300 + tb.rand_below(1500);
+    unsigned reset_at = reset_midway ? tb.rand_below(cycles) : ~0u;
+    for (unsigned c = 0; c < cycles; c++) {
+      if (c == reset_at) {
+        tb.reset(1 + tb.rand_below(4), true);
+        tb.drain();
+        tb.audit("after reset in traffic");
+        break;
+      }
+      if (tb.alloc_queue.empty() && tb.outstanding.size() < 2 && tb.chance(0.08)) {
+        bool result = tb.chance(0.25);
+        AllocReq r;
+        r.mem = result ? kMemResult : kMemBank;
+        r.lo = tb.rand_below(kBanks);
+        r.hi = std::min<unsigned>(kBanks - 1, r.lo + tb.rand_below(8));
+        r.policy = tb.rand_below(2);
+        r.size = tb.random_size(result);
+        tb.alloc_queue.push_back(r);
+      }
+      if (tb.free_queue.empty() && tb.chance(0.06)) {
+        FreeReq f;
+        unsigned memory = 0;
+        unsigned base = 0;
+        unsigned length = 0;
+        if (tb.pick_free(f, memory, base, length)) {
+          tb.free_queue.push_back(f);
+          tb.remove_live(memory, base, length);
+        }
+      }
+      tb.step();
+    }
+    tb.drain();
+    tb.audit(reset_midway ? "reset round" : "stream round");
+    if (g_errors) {
+      return;
+    }
+  }
+  tb.bus_ready_prob = 1.0;
+  free_everything(tb);
+  tb.audit("stream cleanup");
+}
+
+int main(int argc, char** argv) {
+  Verilated::commandArgs(argc, argv);
+  uint64_t seed = 1;
+  unsigned operations = 1500;
+  unsigned rounds = 40;
+  for (int i = 1; i < argc; i++) {
+    std::string arg(argv[i]);
+    if (arg.rfind("+seed=", 0) == 0) {
+      seed = std::stoull(arg.substr(6));
+    } else if (arg.rfind("+ops=", 0) == 0) {
+      operations = std::stoul(arg.substr(5));
+    } else if (arg.rfind("+rounds=", 0) == 0) {
+      rounds = std::stoul(arg.substr(8));
+    }
+  }
+  std::printf("alloc unit test, seed %" PRIu64 "\n", seed);
+  Bench tb(seed);
+  tb.dut->rst_ni = 1;
+  tb.dut->clk_i = 0;
+  tb.dut->eval();
+  if (g_alloc_scope == nullptr || g_hb_low == nullptr || g_hb_high == nullptr) {
+    fail("backdoor scopes were not registered");
+    return 1;
+  }
+
+  test_reset(tb);
+  if (!g_errors) test_finding6(tb);
+  if (!g_errors) test_placement(tb);
+  if (!g_errors) free_everything(tb);
+  if (!g_errors) test_exhaustion(tb);
+  if (!g_errors) test_deferred(tb);
+  if (!g_errors) test_queue_full(tb);
+  if (!g_errors) test_burst(tb);
+  if (!g_errors) test_random_quiet(tb, operations);
+  if (!g_errors) test_random_stream(tb, rounds, false);
+  if (!g_errors) test_random_stream(tb, rounds / 4 + 1, true);
+
+  std::printf("latency with an always-ready bus:\n");
+  tb.alloc_latency.print("allocation request to answer");
+  tb.alloc_busy.print("allocation request to idle");
+  tb.free_immediate.print("immediate free to idle");
+  tb.free_deferred.print("deferred free to idle");
+  tb.burst_wait.print("burst of four, valid to answer");
+  std::printf("latency with bus ready 60%% of cycles, overlapping traffic:\n");
+  tb.stream_alloc_latency.print("allocation request to answer");
+  tb.stream_alloc_wait.print("allocation valid to answer");
+  std::printf("%" PRIu64 " cycles, %" PRIu64 " bus accesses\n", tb.cycle, tb.bus_accesses);
+  if (g_errors) {
+    std::printf("FAIL: %u errors\n", g_errors);
+    return 1;
+  }
+  std::printf("PASS\n");
+  return 0;
+}

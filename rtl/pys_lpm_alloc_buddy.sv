@@ -1,0 +1,814 @@
+// Buddy allocator engine for the node banks and the result memory.
+`include "pys_lpm_assert.svh"
+
+module pys_lpm_alloc_buddy
+  import pys_lpm_pkg::*;
+#(
+  localparam int unsigned NumMems = NumStages + 1,
+  localparam int unsigned MemIdxW = $clog2(NumMems),
+  localparam int unsigned NumOrders = 1 << OrderW,
+  localparam int unsigned CountW = ResultPairW + 1
+) (
+  input  logic                              clk_i,
+  input  logic                              rst_ni,
+
+  // ALLOCATION
+  input  logic                              alloc_valid_i,
+  output logic                              alloc_ready_o,
+  input  alloc_req_t                        alloc_req_i,
+  output logic                              alloc_rsp_valid_o,
+  output alloc_rsp_t                        alloc_rsp_o,
+
+  // FREES
+  input  logic                              free_valid_i,
+  output logic                              free_ready_o,
+  input  free_req_t                         free_req_i,
+
+  // UPDATE ACCESS BUS
+  output logic                              bus_req_valid_o,
+  input  logic                              bus_req_ready_i,
+  output upd_req_t                          bus_req_o,
+  input  logic                              bus_rsp_valid_i,
+  input  upd_rsp_t                          bus_rsp_i,
+
+  // STATUS
+  output logic                              sweep_done_o,
+  output logic                              quiet_o,  // no operation and no range waiting
+  output logic [NumMems-1:0][CountW-1:0]    free_count_o
+);
+
+  // Blocks are counted in units for a bank and in pairs for the result memory
+  localparam int unsigned BlockAddrW = ResultPairW;
+  localparam int unsigned CursorW = BlockAddrW + 2;
+  localparam logic [MemIdxW-1:0] ResultMem = MemIdxW'(NumStages);
+  localparam logic [OrderW-1:0] TopOrder = OrderW'(BankMaxOrder);
+  localparam int unsigned ResultTopBlocks = ResultPairs >> ResultMaxOrder;
+  localparam int unsigned InitWrites = NumStages + ResultTopBlocks;
+  localparam int unsigned InitW = $clog2(InitWrites + 1);
+  localparam int unsigned PairW = 2 * NextHopW;
+  localparam int unsigned PairsPerRow = ResultLanes / 2;
+  localparam int unsigned RangeSlots = 4;
+  localparam int unsigned RangeSlotW = $clog2(RangeSlots);
+
+  if (ResultMaxOrder != BankMaxOrder) begin : gen_order_check
+    $error("pys_lpm_alloc_buddy assumes one top order for banks and results");
+  end
+
+  // Free-list links of a block head, in block addresses
+  typedef struct packed {
+    logic [OrderW-1:0]      order;
+    logic                   prev_valid;
+    logic [BlockAddrW-1:0]  prev;
+    logic                   next_valid;
+    logic [BlockAddrW-1:0]  next;
+  } link_t;
+
+  typedef enum logic [4:0] {
+    StInit,
+    StIdle,
+    StBusReq,
+    StBusRsp,
+    StHbRead,
+    StHbModify,
+    StPlace,
+    StAllocPick,
+    StAllocPop,
+    StFreeBlock,
+    StFreeAdvance,
+    StMerge,
+    StMergeTest,
+    StMergeCheck,
+    StUnlink,
+    StUnlinkPrev,
+    StUnlinkNext,
+    StUnlinkNextWrite,
+    StUnlinkHb,
+    StUnlinkDone,
+    StPush,
+    StPushLink,
+    StPushWrite,
+    StPushHb,
+    StPushDone
+  } state_e;
+
+  typedef enum logic [1:0] {
+    HbTest,
+    HbSet,
+    HbClear
+  } hb_op_e;
+
+  // LINK FORMATS
+  function automatic logic [UnitW-1:0] bank_pack(input link_t link);
+    bank_free_head_t head;
+    head = '0;
+    head.order = link.order;
+    head.prev_valid = link.prev_valid;
+    head.prev = link.prev[UnitAddrW-1:0];
+    head.next_valid = link.next_valid;
+    head.next = link.next[UnitAddrW-1:0];
+    return head;
+  endfunction
+
+  function automatic link_t bank_unpack(input logic [UnitW-1:0] word);
+    // verilator lint_off UNUSEDSIGNAL
+    bank_free_head_t head;  // spare bits are ignored
+    // verilator lint_on UNUSEDSIGNAL
+    link_t           link;
+    head = word;
+    link.order = head.order;
+    link.prev_valid = head.prev_valid;
+    link.prev = BlockAddrW'(head.prev);
+    link.next_valid = head.next_valid;
+    link.next = BlockAddrW'(head.next);
+    return link;
+  endfunction
+
+  function automatic logic [PairW-1:0] result_pack(input link_t link);
+    result_free_head_t head;
+    head.order = link.order;
+    head.prev = link.prev_valid ? link.prev : ResultNullPair;
+    head.next = link.next_valid ? link.next : ResultNullPair;
+    return head;
+  endfunction
+
+  function automatic link_t result_unpack(input logic [PairW-1:0] word);
+    result_free_head_t head;
+    link_t             link;
+    head = word;
+    link.order = head.order;
+    link.prev_valid = (head.prev != ResultNullPair);
+    link.prev = head.prev;
+    link.next_valid = (head.next != ResultNullPair);
+    link.next = head.next;
+    return link;
+  endfunction
+
+  function automatic logic [OrderW-1:0] lowest_one(input logic [NumOrders-1:0] bits);
+    logic [OrderW-1:0] index;
+    index = '0;
+    for (int k = NumOrders - 1; k >= 0; k--) begin
+      if (bits[k]) begin
+        index = OrderW'(k);
+      end
+    end
+    return index;
+  endfunction
+
+  // FREE LISTS AND COUNTS
+  logic [NumMems-1:0][NumOrders-1:0]                 head_valid_q;
+  logic [NumMems-1:0][NumOrders-1:0][BlockAddrW-1:0] head_addr_q;
+  logic [NumMems-1:0][CountW-1:0]                    count_q;
+
+  logic                    head_write;
+  logic [OrderW-1:0]       head_write_order;
+  logic                    head_write_valid;
+  logic [BlockAddrW-1:0]   head_write_addr;
+  logic                    count_add;
+  logic                    count_sub;
+  logic [OrderW-1:0]       count_order;
+  logic                    count_pending_q;  // counts follow the lists one cycle late
+  logic                    count_up_q;
+  logic [MemIdxW-1:0]      count_mem_q;
+  logic [CountW-1:0]       count_step_q;
+
+  // SEQUENCER STATE
+  state_e                  state_q, state_d;
+  state_e                  return_q, return_d;
+  logic [MemIdxW-1:0]      mem_q, mem_d;
+  logic                    op_alloc_q, op_alloc_d;
+  logic [InitW-1:0]        init_q, init_d;
+
+  // BUS ACCESS
+  logic                    access_write_q, access_write_d;
+  logic [BlockAddrW-1:0]   access_addr_q, access_addr_d;
+  link_t                   access_link_q, access_link_d;
+  link_t                   read_link_q, read_link_d;
+  logic                    bus_rsp_take;
+  link_t                   bus_rsp_link;
+
+  // FREE-HEAD BITS
+  hb_op_e                  hb_op_q, hb_op_d;
+  logic [BlockAddrW-1:0]   hb_addr_q, hb_addr_d;
+  logic                    hb_bit_q, hb_bit_d;
+  logic                    hb_read;
+  logic                    hb_write;
+  logic                    hb_value;
+  logic                    sweep_done;
+
+  // BLOCKS IN FLIGHT
+  logic [BlockAddrW-1:0]   block_addr_q, block_addr_d;
+  logic [OrderW-1:0]       block_order_q, block_order_d;
+  logic [BlockAddrW-1:0]   unlink_addr_q, unlink_addr_d;
+  link_t                   unlink_link_q, unlink_link_d;
+
+  // ALLOCATION
+  logic [OrderW-1:0]       need_order_q, need_order_d;
+  logic [AllocSizeW-1:0]   need_q, need_d;
+  logic [BlockAddrW-1:0]   alloc_base_q, alloc_base_d;
+  logic                    place_start;
+  logic                    place_done;
+  logic                    place_ok;
+  logic [MemIdxW-1:0]      place_mem;
+  logic [OrderW-1:0]       place_order;
+  logic [AllocSizeW-1:0]   place_need;
+
+  // RANGES WAITING TO GO ON THE LISTS
+  // Allocation tails and the free in progress, worked on from the oldest
+  logic [RangeSlotW:0]                    range_count_q, range_count_d;
+  logic [RangeSlotW-1:0]                  range_head_q, range_head_d;
+  logic [RangeSlotW-1:0]                  range_tail_q, range_tail_d;
+  logic [RangeSlots-1:0][MemIdxW-1:0]     range_mem_q;
+  logic [RangeSlots-1:0][CursorW-1:0]     range_cursor_q;
+  logic [RangeSlots-1:0][CursorW-1:0]     range_left_q;
+  logic                                   range_push;
+  logic [MemIdxW-1:0]                     range_push_mem;
+  logic [CursorW-1:0]                     range_push_cursor;
+  logic [CursorW-1:0]                     range_push_left;
+  logic                                   range_advance;
+  logic [CursorW-1:0]                     range_next_cursor;
+  logic [CursorW-1:0]                     range_next_left;
+  logic                                   range_room;
+  logic                                   range_busy;
+
+  // BANK CHOICE
+  pys_lpm_alloc_place u_place (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .start_i      (place_start),
+    .req_i        (alloc_req_i),
+    .order_free_i (head_valid_q),
+    .free_count_i (count_q),
+    .done_o       (place_done),
+    .ok_o         (place_ok),
+    .mem_o        (place_mem),
+    .order_o      (place_order),
+    .need_o       (place_need)
+  );
+
+  // FREE-HEAD BITS
+  assign hb_read = (state_q == StHbRead);
+  assign hb_write = (state_q == StHbModify) && (hb_op_q != HbTest);
+
+  pys_lpm_alloc_head_bits u_head_bits (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .read_i       (hb_read),
+    .write_i      (hb_write),
+    .value_i      (hb_op_q == HbSet),
+    .mem_i        (mem_q),
+    .addr_i       (hb_addr_q),
+    .bit_o        (hb_value),
+    .sweep_done_o (sweep_done)
+  );
+
+  // BUS REQUEST
+  always_comb begin
+    bus_req_o = '0;
+    bus_req_o.src = UpdSrcAlloc;
+    bus_req_o.write = access_write_q;
+    if (mem_q == ResultMem) begin
+      bus_req_o.mem = MEM_RESULT;
+      bus_req_o.row = UpdRowW'(access_addr_q[BlockAddrW-1:2]);
+      bus_req_o.mask = UnitsPerRow'(2'b11) << {access_addr_q[1:0], 1'b0};
+      bus_req_o.wdata[PairsPerRow*PairW-1:0] = {PairsPerRow{result_pack(access_link_q)}};
+    end else begin
+      bus_req_o.mem = MEM_BANK;
+      bus_req_o.stage = StageW'(mem_q);
+      bus_req_o.row = UpdRowW'(access_addr_q[UnitAddrW-1:4]);
+      bus_req_o.mask = UnitsPerRow'(1) << access_addr_q[3:0];
+      bus_req_o.wdata = {UnitsPerRow{bank_pack(access_link_q)}};
+    end
+  end
+
+  assign bus_req_valid_o = (state_q == StBusReq);
+  assign bus_rsp_take = (state_q == StBusRsp) && bus_rsp_valid_i && (bus_rsp_i.src == UpdSrcAlloc);
+
+  always_comb begin
+    if (mem_q == ResultMem) begin
+      bus_rsp_link = result_unpack(bus_rsp_i.rdata[access_addr_q[1:0] * PairW +: PairW]);
+    end else begin
+      bus_rsp_link = bank_unpack(bus_rsp_i.rdata[access_addr_q[3:0] * UnitW +: UnitW]);
+    end
+  end
+
+  // FREE RANGE DECODE
+  logic [MemIdxW-1:0]  free_mem;
+  logic [CursorW-1:0]  free_cursor;
+  logic [CursorW-1:0]  free_left;
+  logic                free_legal;
+
+  always_comb begin
+    if (free_req_i.mem == MEM_RESULT) begin
+      free_mem = ResultMem;
+      free_cursor = CursorW'(free_req_i.addr >> 1);
+      free_left = (CursorW'(free_req_i.size) + CursorW'(1)) >> 1;
+    end else begin
+      free_mem = MemIdxW'(free_req_i.stage);
+      free_cursor = CursorW'(free_req_i.addr);
+      free_left = CursorW'(free_req_i.size);
+    end
+    free_legal = (free_req_i.size != '0)
+              && (free_req_i.mem != MEM_ROOT)
+              && (free_req_i.mem != MEM_BANK || 32'(free_req_i.stage) < NumStages);
+  end
+
+  // Largest aligned block that starts at the cursor and fits what is left
+  logic [OrderW-1:0] align_order;
+  logic [OrderW-1:0] fit_order;
+
+  always_comb begin
+    align_order = TopOrder;
+    for (int k = BankMaxOrder - 1; k >= 0; k--) begin
+      if (range_cursor_q[range_head_q][k]) begin
+        align_order = OrderW'(k);
+      end
+    end
+    fit_order = '0;
+    for (int k = 1; k <= BankMaxOrder; k++) begin
+      if ((range_left_q[range_head_q] >> k) != '0) begin
+        fit_order = OrderW'(k);
+      end
+    end
+  end
+
+  // SEQUENCER
+  logic [NumOrders-1:0] pick_mask;
+  logic [OrderW-1:0]    pick_order;
+  link_t                new_link;
+
+  always_comb begin
+    state_d = state_q;
+    return_d = return_q;
+    mem_d = mem_q;
+    op_alloc_d = op_alloc_q;
+    init_d = init_q;
+    access_write_d = access_write_q;
+    access_addr_d = access_addr_q;
+    access_link_d = access_link_q;
+    read_link_d = read_link_q;
+    hb_op_d = hb_op_q;
+    hb_addr_d = hb_addr_q;
+    hb_bit_d = hb_bit_q;
+    block_addr_d = block_addr_q;
+    block_order_d = block_order_q;
+    unlink_addr_d = unlink_addr_q;
+    unlink_link_d = unlink_link_q;
+    need_order_d = need_order_q;
+    need_d = need_q;
+    alloc_base_d = alloc_base_q;
+    range_push = 1'b0;
+    range_push_mem = free_mem;
+    range_push_cursor = free_cursor;
+    range_push_left = free_left;
+    range_advance = 1'b0;
+    range_next_cursor = range_cursor_q[range_head_q] + (CursorW'(1) << block_order_q);
+    range_next_left = range_left_q[range_head_q] - (CursorW'(1) << block_order_q);
+
+    alloc_ready_o = 1'b0;
+    alloc_rsp_valid_o = 1'b0;
+    alloc_rsp_o = '0;
+    free_ready_o = 1'b0;
+    place_start = 1'b0;
+    head_write = 1'b0;
+    head_write_order = unlink_link_q.order;
+    head_write_valid = unlink_link_q.next_valid;
+    head_write_addr = unlink_link_q.next;
+    count_add = 1'b0;
+    count_sub = 1'b0;
+    count_order = block_order_q;
+
+    pick_mask = head_valid_q[mem_q] & ({NumOrders{1'b1}} << need_order_q);
+    pick_order = lowest_one(pick_mask);
+    new_link = '0;
+
+    unique case (state_q)
+      // RESET
+      StInit: begin
+        if (32'(init_q) < InitWrites) begin
+          new_link.order = TopOrder;
+          access_write_d = 1'b1;
+          if (32'(init_q) < NumStages) begin
+            mem_d = MemIdxW'(init_q);
+            access_addr_d = '0;
+          end else begin
+            // The result memory starts as one list of top-order blocks
+            mem_d = ResultMem;
+            access_addr_d = BlockAddrW'(32'(init_q) - NumStages) << ResultMaxOrder;
+            new_link.prev_valid = (32'(init_q) != NumStages);
+            new_link.prev = access_addr_d - (BlockAddrW'(1) << ResultMaxOrder);
+            new_link.next_valid = (32'(init_q) != InitWrites - 1);
+            new_link.next = access_addr_d + (BlockAddrW'(1) << ResultMaxOrder);
+          end
+          access_link_d = new_link;
+          init_d = init_q + 1'b1;
+          return_d = StInit;
+          state_d = StBusReq;
+        end else if (sweep_done) begin
+          state_d = StIdle;
+        end
+      end
+
+      // DISPATCH
+      // An allocation needs a free slot for its tail
+      StIdle: begin
+        alloc_ready_o = range_room;
+        free_ready_o = !(alloc_valid_i && range_room) && !range_busy;
+        if (alloc_valid_i && range_room) begin
+          op_alloc_d = 1'b1;
+          place_start = 1'b1;
+          state_d = StPlace;
+        end else if (range_busy) begin
+          mem_d = range_mem_q[range_head_q];
+          op_alloc_d = 1'b0;
+          state_d = StFreeBlock;
+        end else if (free_valid_i) begin
+          range_push = free_legal;
+        end
+      end
+
+      // BUS ACCESS
+      StBusReq: begin
+        if (bus_req_ready_i) begin
+          state_d = StBusRsp;
+        end
+      end
+
+      StBusRsp: begin
+        if (bus_rsp_take) begin
+          read_link_d = bus_rsp_link;
+          state_d = return_q;
+        end
+      end
+
+      // FREE-HEAD BIT
+      StHbRead: begin
+        state_d = StHbModify;
+      end
+
+      StHbModify: begin
+        hb_bit_d = hb_value;
+        state_d = return_q;
+      end
+
+      // ALLOCATION
+      StPlace: begin
+        if (place_done) begin
+          if (place_ok) begin
+            mem_d = place_mem;
+            need_order_d = place_order;
+            need_d = place_need;
+            state_d = StAllocPick;
+          end else begin
+            alloc_rsp_valid_o = 1'b1;
+            state_d = StIdle;
+          end
+        end
+      end
+
+      StAllocPick: begin
+        alloc_base_d = head_addr_q[mem_q][pick_order];
+        block_order_d = pick_order;
+        access_write_d = 1'b0;
+        access_addr_d = head_addr_q[mem_q][pick_order];
+        return_d = StAllocPop;
+        state_d = StBusReq;
+      end
+
+      // Answer as soon as the head is read, the rest only touches free space
+      StAllocPop: begin
+        alloc_rsp_valid_o = 1'b1;
+        alloc_rsp_o.ok = 1'b1;
+        if (mem_q == ResultMem) begin
+          alloc_rsp_o.addr = AllocAddrW'({alloc_base_q, 1'b0});
+        end else begin
+          alloc_rsp_o.stage = StageW'(mem_q);
+          alloc_rsp_o.addr = AllocAddrW'(alloc_base_q);
+        end
+        range_push = (CursorW'(need_q) != (CursorW'(1) << block_order_q));
+        range_push_mem = mem_q;
+        range_push_cursor = CursorW'(alloc_base_q) + CursorW'(need_q);
+        range_push_left = (CursorW'(1) << block_order_q) - CursorW'(need_q);
+        unlink_addr_d = alloc_base_q;
+        unlink_link_d = read_link_q;
+        state_d = StUnlink;
+      end
+
+      // FREE
+      StFreeBlock: begin
+        block_addr_d = BlockAddrW'(range_cursor_q[range_head_q]);
+        block_order_d = (align_order < fit_order) ? align_order : fit_order;
+        state_d = StFreeAdvance;
+      end
+
+      StFreeAdvance: begin
+        range_advance = 1'b1;
+        state_d = StMerge;
+      end
+
+      StMerge: begin
+        if (block_order_q == TopOrder) begin
+          state_d = StPush;
+        end else begin
+          hb_op_d = HbTest;
+          hb_addr_d = block_addr_q ^ (BlockAddrW'(1) << block_order_q);
+          return_d = StMergeTest;
+          state_d = StHbRead;
+        end
+      end
+
+      StMergeTest: begin
+        if (hb_bit_q) begin
+          access_write_d = 1'b0;
+          access_addr_d = hb_addr_q;
+          return_d = StMergeCheck;
+          state_d = StBusReq;
+        end else begin
+          state_d = StPush;
+        end
+      end
+
+      // A set head bit alone is not enough, the buddy must be free at this order
+      StMergeCheck: begin
+        if (read_link_q.order == block_order_q) begin
+          unlink_addr_d = access_addr_q;
+          unlink_link_d = read_link_q;
+          state_d = StUnlink;
+        end else begin
+          state_d = StPush;
+        end
+      end
+
+      // UNLINK A FREE BLOCK
+      StUnlink: begin
+        if (unlink_link_q.prev_valid) begin
+          access_write_d = 1'b0;
+          access_addr_d = unlink_link_q.prev;
+          return_d = StUnlinkPrev;
+          state_d = StBusReq;
+        end else begin
+          head_write = 1'b1;
+          state_d = StUnlinkNext;
+        end
+      end
+
+      StUnlinkPrev: begin
+        access_write_d = 1'b1;
+        access_link_d = read_link_q;
+        access_link_d.next_valid = unlink_link_q.next_valid;
+        access_link_d.next = unlink_link_q.next;
+        return_d = StUnlinkNext;
+        state_d = StBusReq;
+      end
+
+      StUnlinkNext: begin
+        if (unlink_link_q.next_valid) begin
+          access_write_d = 1'b0;
+          access_addr_d = unlink_link_q.next;
+          return_d = StUnlinkNextWrite;
+          state_d = StBusReq;
+        end else begin
+          state_d = StUnlinkHb;
+        end
+      end
+
+      StUnlinkNextWrite: begin
+        access_write_d = 1'b1;
+        access_link_d = read_link_q;
+        access_link_d.prev_valid = unlink_link_q.prev_valid;
+        access_link_d.prev = unlink_link_q.prev;
+        return_d = StUnlinkHb;
+        state_d = StBusReq;
+      end
+
+      StUnlinkHb: begin
+        hb_op_d = HbClear;
+        hb_addr_d = unlink_addr_q;
+        return_d = StUnlinkDone;
+        state_d = StHbRead;
+      end
+
+      StUnlinkDone: begin
+        count_sub = 1'b1;
+        count_order = unlink_link_q.order;
+        if (op_alloc_q) begin
+          state_d = StIdle;
+        end else begin
+          block_addr_d = block_addr_q & ~(BlockAddrW'(1) << block_order_q);
+          block_order_d = block_order_q + 1'b1;
+          state_d = StMerge;
+        end
+      end
+
+      // PUSH A FREE BLOCK
+      StPush: begin
+        if (head_valid_q[mem_q][block_order_q]) begin
+          access_write_d = 1'b0;
+          access_addr_d = head_addr_q[mem_q][block_order_q];
+          return_d = StPushLink;
+          state_d = StBusReq;
+        end else begin
+          state_d = StPushWrite;
+        end
+      end
+
+      StPushLink: begin
+        access_write_d = 1'b1;
+        access_link_d = read_link_q;
+        access_link_d.prev_valid = 1'b1;
+        access_link_d.prev = block_addr_q;
+        return_d = StPushWrite;
+        state_d = StBusReq;
+      end
+
+      StPushWrite: begin
+        new_link.order = block_order_q;
+        new_link.next_valid = head_valid_q[mem_q][block_order_q];
+        new_link.next = head_addr_q[mem_q][block_order_q];
+        access_write_d = 1'b1;
+        access_addr_d = block_addr_q;
+        access_link_d = new_link;
+        return_d = StPushHb;
+        state_d = StBusReq;
+      end
+
+      StPushHb: begin
+        hb_op_d = HbSet;
+        hb_addr_d = block_addr_q;
+        return_d = StPushDone;
+        state_d = StHbRead;
+      end
+
+      StPushDone: begin
+        head_write = 1'b1;
+        head_write_order = block_order_q;
+        head_write_valid = 1'b1;
+        head_write_addr = block_addr_q;
+        count_add = 1'b1;
+        state_d = StIdle;
+      end
+
+      default: begin
+        state_d = StIdle;
+      end
+    endcase
+  end
+
+  // RANGE QUEUE
+  assign range_busy = (range_count_q != '0);
+  assign range_room = (32'(range_count_q) < RangeSlots);
+
+  always_comb begin
+    range_count_d = range_count_q;
+    range_head_d = range_head_q;
+    range_tail_d = range_tail_q;
+    if (range_push) begin
+      range_tail_d = range_tail_q + 1'b1;
+      range_count_d = range_count_d + 1'b1;
+    end
+    if (range_advance && range_next_left == '0) begin
+      range_head_d = range_head_q + 1'b1;
+      range_count_d = range_count_d - 1'b1;
+    end
+  end
+
+  // CONTROL STATE
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= StInit;
+      return_q <= StInit;
+      init_q <= '0;
+      range_count_q <= '0;
+      range_head_q <= '0;
+      range_tail_q <= '0;
+      op_alloc_q <= 1'b0;
+      for (int unsigned m = 0; m < NumMems; m++) begin
+        head_valid_q[m] <= '0;
+        head_valid_q[m][BankMaxOrder] <= 1'b1;
+        head_addr_q[m] <= '0;
+        count_q[m] <= (m == NumMems - 1) ? CountW'(ResultPairs) : CountW'(BankUnits);
+      end
+      count_pending_q <= 1'b0;
+    end else begin
+      state_q <= state_d;
+      return_q <= return_d;
+      init_q <= init_d;
+      range_count_q <= range_count_d;
+      range_head_q <= range_head_d;
+      range_tail_q <= range_tail_d;
+      op_alloc_q <= op_alloc_d;
+
+      if (head_write) begin
+        head_valid_q[mem_q][head_write_order] <= head_write_valid;
+        head_addr_q[mem_q][head_write_order] <= head_write_addr;
+      end
+
+      // Applied a cycle late to keep the order decode apart from the add
+      count_pending_q <= count_add || count_sub;
+      if (count_pending_q) begin
+        if (count_up_q) begin
+          count_q[count_mem_q] <= count_q[count_mem_q] + count_step_q;
+        end else begin
+          count_q[count_mem_q] <= count_q[count_mem_q] - count_step_q;
+        end
+      end
+    end
+  end
+
+  // DATAPATH
+  always_ff @(posedge clk_i) begin
+    count_up_q <= count_add;
+    count_mem_q <= mem_q;
+    count_step_q <= CountW'(1) << count_order;
+    mem_q <= mem_d;
+    access_write_q <= access_write_d;
+    access_addr_q <= access_addr_d;
+    access_link_q <= access_link_d;
+    read_link_q <= read_link_d;
+    hb_op_q <= hb_op_d;
+    hb_addr_q <= hb_addr_d;
+    hb_bit_q <= hb_bit_d;
+    block_addr_q <= block_addr_d;
+    block_order_q <= block_order_d;
+    unlink_addr_q <= unlink_addr_d;
+    unlink_link_q <= unlink_link_d;
+    need_order_q <= need_order_d;
+    need_q <= need_d;
+    alloc_base_q <= alloc_base_d;
+    if (range_push) begin
+      range_mem_q[range_tail_q] <= range_push_mem;
+      range_cursor_q[range_tail_q] <= range_push_cursor;
+      range_left_q[range_tail_q] <= range_push_left;
+    end
+    if (range_advance) begin
+      range_cursor_q[range_head_q] <= range_next_cursor;
+      range_left_q[range_head_q] <= range_next_left;
+    end
+  end
+
+  assign sweep_done_o = sweep_done && (state_q != StInit);
+
+  // The queue has already acted on deferred, and writes need no data back
+  logic unused_inputs;
+  assign unused_inputs = ^{free_req_i.deferred, bus_rsp_i.write};
+  assign quiet_o = (state_q == StIdle) && !range_busy && !count_pending_q;
+  assign free_count_o = count_q;
+
+  // TESTBENCH BACKDOOR
+`ifdef PYS_LPM_BACKDOOR
+  // Units, or pairs for the result memory, in waiting ranges and the block in progress
+  function automatic int unsigned held(input int unsigned memory);
+    int unsigned total;
+    total = 0;
+    for (int unsigned i = 0; i < RangeSlots; i++) begin
+      if (i < 32'(range_count_q) && 32'(range_mem_q[RangeSlotW'(32'(range_head_q) + i)]) == memory) begin
+        total += 32'(range_left_q[RangeSlotW'(32'(range_head_q) + i)]);
+      end
+    end
+    if (!op_alloc_q && state_q != StIdle && state_q != StInit && 32'(mem_q) == memory) begin
+      total += 32'd1 << block_order_q;
+    end
+    return total;
+  endfunction
+`endif
+
+  // ASSERTIONS
+  `PYS_ASSERT(bus_req_stable_a, bus_req_valid_o && !bus_req_ready_i |=> bus_req_valid_o && $stable(bus_req_o),
+              clk_i, rst_ni)
+  `PYS_ASSERT(bus_rsp_expected_a, bus_rsp_valid_i && bus_rsp_i.src == UpdSrcAlloc |-> state_q == StBusRsp,
+              clk_i, rst_ni)
+  `PYS_ASSERT(bus_rsp_follows_a, bus_req_valid_o && bus_req_ready_i |=> bus_rsp_take, clk_i, rst_ni)
+  `PYS_ASSERT(pick_exists_a, state_q == StAllocPick |-> pick_mask != '0, clk_i, rst_ni)
+  `PYS_ASSERT(popped_is_head_a, state_q == StAllocPop |-> !read_link_q.prev_valid
+                                 && read_link_q.order == block_order_q, clk_i, rst_ni)
+  `PYS_ASSERT(push_head_order_a, state_q == StPushLink |-> read_link_q.order == block_order_q
+                                  && !read_link_q.prev_valid, clk_i, rst_ni)
+  `PYS_ASSERT(unlink_prev_a, state_q == StUnlinkPrev |-> read_link_q.order == unlink_link_q.order
+                              && read_link_q.next_valid && read_link_q.next == unlink_addr_q, clk_i, rst_ni)
+  `PYS_ASSERT(unlink_next_a, state_q == StUnlinkNextWrite |-> read_link_q.order == unlink_link_q.order
+                              && read_link_q.prev_valid && read_link_q.prev == unlink_addr_q, clk_i, rst_ni)
+  `PYS_ASSERT(unlink_head_a, state_q == StUnlink && !unlink_link_q.prev_valid
+                              |-> head_valid_q[mem_q][unlink_link_q.order]
+                               && head_addr_q[mem_q][unlink_link_q.order] == unlink_addr_q, clk_i, rst_ni)
+  `PYS_ASSERT(set_was_clear_a, state_q == StHbModify && hb_op_q == HbSet |-> !hb_value, clk_i, rst_ni)
+  `PYS_ASSERT(clear_was_set_a, state_q == StHbModify && hb_op_q == HbClear |-> hb_value, clk_i, rst_ni)
+  `PYS_ASSERT(block_aligned_a, state_q == StPush |-> (32'(block_addr_q) & ((32'd1 << block_order_q) - 1)) == 0,
+              clk_i, rst_ni)
+  `PYS_ASSERT(count_no_wrap_a, count_pending_q && !count_up_q |-> count_q[count_mem_q] >= count_step_q, clk_i, rst_ni)
+  `PYS_ASSERT(count_spacing_a, count_add || count_sub |-> !count_pending_q, clk_i, rst_ni)
+  `PYS_ASSERT(result_free_even_a, free_valid_i && free_ready_o && free_req_i.mem == MEM_RESULT
+                                   |-> !free_req_i.addr[0], clk_i, rst_ni)
+  `PYS_ASSERT(free_in_range_a, free_valid_i && free_ready_o && free_legal
+                                |-> 32'(free_cursor) + 32'(free_left)
+                                    <= ((free_mem == ResultMem) ? ResultPairs : BankUnits), clk_i, rst_ni)
+  `PYS_ASSERT(free_bank_known_a, free_valid_i && free_ready_o && free_req_i.mem == MEM_BANK
+                                  |-> 32'(free_req_i.stage) < NumStages, clk_i, rst_ni)
+  `PYS_ASSERT(range_push_room_a, range_push |-> range_room, clk_i, rst_ni)
+  `PYS_ASSERT(range_advance_busy_a, range_advance |-> range_busy
+                                     && range_left_q[range_head_q] >= (CursorW'(1) << block_order_q), clk_i, rst_ni)
+  `PYS_ASSERT(alloc_rsp_known_a, alloc_rsp_valid_o |-> !$isunknown(alloc_rsp_o), clk_i, rst_ni)
+  `PYS_ASSERT(state_known_a, !$isunknown(state_q), clk_i, rst_ni)
+  `PYS_COVER(range_full_c, state_q == StIdle && !range_room, clk_i, rst_ni)
+  `PYS_COVER(alloc_refused_c, alloc_rsp_valid_o && !alloc_rsp_o.ok, clk_i, rst_ni)
+  `PYS_COVER(merge_refused_c, state_q == StMergeCheck && read_link_q.order != block_order_q, clk_i, rst_ni)
+
+endmodule
