@@ -212,12 +212,12 @@ Each node bank, the root table and the result memory has a lookup port and an up
 Update access bus
 ~~~~~~~~~~~~~~~~~
 
-The update engine, the array copier and the allocator reach the memories through one shared bus of ``upd_req_t`` requests, tagged by source. The bus arbiter picks among the waiting sources in round-robin order and passes the request to its target. A request taken in cycle t is performed in cycle t and answered in cycle t+1 by one ``upd_rsp_t``, with the row data for a read. A write's answer means it has been performed.
+The update engine, the array copier and the allocator reach the memories through one shared bus of ``upd_req_t`` requests, tagged by source. The bus arbiter picks in round-robin order among the waiting sources whose target memory is ready in that cycle, so a source waiting for a busy bank never holds up an access to another memory. Nothing is taken in reset or in the first cycle after it. A request taken in cycle t is performed in cycle t and answered in cycle t+1 by one ``upd_rsp_t``, with the row data for a read. A write's answer means it has been performed.
 
 Allocator
 ~~~~~~~~~
 
-An ``alloc_req_t`` asks for ``size`` units in one bank of the range ``stage_lo`` to ``stage_hi``, or for ``size`` entries in the result memory. The allocator chooses the bank by the policy, takes the smallest power-of-two block that holds the request, returns the unused tail to the free lists at once, and answers with one ``alloc_rsp_t`` in request order. ``ok`` is clear when no bank in the range has a large enough block. Result memory requests are rounded up to pairs.
+An ``alloc_req_t`` asks for ``size`` units in one bank of the range ``stage_lo`` to ``stage_hi``, or for ``size`` entries in the result memory. The allocator chooses the bank by the policy, takes the smallest power-of-two block that holds the request and answers with one ``alloc_rsp_t``, in request order. The unused tail goes back to the free lists in the background. ``ok`` is clear when no bank in the range has a large enough block. Because a tail still on its way back is neither free nor allocated, a refusal is final only when the allocator was idle at the request, which is why the engine waits for idle before its one retry. Result memory requests are rounded up to pairs.
 
 A ``free_req_t`` returns a range that was allocated earlier, or a slice of one, which the allocator splits into aligned power-of-two blocks and merges with free buddies. A deferred free is held in the reclamation queue for at least the pipeline latency after it was queued, so the engine queues a block only once the commit that unlinked it has been performed. A free that is not deferred, for blocks that were never published, goes straight back. A full queue holds off ``free_req`` and never drops a block.
 
@@ -230,3 +230,15 @@ Commands and completions
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
 The command intake turns AXI4-Stream beats into ``cmd_t`` records, with the malformed flag set where the interface says so, and queues them for the engine. The engine answers each command with one ``cpl_t`` into the completion queue, which drives the completion port.
+
+Unit sections
+-------------
+
+Each unit has its own section:
+
+- ``lookup_pipeline.rst``: intake, root select, walk stages, best-match finish and result stage.
+- ``memories.rst``: node banks, root table, result memory, update access bus and array copier.
+- ``allocator.rst``: buddy allocators, placement and the reclamation queue.
+- ``update_engine.rst``: the update algorithm for every case, publication and failure handling.
+- ``command_path.rst``: command intake, completion queue and the APB4 port.
+- ``publication_model.rst``: the Murphi models of update publication and what they settled.
