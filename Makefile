@@ -7,7 +7,7 @@ YOSYS ?= yosys
 
 UNIT_TESTS := lookup copy alloc cmd
 
-.PHONY: all lint test test-unit test-top elab model synth clean
+.PHONY: all lint test test-unit test-top elab formal model synth clean
 
 all: lint elab test
 
@@ -32,6 +32,9 @@ test-top:
 elab:
 	mkdir -p $(BUILD)
 	PYS_LPM_FILELIST=$(FILELIST) PYS_LPM_TOP=$(TOP) $(YOSYS) -l $(BUILD)/elab.log -c syn/elab.tcl
+
+formal:
+	$(MAKE) -C formal BUILD=$(BUILD)/formal run
 
 model:
 	$(MAKE) -C model BUILD=$(BUILD)/model run

@@ -1,0 +1,179 @@
+Formal proofs
+=============
+
+We prove the queueing and handshake rules of six units with SymbiYosys, at small sizes, on top of the unit tests. Each unit is instantiated in a wrapper (``formal/pys_lpm_<unit>_props.sv``) that holds the properties as immediate assertions in clocked blocks, together with a small reference model of the unit's level and a scoreboard where ordering matters. The RTL is read unchanged with ``read_slang``, and ``SYNTHESIS`` is defined so that its own concurrent assertions drop out, because Yosys cannot check implications.
+
+``make formal`` runs every proof through ``make -C formal run`` and prints one line per proof with its result, scope and run time. A proof counts as passed only on PASS, so a failed, undecided, timed out or erroring proof fails the target.
+
+Method
+------
+
+Every wrapper starts the unit in reset for one cycle and keeps reset released after that. The inputs are otherwise free, and no handshake rule is assumed on them, so the properties hold for any driver, including one that drops valid or changes data while it waits. The one exception is the release bound of the reclamation queue, which needs its output to be ready in every cycle from a freely chosen cycle on.
+
+Ordering and loss are checked with one tracked element. A free input picks one accepted element at an arbitrary time, the wrapper stores it and counts the elements ahead of it, and when that count reaches zero the next element to leave must equal the stored one. The other elements carry free data, so a lost, duplicated or reordered element leads to a mismatch for some choice of the tracked one. Only the first pick after reset is tracked, which is enough because the pick time is free.
+
+Unbounded proofs use ``abc pdr``, or k-induction with ``smtbmc yices`` where the state is too wide for PDR. The reclamation queue needs a search past its 47-cycle holding time, and PDR did not converge on it within two minutes, so it is bounded with ``abc bmc3``.
+
+Results
+-------
+
+The figures below were produced by ``make formal``. A bounded proof states the number of cycles searched from reset.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 32 14 24 12
+
+   * - Unit
+     - Size
+     - Engine
+     - Result
+     - Time
+   * - ``pys_lpm_fifo``
+     - ``Width`` 8, ``Depth`` 8
+     - abc pdr
+     - Proved, unbounded
+     - 18 s
+   * - ``pys_lpm_upd_arb``
+     - Full size (3 masters, 20 banks), data narrowed
+     - abc pdr
+     - Proved, unbounded
+     - 14 s
+   * - ``pys_lpm_reclaim``
+     - ``Depth`` 2, payload narrowed
+     - abc bmc3
+     - Passed, bounded to 64 cycles
+     - 25 s
+   * - ``pys_lpm_cmd_in``
+     - ``QueueDepth`` 4
+     - abc pdr
+     - Proved, unbounded
+     - 25 s
+   * - ``pys_lpm_node_bank``
+     - Full ports, RAM model of 4 rows
+     - smtbmc yices, k-induction depth 4
+     - Proved, unbounded
+     - 1 s
+   * - ``pys_lpm_root_table``
+     - Full ports and valid flops, RAM model of 4 rows
+     - smtbmc yices, k-induction depth 4
+     - Proved, unbounded
+     - 16 s
+
+Every proof was also run against a copy of its unit with one planted fault (for example a skipped round-robin step, a read pointer that jumps, or a holding time one cycle short), and each fault was reported as a failed assertion.
+
+Properties
+----------
+
+The concurrent SVA column names the ``PYS_ASSERT`` in the unit that checks the same rule in Verilator. "None" marks a rule that simulation does not check yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 48 26
+
+   * - Assertion
+     - Rule
+     - Concurrent SVA
+   * - ``fifo.level_matches_a``
+     - ``level_o`` equals pushes minus pops since reset
+     - None
+   * - ``fifo.level_in_range_a``
+     - ``level_o`` never exceeds ``Depth``
+     - ``level_in_range_a``
+   * - ``fifo.no_push_when_full_a``
+     - ``push_ready_o`` is low when full
+     - ``no_push_when_full_a``
+   * - ``fifo.no_pop_when_empty_a``
+     - ``pop_valid_o`` is low when empty
+     - ``no_pop_when_empty_a``
+   * - ``fifo.tracked_in_order_a``
+     - Every element pushed leaves exactly once, in order, with its data
+     - None
+   * - ``upd_arb.one_grant_a``
+     - At most one ``req_ready_o`` bit is set
+     - ``one_grant_a``
+   * - ``upd_arb.one_target_a``
+     - At most one target valid is set
+     - ``one_target_a``
+   * - ``upd_arb.ready_rule_a``
+     - A master's ready is set only with its valid and its target's ready
+     - ``ready_rule_a``
+   * - ``upd_arb.bank_valid_a``, ``root_valid_a``, ``result_valid_a``
+     - The target valid goes to the memory and stage of the taken request
+     - None (``bank_ready_a``, ``root_ready_a`` and ``result_ready_a`` check only the ready)
+   * - ``upd_arb.fields_routed_a``
+     - Write flag, row, mask and write data are those of the taken request
+     - None
+   * - ``upd_arb.answer_next_a``
+     - ``rsp_valid_o`` is set in exactly the cycle after a take, for that master only
+     - ``answer_next_a``, ``answer_only_a``
+   * - ``upd_arb.answer_fields_a``
+     - The answer carries the master's source, the write flag and the target's read data
+     - None
+   * - ``upd_arb.served_in_time_a``
+     - A master whose target is ready in every cycle is served within 3 cycles
+     - None (``rr_turn_a`` checks one step of the rotation)
+   * - ``reclaim.tracked_same_a``
+     - Every free leaves exactly once, deferred frees in order, with their data
+     - None
+   * - ``reclaim.deferred_ripe_a``
+     - A deferred free leaves no earlier than 47 cycles after it was taken
+     - None
+   * - ``reclaim.level_range_a``
+     - The queue holds at most ``Depth`` deferred frees
+     - ``level_range_a``
+   * - ``reclaim.ready_when_full_a``
+     - ``free_ready_o`` is low for a deferred free when the queue is full
+     - ``no_overflow_a``
+   * - ``reclaim.ready_when_slot_full_a``
+     - ``free_ready_o`` is low for an immediate free when the slot is full
+     - None
+   * - ``reclaim.empty_a``
+     - ``empty_o`` is set exactly when no free is held
+     - None
+   * - ``reclaim.released_in_time_a``
+     - Once the output is ready in every cycle, a free leaves within 51 cycles of its push or of that point, whichever is later (47 plus two per queue entry)
+     - None
+   * - ``cmd_in.tready_needs_enable_a``
+     - ``s_axis_cmd_tready_o`` is low while ``enable_i`` is low
+     - ``tready_needs_enable_a``
+   * - ``cmd_in.one_record_per_last_a``
+     - ``level_o`` equals TLAST beats taken minus records popped
+     - None
+   * - ``cmd_in.tracked_in_order_a``
+     - The records leave in TLAST order, each with the header fields of its first beat
+     - None
+   * - ``node_bank.ready_when_idle_a``, ``root_table.ready_when_idle_a``
+     - ``up_ready_o`` equals ``!lk_valid_i``
+     - None (``one_port_a`` checks only that both ports are never served together)
+   * - ``node_bank.write_columns_a``
+     - A taken write enables exactly the columns in its mask, with write enable, row and column data, in that cycle
+     - ``write_one_cycle_a`` checks the column enables only
+   * - ``node_bank.lookup_reads_a``, ``root_table.lookup_reads_a``
+     - A lookup reads every column, or the entry, at its own row without writing
+     - None
+   * - ``root_table.write_entry_a``
+     - A taken write writes its entry and data in that cycle
+     - None
+   * - ``root_table.write_sets_valid_a``
+     - The valid flop of a written entry is set in the next cycle
+     - ``write_sets_valid_a``
+
+The wrappers also hold helper assertions (``tracked_inside_a``, ``tracked_slot_a``) that keep the tracked element inside the queue. They carry no design rule and need no SVA.
+
+Reductions
+----------
+
+We reduced some widths and sizes to keep each proof within two minutes:
+
+- The arbiter proof takes write and read data free in their low 4 bits and zero above. Every data bit passes through the same mux, and with full widths PDR had not finished after 10 minutes.
+- The reclamation queue proof runs at ``Depth`` 2, with only the low 2 address bits and the deferred flag free. ``LookupLatency`` stays at 46, because it comes from the package.
+- The memory wrappers are built over ``formal/pys_lpm_ram_sp_model.sv``, which replaces ``pys_lpm_ram_sp`` with a RAM of four rows aliased on the low address bits. The properties read the RAM ports of the wrapper directly, so the array contents do not matter.
+
+Not proved
+----------
+
+- The reclamation queue is bounded to 64 cycles. The release bound is therefore checked only for a free taken in about the first 10 cycles after reset, and the timer never wraps in the search. An unbounded proof needs an invariant that ties each stamp to the free-running timer, which PDR did not find within two minutes.
+- Reset is applied only at the start. Reset under traffic is left to the unit tests.
+- The command intake proof checks the header fields of each record and not the decoded prefix, the malformed flag or the length checks, which the unit tests compare against the model.
+- The memory wrappers are not checked for read data, and the result memory is not covered.
+- The handshake assumptions of ``pys_lpm_cmd_in`` are not used, because no property needs them.

@@ -1,0 +1,31 @@
+BUILD ?= $(CURDIR)/../build/formal
+SBY ?= sby
+
+# Each entry is the proof file and its task.
+PROOFS := fifo:prove upd_arb:prove reclaim:bmc cmd_in:prove node_bank:prove root_table:prove
+
+.PHONY: run clean
+
+# A proof passes only on PASS. FAIL, UNKNOWN, TIMEOUT and ERROR all fail the run.
+run:
+	@mkdir -p $(BUILD)
+	@failed=0; \
+	for proof in $(PROOFS); do \
+	  name=$${proof%%:*}; task=$${proof##*:}; dir=$(BUILD)/$${name}_$$task; \
+	  start=$$(date +%s); \
+	  $(SBY) -f -d $$dir $$name.sby $$task > $$dir.log 2>&1; \
+	  seconds=$$(( $$(date +%s) - start )); \
+	  status=$$(cut -d' ' -f1 $$dir/status 2>/dev/null); \
+	  status=$${status:-ERROR}; \
+	  if grep -q '^mode bmc' $$dir/config.sby 2>/dev/null; then \
+	    scope="bounded to depth $$(awk '$$1 == "depth" {print $$2}' $$dir/config.sby)"; \
+	  else \
+	    scope="unbounded"; \
+	  fi; \
+	  printf '%-12s %-6s %-7s %-22s %4ss\n' $$name $$task $$status "$$scope" $$seconds; \
+	  if [ "$$status" != PASS ]; then failed=1; fi; \
+	done; \
+	exit $$failed
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,17 @@
+[tasks]
+prove
+
+[options]
+mode prove
+
+[engines]
+abc pdr
+
+[script]
+read_slang -DSYNTHESIS --top pys_lpm_fifo_props pys_lpm_assert.svh pys_lpm_fifo.sv pys_lpm_fifo_props.sv
+prep -top pys_lpm_fifo_props
+
+[files]
+../rtl/pys_lpm_assert.svh
+../rtl/pys_lpm_fifo.sv
+pys_lpm_fifo_props.sv

@@ -1,0 +1,18 @@
+[tasks]
+prove
+
+[options]
+mode prove
+
+[engines]
+abc pdr
+
+[script]
+read_slang -DSYNTHESIS --top pys_lpm_upd_arb_props pys_lpm_pkg.sv pys_lpm_assert.svh pys_lpm_upd_arb.sv pys_lpm_upd_arb_props.sv
+prep -top pys_lpm_upd_arb_props
+
+[files]
+../rtl/pys_lpm_pkg.sv
+../rtl/pys_lpm_assert.svh
+../rtl/pys_lpm_upd_arb.sv
+pys_lpm_upd_arb_props.sv

@@ -54,6 +54,7 @@ make lint elab test
 | `make lint` | Verilator `-Wall` and slang on the shipped build |
 | `make elab` | Yosys reads the whole design and checks for latches, loops, undriven and multiply driven nets |
 | `make test` | unit testbenches, then the top-level tests of `dv/tests/test_list.txt` |
+| `make formal` | SymbiYosys proofs of the FIFO, bus arbiter, reclamation queue, command intake and memory ports |
 | `make model` | Murphi models with rumur (outside CI, needs the Debian package `rumur`) |
 | `make synth` | ASAP7 synthesis and timing through the OpenROAD flow (outside CI, needs `FLOW_HOME`) |
 
