@@ -46,7 +46,7 @@ Paysandu-LPM is a longest-prefix-match route lookup block for IPv4 and IPv6 unic
 The test command is:
 
 ```
-make lint elab test
+make lint elab test formal
 ```
 
 | Target | What it runs |
