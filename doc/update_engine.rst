@@ -1,0 +1,301 @@
+Update engine
+=============
+
+The update engine applies one route command at a time. It walks the table through the update access bus, decides what has to change, takes the blocks it needs from the allocator, builds every new node and array in those blocks, waits until all of them are written, and publishes the change with one write to the anchor. The blocks that the commit unlinks go to the reclamation queue and the completion carries the new table version. A lookup therefore sees the table before the command or after it, never a mix.
+
+The engine is ``pys_lpm_upd_engine``. It holds the control and the registers and instantiates the units below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Module
+     - Job
+   * - ``pys_lpm_upd_node_info``
+     - Facts about one node around the command's prefix position and child index: presence, ranks, counts and bases per child code
+   * - ``pys_lpm_upd_plan``
+     - The case decision from the root entry, a node or a leaf, registered as a plan
+   * - ``pys_lpm_upd_split``
+     - Comparison of a stored leaf with the new prefix and layout of the node where they part
+   * - ``pys_lpm_upd_list_conv``
+     - A full list node turned into a bitmap node over the same child arrays
+   * - ``pys_lpm_upd_node_edit``
+     - A list or bitmap node with one entry changed and new array bases
+   * - ``pys_lpm_upd_build``
+     - The data of every build write, copy request and commit write
+   * - ``pys_lpm_upd_pkg``
+     - The plan, walk and fact records and the request helpers shared by these modules
+
+Ports
+-----
+
+Every channel is a valid and ready handshake in which a request holds its value until it is taken. The structs are those of ``pys_lpm_pkg``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 10 56
+
+   * - Port
+     - Dir
+     - Meaning
+   * - ``cmd_valid_i``, ``cmd_ready_o``, ``cmd_i``
+     - in/out
+     - Decoded command (``cmd_t``). Ready only while the engine is idle, and low in reset and in the first cycle after it.
+   * - ``cpl_valid_o``, ``cpl_ready_i``, ``cpl_o``
+     - out/in
+     - Completion (``cpl_t``), one per command in command order. A full completion queue holds the engine.
+   * - ``bus_req_valid_o``, ``bus_req_ready_i``, ``bus_req_o``
+     - out/in
+     - Update access bus request with source ``UpdSrcEngine``
+   * - ``bus_rsp_valid_i``, ``bus_rsp_i``
+     - in
+     - Bus answer, one cycle after the request was taken. Answers with another source are ignored.
+   * - ``alloc_valid_o``, ``alloc_ready_i``, ``alloc_req_o``
+     - out/in
+     - Allocation request (``alloc_req_t``). At most one is outstanding.
+   * - ``alloc_rsp_valid_i``, ``alloc_rsp_i``
+     - in
+     - Allocation answer (``alloc_rsp_t``)
+   * - ``free_valid_o``, ``free_ready_i``, ``free_req_o``
+     - out/in
+     - Free request (``free_req_t``), deferred for blocks unlinked by a commit
+   * - ``alloc_idle_i``
+     - in
+     - The allocator has nothing pending and its reclamation queue is empty
+   * - ``copy_valid_o``, ``copy_ready_i``, ``copy_req_o``
+     - out/in
+     - Array copy request (``copy_req_t``)
+   * - ``copy_done_i``
+     - in
+     - Pulse when every write of a copy has been performed
+   * - ``version_o``
+     - out
+     - Table version, the number of commits since reset
+   * - ``busy_o``
+     - out
+     - A command, a completion or a free is in progress
+   * - ``commit_o``
+     - out
+     - Pulse in the cycle in which a commit write is taken by the bus
+   * - ``cpl_event_o``
+     - out
+     - Pulse in the cycle in which a completion is taken, with its status on ``cpl_o``
+   * - ``stall_o``
+     - out
+     - A bus request waits because the lookups use its memory
+
+Command flow
+------------
+
+A command goes through these phases. Only the walk and the commit touch live memory, and the walk only reads it.
+
+#. Take the command. A malformed command completes at once with status malformed.
+#. Read the root entry of {family, VRF}. A /0 command is decided here. Otherwise follow the root pointer chosen by key bit 0.
+#. Read each node on the key's path. A node arrives in one cycle, its facts are registered in the next and the decision is taken in the third. The path buffer keeps the pointer of the node at each level and whether it holds a single entry, and the engine keeps the current node and its parent in full.
+#. Register the plan: the case, the status, up to three array edits (an array that gains an element, an array of a converted node, an array that loses an element), the chain length of a split and the blocks to free after the commit.
+#. Take every block from the allocator, one request at a time. A stage range may start after the stage of the block taken just before, which is how a chain of new nodes is placed top down.
+#. Build. Chain nodes, the leaf and result arrays of a split node and single elements are written directly on the bus, back to back. Arrays with existing elements go to the copier with one element inserted or removed.
+#. Fence. The commit waits until every build write has been answered and every copy has signalled done.
+#. Commit with one write to the anchor, no sooner than 46 cycles after the previous commit write was taken. The version increments in the next cycle.
+#. Push the completion with the new version and free the unlinked blocks, deferred. The next command is taken when both are done.
+
+A command that writes nothing (not-found, malformed, no-memory) skips the allocation, build and commit phases and completes with the current version.
+
+Anchor and copy-on-write
+------------------------
+
+The anchor is the highest node whose contents change. It is overwritten in place by exactly one bus write, which is the commit: one node row with the column mask of the node, one root entry, or one result lane. Every other change is built in newly allocated blocks that no lookup can reach until the commit, so the build order does not matter. Arrays with existing elements are never edited in place. They are copied to a new block with the edit applied, and the anchor's base moves to the copy.
+
+Because the anchor is rewritten by a single write that touches all of its columns in one cycle, a lookup reads either the old anchor with the old arrays or the new anchor with the new arrays. The old arrays stay intact until one pipeline latency after the commit, when the reclamation queue frees them.
+
+Update cases
+------------
+
+The walk descends from the root pointer. At a node of level L, a prefix of length p <= 8L+8 is internal to the node at position ``prefix_pos(key_byte(L), p-8L-1)``. Otherwise the walk follows the child at index ``key_byte(L)``. A leaf ends the walk and is compared whole.
+
+.. list-table:: Inserts
+   :header-rows: 1
+   :widths: 22 48 14 16
+
+   * - Case
+     - Change
+     - Anchor
+     - Status
+   * - /0 route
+     - Root entry with the /0 flag and next hop set
+     - Root entry
+     - inserted or replaced
+   * - Empty root pointer
+     - Standalone leaf holding the whole prefix
+     - Root entry
+     - inserted
+   * - Internal prefix present
+     - Its result entry rewritten with the new next hop
+     - Result lane
+     - replaced
+   * - Internal prefix absent, node has room
+     - New result array with the next hop inserted at its rank. The node gets the bit or list entry and the new result base.
+     - Node
+     - inserted
+   * - Child slot empty, node has room
+     - New leaf inserted in the node's leaf array for that quarter (a copy). The node gets the leaf code and the new base.
+     - Node
+     - inserted
+   * - New entry, list node full
+     - The list becomes a bitmap node B with the new prefix or leaf. B is inserted in the parent's bitmap array and the list leaves the parent's list array, both copied.
+     - Parent, or root entry at level 0
+     - inserted
+   * - Leaf with the same prefix
+     - The leaf rewritten with the new next hop
+     - Leaf
+     - replaced
+   * - Leaf with another prefix
+     - A chain of new list nodes, one per level, down to the level where the two prefixes part. The old leaf leaves the node's leaf array and the top of the chain enters its list array, both copied.
+     - Node, or root entry under a root pointer
+     - inserted
+
+A node has room when it is a bitmap node or a list with fewer than 16 entries.
+
+.. list-table:: Deletes
+   :header-rows: 1
+   :widths: 22 48 14 16
+
+   * - Case
+     - Change
+     - Anchor
+     - Status
+   * - /0 route present
+     - Root entry with the /0 flag and next hop cleared
+     - Root entry
+     - deleted
+   * - Internal prefix, node keeps other entries
+     - New result array without it, or none when it was the last prefix. The node loses the bit or list entry.
+     - Node
+     - deleted
+   * - Leaf, node keeps other entries
+     - New leaf array without it, or none when it was the last leaf in the array
+     - Node
+     - deleted
+   * - Leaf under a root pointer
+     - Root pointer set to none
+     - Root entry
+     - deleted
+   * - Node empties
+     - The child on the path is removed from the deepest node above it that keeps other entries. When every node on the path empties, the root pointer is set to none.
+     - That node, or root entry
+     - deleted
+   * - Prefix absent
+     - Nothing
+     - None
+     - not-found
+
+When the element to remove sits at either end of a node array, the shorter array is a slice of the old block, so no block is taken and nothing is copied. The anchor's base moves to the slice and only the removed element is freed. A result array shrinks the same way when the last entry is removed. Because result blocks are counted in pairs, that entry is freed only when it had a pair of its own, and otherwise stays with the array until the whole array is freed. A removal from the middle of an array takes a new block and a copy. This applies to every array that loses an element, including the parent's list array in a conversion and the node's leaf array in a split, and it lets most deletes run without any allocation.
+
+In the emptied case the engine finds the anchor level from the single-entry flags of the path buffer, reads that node again and plans the removal of its child at the key byte of its level.
+
+Conversion of a full list
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The bitmap node B takes the list's prefixes, child codes, stages and result base. The per-quarter bases of B point into the list's existing arrays, at the first element of the quarter, because each per-code array is sorted by index and so each quarter is a contiguous slice. No child is copied. The new prefix or leaf is then added to B like any other insert: a new result array, or a new leaf array for the quarter of the new child, copied from the slice with the leaf inserted. The replaced result array or leaf slice is freed deferred, and later replacements of other quarters free their own slices.
+
+Under a parent node, B is placed in the parent's bitmap array in the parent's internal stage. At level 0, B is a standalone block placed early in stages 0 to the level-0 limit, and never at or after a stage that holds the list's children.
+
+Split of a leaf
+~~~~~~~~~~~~~~~
+
+Let Q be the stored leaf and P the new prefix, and let m be the smallest of the two lengths and the index of the first bit in which they differ. The chain runs from the level below the node (level 0 under a root pointer) to the split level ``max(start, (m-1) >> 3)``. Every node above the split level holds one list child at the shared key byte. At the split level each of Q and P is an internal prefix when its length is at most 8l+8 and a leaf child at its key byte otherwise. The two never collide there. Internal prefixes get a result array of one or two entries in position order, and leaf children a leaf array of one or two leaves in index order. Both arrays are written by one bus write each, because an allocation of two entries or of up to eight units never straddles a row.
+
+Placement
+---------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 20 35
+
+   * - Block
+     - Policy
+     - Stages
+   * - A node's first leaf array
+     - ``PLACE_EMPTY``
+     - node stage + 1 to 19
+   * - A node's first list or bitmap array
+     - ``PLACE_EARLY``
+     - node stage + 1 to limit(child level)
+   * - Copied array, or an array of a group that already has children
+     - exact
+     - the group's stage
+   * - Standalone leaf under a root pointer
+     - ``PLACE_EMPTY``
+     - 0 to 19
+   * - Standalone level-0 node of a split
+     - ``PLACE_EARLY``
+     - 0 to limit(0)
+   * - Chain node at level l
+     - ``PLACE_EARLY``
+     - stage of the node above + 1 to limit(l)
+   * - Leaf array of the split node
+     - ``PLACE_EMPTY``
+     - split node stage + 1 to 19
+   * - Result arrays
+     - result memory
+     - none
+
+The limit of level l is 16 + l for IPv4 and l + 4 for IPv6, capped at 19. A leaf array and the list and bitmap arrays of a node use two stages, kept while the group has children. Deletes set ``reserve_ok`` in their requests.
+
+Publication rules
+-----------------
+
+- Fence. The commit write is issued only when no build write is waiting for its answer and no copy is waiting for its done pulse. Build writes and copies may otherwise be in flight together, in any order.
+- Single write. The commit is one bus request. A node commit carries the node's column mask, so its columns are written in one cycle.
+- Spacing. A commit write is taken no sooner than 46 cycles (``LookupLatency``) after the previous one. The first commit after reset may go at once. The count runs from the cycle the bus takes the commit.
+- Version. ``version_o`` increments in the cycle after a commit is taken and the completion carries the new value. Commands that commit nothing report the current value.
+- Ordering. The next command is taken after the completion and the frees of the previous one, so its walk reads the committed table.
+
+Freeing
+-------
+
+A commit unlinks up to three fixed blocks and, when nodes empty, part of the path. They are pushed with ``deferred`` set after the commit write has been taken, so the reclamation queue holds them for a pipeline latency from the commit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Case
+     - Freed after the commit
+   * - Prefix added or removed
+     - The old result array, when it had entries, or only the removed entry when the array shrank in place
+   * - Leaf added or removed
+     - The old leaf array of the quarter, when it had entries, or only the removed leaf when the array shrank in place
+   * - Conversion under a parent
+     - The parent's old list array (which holds the list node), the parent's old bitmap array, and the list's result array or the leaf slice of the new child's quarter
+   * - Conversion at level 0
+     - The list node and its result array or leaf slice
+   * - Split
+     - The node's old list array and old leaf array (which holds the old leaf), or the old standalone leaf
+   * - Node empties
+     - The anchor's old array for the removed child, every emptied node below the first one, and the last entry's result array or leaf
+   * - Next-hop change, /0 route
+     - Nothing
+
+A free may be a whole allocation or a slice of one. Slices come from the quarters of a converted node and from arrays that shrank in place.
+
+No memory
+---------
+
+Allocation happens before the first build write, so nothing has been written when an allocation fails. The engine then frees every block it took for the command, with ``deferred`` clear, waits for ``alloc_idle_i`` and walks the command once more from the root entry. If an allocation fails again, it frees what it took and completes with no-memory at the current version. The table is unchanged in both cases.
+
+Cost
+----
+
+Each node on the path costs a bus read, a cycle for its facts and a decode cycle, plus the bus wait when the lookups use that memory. Allocations take one request each, and the build issues one write or copy per cycle. A typical IPv4 insert walks four levels, takes one array and copies it, so it needs well under the 46 cycles of the commit spacing, and back-to-back commands are then bound by the spacing rather than by the engine. The 400-cycle budget per update leaves room for the bus to be granted in only a quarter of the cycles of the root table and the result memory.
+
+Not built
+---------
+
+These parts of the plan are not in the engine yet:
+
+- A list node with one prefix and no children is not collapsed back into a leaf.
+- A bitmap node is not shrunk back into a list node when it falls to 16 entries or fewer. It stays a bitmap node until it empties.
+- There is no delete reserve in the engine beyond setting ``reserve_ok`` on delete requests. A delete that removes an element from the middle of an array needs a new block, so it can get no-memory when memory is full.
+- The engine does not keep ready blocks of its own. Every block is requested from the allocator during the command.
+- Completion and freeing do not overlap the walk of the next command.

@@ -1,0 +1,66 @@
+// Conversion of a full list node into a bitmap node over the same child arrays.
+`include "pys_lpm_assert.svh"
+
+module pys_lpm_upd_list_conv
+  import pys_lpm_pkg::*;
+(
+  input  logic              clk_i,
+  input  logic              rst_ni,
+  input  list_node_t        list_i,
+  input  family_e           family_i,
+  output bitmap_node_t      bitmap_o
+);
+
+  localparam int unsigned CountW = 5;
+
+  list_node_t   list;
+  bitmap_node_t bitmap;
+
+  assign list = list_i;
+
+  // Each quarter of the bitmap node points at its own slice of the list
+  // arrays, which hold their children in index order.
+  logic [3:0][3:0][CountW-1:0] below;  // per quarter and code
+
+  always_comb begin
+    below = '0;
+    for (int q = 0; q < 4; q++) begin
+      for (int k = 0; k < ListEntries; k++) begin
+        if (list.entry[k].is_child && (32'(list.entry[k].value[7:6]) < q)) begin
+          below[q][list.entry[k].code] = below[q][list.entry[k].code] + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    bitmap = '0;
+    for (int k = 0; k < ListEntries; k++) begin
+      if (list.entry[k].is_child) begin
+        bitmap.child_code[list.entry[k].value] = list.entry[k].code;
+      end else if (list.entry[k].value != '0) begin
+        bitmap.int_bitmap[list.entry[k].value] = 1'b1;
+      end
+    end
+    for (int q = 0; q < 4; q++) begin
+      if (family_i == FAM_IPV6) begin
+        bitmap.leaf_base[q] = list.leaf_base + UnitAddrW'({below[q][CODE_LEAF], 2'b00});
+      end else begin
+        bitmap.leaf_base[q] = list.leaf_base + UnitAddrW'(below[q][CODE_LEAF]);
+      end
+      bitmap.list_base[q]   = list.list_base + 13'(below[q][CODE_LIST]);
+      bitmap.bitmap_base[q] = list.bitmap_base + 11'(below[q][CODE_BITMAP]);
+    end
+    bitmap.leaf_stage  = list.leaf_stage;
+    bitmap.int_stage   = list.int_stage;
+    bitmap.result_base = list.result_base;
+  end
+
+  assign bitmap_o = bitmap;
+
+  logic unused_spare;
+  assign unused_spare = ^list.spare;
+
+  `PYS_ASSERT_KNOWN(bitmap_known_a, bitmap_o, clk_i, rst_ni)
+
+endmodule
