@@ -5,7 +5,7 @@ VERILATOR ?= verilator
 SLANG ?= slang
 YOSYS ?= yosys
 
-UNIT_TESTS := lookup copy alloc cmd
+UNIT_TESTS := lookup copy alloc cmd engine
 
 .PHONY: all lint test test-unit test-top elab formal model synth clean
 

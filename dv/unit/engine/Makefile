@@ -1,0 +1,44 @@
+ROOT := $(abspath $(CURDIR)/../../..)
+BUILD ?= $(ROOT)/build/unit/engine
+JOBS ?= 2
+COMMANDS ?= 2000
+
+TOP := pys_lpm_upd_engine
+SIM := $(BUILD)/V$(TOP)
+SOURCES := $(CURDIR)/engine_tb.cpp
+HEADERS := $(wildcard $(CURDIR)/*.h)
+
+# The engine is the top, so package parameters and helpers used only by other units show up as lint here.
+VFLAGS := --cc --exe --build --build-jobs $(JOBS) --verilate-jobs $(JOBS) \
+          -F $(ROOT)/rtl/pys_lpm.f -I$(ROOT)/rtl --top-module $(TOP) \
+          --assert --x-assign unique --x-initial unique \
+          -Wno-fatal -Wno-lint -Wno-style \
+          -CFLAGS "-O2 -std=c++17 -I$(CURDIR)" \
+          --Mdir $(BUILD)/obj -o $(SIM)
+
+# Test and seed pairs, each run as its own process
+TESTS := walkthrough:11 default_route:12 host_routes:13 stride_edges:14 replace_absent:15 \
+         malformed:16 node_kinds:17 alloc_refused:18 bus_stall:19 big_node:20 reset:22 late_placement:23 \
+         random:101 random:102 random:103 random:104 cost:21
+
+.PHONY: all build run clean
+
+all: run
+
+build: $(SIM)
+
+$(SIM): $(SOURCES) $(HEADERS) $(wildcard $(ROOT)/rtl/*.sv $(ROOT)/rtl/*.svh) $(ROOT)/rtl/pys_lpm.f $(CURDIR)/Makefile
+	mkdir -p $(BUILD)
+	verilator $(VFLAGS) $(SOURCES) > $(BUILD)/build.log 2>&1 || { tail -n 40 $(BUILD)/build.log; exit 1; }
+
+run: build
+	@status=0; \
+	for pair in $(TESTS); do \
+	  test=$${pair%%:*}; seed=$${pair##*:}; \
+	  $(SIM) +test=$$test +seed=$$seed +commands=$(COMMANDS) \
+	    +verilator+rand+reset+2 +verilator+seed+$$seed || { status=1; echo "FAIL $$test seed $$seed (exit code)"; }; \
+	done; \
+	exit $$status
+
+clean:
+	rm -rf $(BUILD)

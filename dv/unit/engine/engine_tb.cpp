@@ -1,0 +1,686 @@
+#include "engine_bench.h"
+
+#include <cstring>
+#include <functional>
+
+// ADDRESSES
+static u128 parse_v4(const char* text) {
+  unsigned a, b, c, d;
+  std::sscanf(text, "%u.%u.%u.%u", &a, &b, &c, &d);
+  return u128((a << 24) | (b << 16) | (c << 8) | d) << 96;
+}
+
+static u128 parse_v6(const std::string& text) {
+  std::vector<unsigned> head, tail;
+  size_t gap = text.find("::");
+  auto split = [](const std::string& part, std::vector<unsigned>& out) {
+    size_t start = 0;
+    while (start < part.size()) {
+      size_t end = part.find(':', start);
+      if (end == std::string::npos) end = part.size();
+      out.push_back(unsigned(std::stoul(part.substr(start, end - start), nullptr, 16)));
+      start = end + 1;
+    }
+  };
+  if (gap == std::string::npos) {
+    split(text, head);
+  } else {
+    split(text.substr(0, gap), head);
+    split(text.substr(gap + 2), tail);
+  }
+  std::vector<unsigned> groups = head;
+  groups.resize(8 - tail.size(), 0);
+  groups.insert(groups.end(), tail.begin(), tail.end());
+  u128 value = 0;
+  for (unsigned group : groups) value = (value << 16) | group;
+  return value;
+}
+
+static uint32_t g_tag = 0;
+
+static Command route(int op, int family, int vrf, u128 prefix, int length, uint32_t next_hop = 0) {
+  Command command;
+  command.op = op;
+  command.family = family;
+  command.vrf = vrf;
+  command.length = length;
+  command.prefix = prefix & prefix_mask(length);
+  command.next_hop = op == 1 ? next_hop : 0;
+  command.tag = (g_tag++ * 40503u) & 0xffff;
+  return command;
+}
+
+static Command v4(int op, int vrf, const char* prefix, int length, uint32_t next_hop = 0) {
+  return route(op, 0, vrf, parse_v4(prefix), length, next_hop);
+}
+
+static Command v6(int op, int vrf, const char* prefix, int length, uint32_t next_hop = 0) {
+  return route(op, 1, vrf, parse_v6(prefix), length, next_hop);
+}
+
+// HELPERS
+static bool expect(Bench& bench, const Command& command, int status) {
+  int got = -1;
+  bool ok = bench.exec(command, &got);
+  if (ok && got != status) {
+    bench.fail("%s completed %s, the test expects %s", command.text().c_str(), status_name(got), status_name(status));
+    return false;
+  }
+  return ok;
+}
+
+static bool expect_lookup(Bench& bench, int family, int vrf, u128 key, int status, int length, uint32_t next_hop) {
+  if (!bench.settle()) return false;
+  LookupResult got = bench.model_lookup(family, vrf, key);
+  if (got.status != status || got.length != length || got.next_hop != next_hop) {
+    bench.fail("lookup %s: memory gives status %d /%d nh %u, expected status %d /%d nh %u", key_text(key, family).c_str(), got.status, got.length,
+               got.next_hop, status, length, next_hop);
+    return false;
+  }
+  return true;
+}
+
+static bool delete_all(Bench& bench, int family, int vrf) {
+  std::vector<RouteKey> keys;
+  for (const auto& entry : bench.reference[family * 4096 + vrf]) keys.push_back(entry.first);
+  for (size_t k = keys.size(); k > 1; k--) std::swap(keys[k - 1], keys[bench.range(0, int(k) - 1)]);
+  for (const RouteKey& key : keys) {
+    if (!expect(bench, route(2, family, vrf, key.second, key.first), kDeleted)) return false;
+  }
+  return true;
+}
+
+static bool expect_empty(Bench& bench) {
+  if (!bench.settle()) return false;
+  if (bench.alloc.total_live() != 0) {
+    bench.fail("%lld units still allocated with every table empty", (long long)bench.alloc.total_live());
+    return false;
+  }
+  return true;
+}
+
+static void random_load(Bench& bench, double busy) {
+  for (int target = 0; target < kTargets; target++) bench.knobs.busy[target] = bench.uniform() * busy;
+}
+
+// DIRECTED TESTS
+static bool test_walkthrough(Bench& bench) {
+  random_load(bench, 0.5);
+  if (!expect(bench, v4(1, 0, "0.0.0.0", 0, 1), kInserted)) return false;
+  if (!expect(bench, v4(1, 0, "192.168.0.0", 16, 2), kInserted)) return false;
+  if (!expect(bench, v4(1, 0, "192.168.1.0", 24, 3), kInserted)) return false;
+  if (!expect(bench, v4(1, 0, "192.168.1.128", 25, 4), kInserted)) return false;
+  if (!expect_lookup(bench, 0, 0, parse_v4("192.168.1.200"), 2, 25, 4)) return false;
+  if (!expect_lookup(bench, 0, 0, parse_v4("192.168.1.10"), 2, 24, 3)) return false;
+  if (!expect_lookup(bench, 0, 0, parse_v4("8.8.8.8"), 1, 0, 1)) return false;
+
+  if (!expect(bench, v6(1, 21, "2000::", 3, 300), kInserted)) return false;
+  if (!expect(bench, v6(1, 21, "2001:db8:0:1::5", 128, 301), kInserted)) return false;
+  if (!expect_lookup(bench, 1, 21, parse_v6("2001:db8:0:1::5"), 2, 128, 301)) return false;
+  if (!expect_lookup(bench, 1, 21, parse_v6("2001:db8:0:1::4"), 2, 3, 300)) return false;
+  if (!expect_lookup(bench, 1, 21, parse_v6("3fff::1"), 2, 3, 300)) return false;
+  if (!expect_lookup(bench, 1, 21, parse_v6("4000::1"), 0, 0, 0)) return false;
+  if (!expect(bench, v6(1, 21, "2001:db8:0:1::6", 128, 302), kInserted)) return false;
+  if (!expect_lookup(bench, 1, 21, parse_v6("2001:db8:0:1::5"), 2, 128, 301)) return false;
+  if (!expect_lookup(bench, 1, 21, parse_v6("2001:db8:0:1::6"), 2, 128, 302)) return false;
+  if (!expect_lookup(bench, 1, 21, parse_v6("2001:db8:0:1::7"), 2, 3, 300)) return false;
+  if (!expect(bench, v6(1, 21, "2001:db8::", 32, 303), kInserted)) return false;
+  if (!expect_lookup(bench, 1, 21, parse_v6("2001:db8:ffff::1"), 2, 32, 303)) return false;
+  if (!expect(bench, v6(2, 21, "2001:db8:0:1::5", 128), kDeleted)) return false;
+  if (!expect_lookup(bench, 1, 21, parse_v6("2001:db8:0:1::5"), 2, 32, 303)) return false;
+  return expect_lookup(bench, 1, 21, parse_v6("2001:db8:0:1::6"), 2, 128, 302);
+}
+
+static bool test_default_route(Bench& bench) {
+  random_load(bench, 0.5);
+  for (int family = 0; family < 2; family++) {
+    u128 other = family ? parse_v6("2001:db8::") : parse_v4("10.0.0.0");
+    int other_length = family ? 32 : 8;
+    u128 key = family ? parse_v6("2001:db8::77") : parse_v4("10.9.9.9");
+    u128 far = family ? parse_v6("8000::1") : parse_v4("200.1.1.1");
+    if (!expect(bench, route(2, family, 5, 0, 0), kNotFound)) return false;
+    if (!expect(bench, route(1, family, 5, 0, 0, 7), kInserted)) return false;
+    if (!expect_lookup(bench, family, 5, key, 1, 0, 7)) return false;
+    if (!expect(bench, route(1, family, 5, 0, 0, 8), kReplaced)) return false;
+    if (!expect(bench, route(1, family, 5, other, other_length, 9), kInserted)) return false;
+    if (!expect_lookup(bench, family, 5, far, 1, 0, 8)) return false;
+    if (!expect_lookup(bench, family, 5, key, 2, other_length, 9)) return false;
+    if (!expect(bench, route(2, family, 5, 0, 0), kDeleted)) return false;
+    if (!expect_lookup(bench, family, 5, far, 0, 0, 0)) return false;
+    if (!expect(bench, route(2, family, 5, 0, 0), kNotFound)) return false;
+    if (!expect(bench, route(1, family, 5, 0, 0, 10), kInserted)) return false;
+    if (!expect(bench, route(2, family, 5, other, other_length), kDeleted)) return false;
+    if (!expect_lookup(bench, family, 5, key, 1, 0, 10)) return false;
+    if (!expect(bench, route(2, family, 5, 0, 0), kDeleted)) return false;
+    if (!expect_lookup(bench, family, 5, key, 0, 0, 0)) return false;
+  }
+  return expect_empty(bench);
+}
+
+static bool test_host_routes(Bench& bench) {
+  random_load(bench, 0.4);
+  const char* hosts4[] = {"0.0.0.0", "255.255.255.255", "10.1.2.3", "10.1.2.2", "10.1.3.3", "128.0.0.1", "127.255.255.255"};
+  uint32_t next_hop = 100;
+  for (const char* host : hosts4) {
+    if (!expect(bench, v4(1, 7, host, 32, next_hop++), kInserted)) return false;
+  }
+  for (int k = 0; k < 12; k++) {
+    if (!expect(bench, route(1, 0, 7, u128(bench.random64()) << 64, 32, next_hop++), kInserted)) return false;
+  }
+  if (!expect_lookup(bench, 0, 7, parse_v4("10.1.2.3"), 2, 32, 102)) return false;
+  const char* hosts6[] = {"::", "ffff:ffff:ffff:ffff:ffff:ffff:ffff:ffff", "2001:db8::1", "2001:db8::", "2001:db8::8000", "8000::"};
+  for (const char* host : hosts6) {
+    if (!expect(bench, v6(1, 7, host, 128, next_hop++), kInserted)) return false;
+  }
+  for (int k = 0; k < 8; k++) {
+    u128 key = u128(bench.random64()) << 64 | bench.random64();
+    if (!expect(bench, route(1, 1, 7, key, 128, next_hop++), kInserted)) return false;
+  }
+  if (!expect_lookup(bench, 1, 7, parse_v6("2001:db8::1"), 2, 128, 121)) return false;
+  if (!delete_all(bench, 0, 7) || !delete_all(bench, 1, 7)) return false;
+  return expect_empty(bench);
+}
+
+static bool test_stride_edges(Bench& bench) {
+  random_load(bench, 0.4);
+  uint32_t next_hop = 1;
+  u128 base4 = parse_v4("172.31.129.77");
+  for (int length = 1; length <= 32; length++) {
+    if (!expect(bench, route(1, 0, 8, base4, length, next_hop++), kInserted)) return false;
+  }
+  int edges[] = {7, 9, 15, 17, 23, 25, 31};
+  for (int length : edges) {
+    if (!expect(bench, route(1, 0, 9, u128(bench.random64()) << 64, length, next_hop++), kInserted)) return false;
+  }
+  u128 base6 = parse_v6("2001:db8:85a3:8d3:1319:8a2e:370:7348");
+  int lengths6[] = {1, 7, 8, 9, 15, 16, 17, 23, 24, 25, 31, 32, 33, 47, 48, 49, 55, 56, 57, 63, 64, 65, 71, 72, 73,
+                    79, 87, 95, 103, 111, 119, 120, 121, 127, 128};
+  for (int length : lengths6) {
+    if (!expect(bench, route(1, 1, 8, base6, length, next_hop++), kInserted)) return false;
+  }
+  for (int length : lengths6) {
+    u128 key = u128(bench.random64()) << 64 | bench.random64();
+    if (!expect(bench, route(1, 1, 9, key, length, next_hop++), kInserted)) return false;
+  }
+  if (!delete_all(bench, 0, 8) || !delete_all(bench, 0, 9) || !delete_all(bench, 1, 8) || !delete_all(bench, 1, 9)) return false;
+  return expect_empty(bench);
+}
+
+static bool test_replace_absent(Bench& bench) {
+  random_load(bench, 0.4);
+  for (int family = 0; family < 2; family++) {
+    u128 base = family ? parse_v6("2001:db8:1:2::") : parse_v4("10.1.2.0");
+    int length = family ? 64 : 24;
+    if (!expect(bench, route(2, family, 30, base, length), kNotFound)) return false;
+    if (!expect(bench, route(1, family, 30, base, length, 1), kInserted)) return false;
+    if (!expect(bench, route(1, family, 30, base, length, 2), kReplaced)) return false;
+    if (!expect(bench, route(1, family, 30, base, length, 2), kReplaced)) return false;
+    if (!expect(bench, route(2, family, 30, base, length + 1), kNotFound)) return false;
+    if (!expect(bench, route(2, family, 30, base, length - 1), kNotFound)) return false;
+    if (!expect(bench, route(2, family, 30, base ^ (u128(1) << 127), length), kNotFound)) return false;
+    if (!expect(bench, route(2, family, 31, base, length), kNotFound)) return false;
+    if (!expect(bench, route(1, family, 30, base, length - 8, 3), kInserted)) return false;
+    if (!expect(bench, route(1, family, 30, base | (u128(1) << (127 - length)), length + 1, 4), kInserted)) return false;
+    if (!expect(bench, route(1, family, 30, base, length - 8, 5), kReplaced)) return false;
+    if (!expect(bench, route(1, family, 30, base | (u128(1) << (127 - length)), length + 1, 6), kReplaced)) return false;
+    if (!expect(bench, route(2, family, 30, base | (u128(1) << (127 - length - 1)), length + 2), kNotFound)) return false;
+    if (!expect(bench, route(2, family, 30, base, length), kDeleted)) return false;
+    if (!expect(bench, route(2, family, 30, base, length), kNotFound)) return false;
+    if (!delete_all(bench, family, 30)) return false;
+  }
+  return expect_empty(bench);
+}
+
+static bool test_malformed(Bench& bench) {
+  random_load(bench, 0.3);
+  if (!expect(bench, v4(1, 40, "10.0.0.0", 8, 1), kInserted)) return false;
+  if (!expect(bench, v6(1, 40, "2001:db8::", 32, 2), kInserted)) return false;
+  std::vector<Command> bad;
+  Command command = v4(1, 40, "10.1.0.0", 16, 3);
+  command.malformed = true;
+  bad.push_back(command);
+  command = v4(2, 40, "10.0.0.0", 8);
+  command.malformed = true;
+  bad.push_back(command);
+  command = v6(2, 40, "2001:db8::", 32);
+  command.malformed = true;
+  bad.push_back(command);
+  int ops[] = {0, 3, 7, 15};
+  for (int op : ops) {
+    command = v4(1, 40, "10.2.0.0", 16, 4);
+    command.op = op;
+    command.malformed = true;
+    bad.push_back(command);
+  }
+  command = v4(1, 40, "10.3.0.0", 16, 5);
+  command.length = 33;
+  command.malformed = true;
+  bad.push_back(command);
+  command = v6(1, 40, "2001:db8:1::", 48, 6);
+  command.length = 200;
+  command.malformed = true;
+  bad.push_back(command);
+  command = v4(1, 40, "0.0.0.0", 0, 7);
+  command.malformed = true;
+  bad.push_back(command);
+  for (const Command& malformed : bad) {
+    if (!expect(bench, malformed, kMalformed)) return false;
+    if (!expect(bench, v4(1, 41, "10.9.0.0", 16, g_tag & 0xfffff), bench.reference[41].empty() ? kInserted : kReplaced)) return false;
+  }
+  if (!expect_lookup(bench, 0, 40, parse_v4("10.1.2.3"), 2, 8, 1)) return false;
+  return expect_lookup(bench, 1, 40, parse_v6("2001:db8::1"), 2, 32, 2);
+}
+
+static bool test_node_kinds(Bench& bench) {
+  random_load(bench, 0.4);
+  char text[32];
+
+  // leaf under a root pointer, then a chain of lists where two /24s part
+  if (!expect(bench, v4(1, 10, "10.1.2.0", 24, 1), kInserted)) return false;
+  if (!expect(bench, v4(1, 10, "10.1.3.0", 24, 2), kInserted)) return false;
+  if (!expect(bench, v4(1, 10, "10.1.3.128", 25, 3), kInserted)) return false;
+  if (!delete_all(bench, 0, 10)) return false;
+
+  // level-0 list fills to 16 and becomes a bitmap node
+  for (int k = 10; k <= 30; k++) {
+    std::snprintf(text, sizeof text, "%d.0.0.0", k);
+    if (!expect(bench, v4(1, 11, text, 8, 100 + k), kInserted)) return false;
+  }
+  if (!delete_all(bench, 0, 11)) return false;
+
+  // conversion under a parent, all /16s below 10.128 so they share one level-1 node
+  if (!expect(bench, v4(1, 12, "10.0.0.0", 8, 1), kInserted)) return false;
+  for (int k = 0; k <= 20; k++) {
+    std::snprintf(text, sizeof text, "10.%d.0.0", k * 6);
+    if (!expect(bench, v4(1, 12, text, 16, 200 + k), kInserted)) return false;
+  }
+  if (!delete_all(bench, 0, 12)) return false;
+
+  // leaf children fill a node across quarters
+  for (int k = 0; k <= 24; k++) {
+    std::snprintf(text, sizeof text, "10.1.%d.1", k * 5);
+    if (!expect(bench, v4(1, 13, text, 32, 300 + k), kInserted)) return false;
+  }
+  if (!expect(bench, v4(1, 13, "10.1.0.0", 16, 399), kInserted)) return false;
+  if (!delete_all(bench, 0, 13)) return false;
+
+  // chains of lists for ::1/128 and ::2/128
+  if (!expect(bench, v6(1, 14, "::1", 128, 1), kInserted)) return false;
+  if (!expect(bench, v6(1, 14, "::2", 128, 2), kInserted)) return false;
+  if (!expect(bench, v6(1, 14, "::3", 128, 3), kInserted)) return false;
+  if (!expect_lookup(bench, 1, 14, parse_v6("::2"), 2, 128, 2)) return false;
+  if (!delete_all(bench, 1, 14)) return false;
+
+  // a /128 below a level-0 node, then a split deep below it
+  if (!expect(bench, v6(1, 15, "2000::", 3, 10), kInserted)) return false;
+  if (!expect(bench, v6(1, 15, "2001:db8::5", 128, 11), kInserted)) return false;
+  if (!expect_lookup(bench, 1, 15, parse_v6("2001:db8::5"), 2, 128, 11)) return false;
+  if (!expect(bench, v6(1, 15, "2001:db8::6", 128, 12), kInserted)) return false;
+  if (!expect(bench, v6(1, 15, "2001:db8::4:0:0", 96, 13), kInserted)) return false;
+  if (!delete_all(bench, 1, 15)) return false;
+  return expect_empty(bench);
+}
+
+// Banks are pre-filled so that every bank is short of headroom and the late banks are the emptiest
+static bool test_late_placement(Bench& bench) {
+  random_load(bench, 0.3);
+  for (int stage = 0; stage < kStages; stage++) bench.alloc.fill(stage, 256 + 128 * stage);
+  if (!expect(bench, v4(1, 70, "10.0.0.0", 8, 1), kInserted)) return false;
+  if (!expect(bench, v4(1, 70, "10.1.2.0", 24, 2), kInserted)) return false;
+  if (!expect(bench, v4(1, 70, "10.1.3.0", 24, 3), kInserted)) return false;
+  if (!expect_lookup(bench, 0, 70, parse_v4("10.1.3.9"), 2, 24, 3)) return false;
+  if (!expect(bench, v4(1, 71, "192.168.1.128", 25, 4), kInserted)) return false;
+  if (!expect(bench, v4(1, 71, "192.168.1.0", 24, 3), kInserted)) return false;
+  if (!expect(bench, v4(1, 71, "192.168.0.0", 16, 2), kInserted)) return false;
+  if (!expect(bench, v4(1, 71, "192.168.1.200", 32, 5), kInserted)) return false;
+  if (!expect_lookup(bench, 0, 71, parse_v4("192.168.1.201"), 2, 25, 4)) return false;
+  if (!expect(bench, v6(1, 70, "2001:db8::1", 128, 6), kInserted)) return false;
+  if (!expect(bench, v6(1, 70, "2001:db8::2", 128, 7), kInserted)) return false;
+  if (!expect(bench, v6(1, 70, "2001:db8::", 32, 8), kInserted)) return false;
+  if (!delete_all(bench, 0, 70) || !delete_all(bench, 0, 71) || !delete_all(bench, 1, 70)) return false;
+  return expect_empty(bench);
+}
+
+// Fills one node with all 255 prefix positions and all 256 children, then empties it
+static bool fill_node(Bench& bench, int family, int vrf, u128 base, int level) {
+  int start = 8 * level + 1;  // bits fixed on entry to the node
+  uint32_t next_hop = 1;
+  std::vector<Command> commands;
+  for (int relative = 0; relative < 8; relative++) {
+    for (uint32_t bits = 0; bits < (1u << relative); bits++) {
+      u128 prefix = (base & prefix_mask(start)) | (relative ? u128(bits) << (128 - start - relative) : u128(0));
+      commands.push_back(route(1, family, vrf, prefix, start + relative, next_hop++));
+    }
+  }
+  int width = family ? 128 : 32;
+  for (uint32_t index = 0; index < 256; index++) {
+    u128 child = (base & prefix_mask(start)) | (u128(index) << (120 - start));
+    int length = std::min(width, start + 8 + 4);
+    commands.push_back(route(1, family, vrf, child, length, next_hop++));
+    if (index % 3 == 0) commands.push_back(route(1, family, vrf, child | (u128(1) << (128 - length)), length, next_hop++));
+  }
+  for (size_t k = commands.size(); k > 1; k--) std::swap(commands[k - 1], commands[bench.range(0, int(k) - 1)]);
+  for (const Command& command : commands) {
+    if (!expect(bench, command, kInserted)) return false;
+  }
+  return delete_all(bench, family, vrf);
+}
+
+static bool test_big_node(Bench& bench) {
+  random_load(bench, 0.3);
+  bench.lookups_per_table = 8;
+  if (!fill_node(bench, 0, 50, parse_v4("10.0.0.0"), 1)) return false;
+  if (!fill_node(bench, 1, 50, parse_v6("2001:db8:1234:5678:9abc:def0::"), 9)) return false;
+  return expect_empty(bench);
+}
+
+// ALLOCATION REFUSED
+// Refuses the k-th allocation of one command, for every k until the command needs fewer.
+static bool refusal_sweep(Bench& bench, const std::function<bool(int)>& prepare, const std::function<Command(int)>& make, bool persist,
+                          int minimum, const char* what) {
+  int refused = 0;
+  for (int k = 1; k < 64; k++) {
+    if (!prepare(k)) return false;
+    bench.knobs.refuse_command = int(bench.records.size());
+    bench.knobs.refuse_at = k;
+    bench.knobs.refuse_persist = persist;
+    Command command = make(k);
+    bool ok = bench.exec(command);
+    bench.knobs.refuse_command = -1;
+    if (!ok) return false;
+    const CommandRecord& record = bench.records.back();
+    if (record.refusals == 0) break;
+    refused++;
+    if (!bench.settle()) return false;
+    if (persist && !expect(bench, make(k), bench.expected_status(make(k)))) return false;
+  }
+  std::printf("%s: refused at allocations 1 to %d\n", what, refused);
+  // A shortfall is reported and the test goes on with its other cases
+  if (refused < minimum) bench.fail("%s: only %d allocations to refuse, at least %d expected", what, refused, minimum);
+  return true;
+}
+
+static bool test_alloc_refused(Bench& bench) {
+  random_load(bench, 0.3);
+
+  // IPv6 split into a chain of 16 lists and a leaf array: 17 allocations
+  auto prepare6 = [&](int k) { return expect(bench, route(1, 1, 200 + k, parse_v6("::1"), 128, 1), kInserted); };
+  auto make6 = [&](int k) { return route(1, 1, 200 + k, parse_v6("::2"), 128, 2); };
+  if (!refusal_sweep(bench, prepare6, make6, true, 17, "ipv6 chain, refused for good")) return false;
+
+  // the same with one refusal, which the retry must get past
+  auto prepare_once = [&](int k) { return expect(bench, route(1, 1, 300 + k, parse_v6("::1"), 128, 1), kInserted); };
+  auto make_once = [&](int k) { return route(1, 1, 300 + k, parse_v6("::2"), 128, 2); };
+  if (!refusal_sweep(bench, prepare_once, make_once, false, 17, "ipv6 chain, refused once")) return false;
+
+  // IPv4 list under a parent converting to a bitmap node, with a sibling list kept in the parent
+  auto prepare4 = [&](int k) {
+    int vrf = 400 + k;
+    if (!expect(bench, v4(1, vrf, "10.0.0.0", 8, 1), kInserted)) return false;
+    if (!expect(bench, v4(1, vrf, "11.1.0.0", 16, 2), kInserted)) return false;
+    if (!expect(bench, v4(1, vrf, "11.2.0.0", 16, 3), kInserted)) return false;
+    char text[32];
+    for (int entry = 0; entry < 16; entry++) {
+      std::snprintf(text, sizeof text, "10.%d.0.0", entry * 7);
+      if (!expect(bench, v4(1, vrf, text, 16, 10 + entry), kInserted)) return false;
+    }
+    return true;
+  };
+  // The converted list is the first element of the parent's list array, so that
+  // array shrinks in place as a slice and only B and the result array are taken
+  auto make4 = [&](int k) { return v4(1, 400 + k, "10.120.0.0", 16, 31); };
+  if (!refusal_sweep(bench, prepare4, make4, true, 2, "ipv4 conversion under a parent")) return false;
+
+  // IPv4 leaf below a node split into a chain of two lists, with result and leaf arrays
+  auto prepare_split = [&](int k) {
+    int vrf = 600 + k;
+    if (!expect(bench, v4(1, vrf, "10.0.0.0", 8, 1), kInserted)) return false;
+    if (!expect(bench, v4(1, vrf, "10.1.2.3", 32, 2), kInserted)) return false;
+    return expect(bench, v4(1, vrf, "10.1.2.0", 24, 4), kInserted);
+  };
+  auto make_split = [&](int k) { return v4(1, 600 + k, "10.1.2.7", 32, 3); };
+  if (!refusal_sweep(bench, prepare_split, make_split, true, 2, "ipv4 split below a node")) return false;
+
+  // level-0 list converting to a standalone bitmap node
+  auto prepare_root = [&](int k) {
+    char text[32];
+    for (int entry = 0; entry < 16; entry++) {
+      std::snprintf(text, sizeof text, "%d.0.0.0", 20 + entry);
+      if (!expect(bench, v4(1, 700 + k, text, 8, 10 + entry), kInserted)) return false;
+    }
+    return true;
+  };
+  auto make_root = [&](int k) { return v4(1, 700 + k, "40.0.0.0", 8, 31); };
+  if (!refusal_sweep(bench, prepare_root, make_root, false, 2, "ipv4 conversion at level 0, refused once")) return false;
+
+  // memory full: inserts fail, a next-hop change needs no block
+  if (!expect(bench, v4(1, 500, "10.0.0.0", 8, 1), kInserted)) return false;
+  bench.knobs.refuse_all = true;
+  if (!expect(bench, v4(1, 500, "10.1.0.0", 16, 2), kNoMemory)) return false;
+  if (!expect(bench, v6(1, 500, "2001:db8::", 32, 3), kNoMemory)) return false;
+  if (!expect(bench, v4(1, 500, "10.0.0.0", 8, 4), kReplaced)) return false;
+  bench.knobs.refuse_all = false;
+  if (!expect(bench, v4(1, 500, "10.1.0.0", 16, 2), kInserted)) return false;
+  return bench.settle();
+}
+
+// RANDOM TRAFFIC
+struct Cluster {
+  int family;
+  int vrf;
+  u128 base;
+  int depth;
+  bool dense;  // every prefix within one node and the level below it
+};
+
+static Command random_command(Bench& bench, const std::vector<Cluster>& clusters, double delete_share) {
+  const Cluster* pick = &clusters[bench.range(0, int(clusters.size()) - 1)];
+  while (bench.uniform() < 0.7 && !pick->dense) pick = &clusters[bench.range(0, int(clusters.size()) - 1)];
+  const Cluster& cluster = *pick;
+  int width = cluster.family ? 128 : 32;
+  const RouteSet& table = bench.reference[cluster.family * 4096 + cluster.vrf];
+  if (bench.uniform() < 0.02) {
+    Command command = route(bench.range(1, 2), cluster.family, cluster.vrf, cluster.base, bench.range(0, width), 1);
+    command.malformed = true;
+    if (bench.uniform() < 0.5) command.op = bench.range(3, 15);
+    return command;
+  }
+  if (bench.uniform() < delete_share) {
+    if (!table.empty() && bench.uniform() < 0.8) {
+      auto it = table.begin();
+      std::advance(it, bench.range(0, int(table.size()) - 1));
+      return route(2, cluster.family, cluster.vrf, it->first.second, it->first.first);
+    }
+  }
+  int length;
+  if (bench.uniform() < 0.02) {
+    length = 0;
+  } else if (cluster.family == 0) {
+    static const int common[] = {8, 16, 20, 22, 23, 24, 24, 24, 25, 26, 28, 30, 31, 32, 32};
+    length = bench.uniform() < 0.7 ? common[bench.range(0, 14)] : bench.range(1, 32);
+  } else {
+    static const int common[] = {16, 32, 40, 48, 48, 56, 60, 64, 64, 96, 112, 120, 127, 128, 128};
+    length = bench.uniform() < 0.7 ? common[bench.range(0, 14)] : bench.range(1, 128);
+  }
+  if (cluster.dense) length = std::min(width, cluster.depth + bench.range(0, 11));
+  u128 noise = u128(bench.random64()) << 64 | bench.random64();
+  int depth = std::min(cluster.depth, length);
+  u128 prefix = (cluster.base & prefix_mask(depth)) | (noise & ~prefix_mask(depth));
+  // Few distinct bits below the cluster keep nodes small enough to go through list and bitmap
+  if (!cluster.dense && bench.uniform() < 0.5) prefix &= prefix_mask(std::min(width, depth + bench.range(1, 10))) | ~prefix_mask(width);
+  if (cluster.family == 0) prefix &= prefix_mask(32);
+  int op = bench.uniform() < delete_share ? 2 : 1;
+  return route(op, cluster.family, cluster.vrf, prefix, length, uint32_t(bench.random64() & 0xfffff));
+}
+
+static std::vector<Cluster> make_clusters(Bench& bench) {
+  std::vector<Cluster> clusters;
+  int vrfs4[] = {1, 2, 4095};
+  int vrfs6[] = {1, 3};
+  for (int vrf : vrfs4) {
+    for (int k = 0; k < 4; k++) clusters.push_back({0, vrf, u128(bench.random64()) << 64, bench.range(4, 22), false});
+    clusters.push_back({0, vrf, u128(bench.random64()) << 64, 8 * bench.range(0, 2) + 1, true});
+  }
+  for (int vrf : vrfs6) {
+    for (int k = 0; k < 4; k++) clusters.push_back({1, vrf, u128(bench.random64()) << 64 | bench.random64(), bench.range(8, 110), false});
+    clusters.push_back({1, vrf, u128(bench.random64()) << 64 | bench.random64(), 8 * bench.range(1, 14) + 1, true});
+  }
+  return clusters;
+}
+
+static bool test_random(Bench& bench, int commands) {
+  std::vector<Cluster> clusters = make_clusters(bench);
+  for (int index = 0; index < commands; index++) {
+    if (index % 250 == 0) {
+      random_load(bench, 0.6);
+      bench.knobs.refuse_random = (index / 250) % 2 ? 0.05 : 0.0;
+      bench.knobs.cpl_ready = 0.3 + 0.7 * bench.uniform();
+      bench.knobs.cpl_hold = (index / 250) % 3 == 2 ? 0.002 : 0.0;
+    }
+    double delete_share = (index / 500) % 2 ? 0.45 : 0.2;
+    Command command = random_command(bench, clusters, delete_share);
+    if (!bench.exec(command)) return false;
+  }
+  bench.knobs.refuse_random = 0.0;
+  std::printf("largest node counts in one audit: %d leaves, %d lists, %d bitmap nodes, deepest level %d\n", bench.most_nodes[kCodeLeaf],
+              bench.most_nodes[kCodeList], bench.most_nodes[kCodeBitmap], bench.deepest);
+  if (!bench.most_nodes[kCodeList] || !bench.most_nodes[kCodeBitmap] || bench.deepest < 8) {
+    bench.fail("random traffic did not reach lists, bitmap nodes and IPv6 chains");
+  }
+  for (const Cluster& cluster : clusters) {
+    if (!delete_all(bench, cluster.family, cluster.vrf)) return false;
+  }
+  return expect_empty(bench);
+}
+
+static bool test_bus_stall(Bench& bench) {
+  bench.knobs.stall_start = 0.0005;
+  bench.knobs.stall_min = 2000;
+  bench.knobs.stall_max = 8000;
+  for (int target = 0; target < kTargets; target++) bench.knobs.stall_targets.push_back(target);
+  bench.watchdog = 400000;
+  std::vector<Cluster> clusters = make_clusters(bench);
+  for (int index = 0; index < 300; index++) {
+    if (!bench.exec(random_command(bench, clusters, 0.3))) return false;
+  }
+  if (!bench.settle()) return false;
+  std::printf("stall_o high in %llu cycles\n", (unsigned long long)bench.stall_cycles);
+  if (bench.stall_cycles == 0) {
+    bench.fail("stall_o never rose during long bus stalls");
+    return false;
+  }
+  return true;
+}
+
+static bool test_reset(Bench& bench) {
+  std::vector<Cluster> clusters = make_clusters(bench);
+  for (int index = 0; index < 600; index++) {
+    if (index % 100 == 0) random_load(bench, 0.5);
+    Command command = random_command(bench, clusters, 0.3);
+    bool ok = index % 40 == 39 ? bench.exec_then_reset(command, bench.range(1, 60)) : bench.exec(command);
+    if (!ok) return false;
+  }
+  return bench.settle();
+}
+
+// COST
+static bool measure(Bench& bench, const char* label, double busy, double* average_out) {
+  for (int target = 0; target < kTargets; target++) bench.knobs.busy[target] = 0.0;
+  bench.knobs.busy[kTargetRoot] = busy;
+  bench.knobs.busy[kTargetResult] = busy;
+  bench.knobs.cpl_ready = 1.0;
+  bench.knobs.alloc_ready = 1.0;
+  bench.knobs.free_ready = 1.0;
+  bench.knobs.copy_ready = 1.0;
+  bench.knobs.copy_slow = 0.0;
+  bench.knobs.foreign_rsp = 0.0;
+  bench.knobs.gap_max = 0;
+  bench.knobs.alloc_delay_min = 9;
+  bench.knobs.alloc_delay_max = 9;
+  bench.knobs.copy_cost = true;
+  bench.knobs.idle_low_max = 0;
+  int vrf = busy > 0 ? 61 : 60;
+  uint64_t total = 0, worst = 0;
+  int count = 0;
+  uint64_t first = bench.cycle;
+  for (int index = 0; index < 1000; index++) {
+    u128 prefix = (parse_v4("10.0.0.0") & prefix_mask(8)) | (u128(bench.random64() & 0xffffff) << 96);
+    Command command = route(1, 0, vrf, prefix, 24, index + 1);
+    if (index >= 600) {
+      const RouteSet& table = bench.reference[vrf];
+      auto it = table.begin();
+      std::advance(it, bench.range(0, int(table.size()) - 1));
+      command = route(2, 0, vrf, it->first.second, it->first.first);
+    }
+    if (!bench.exec(command)) return false;
+    const CommandRecord& record = bench.records.back();
+    uint64_t cycles = record.completed_cycle - record.taken;
+    total += cycles;
+    worst = std::max(worst, cycles);
+    count++;
+  }
+  double average = double(total) / count;
+  std::printf("%s: %d commands, %.1f cycles per command on average, %llu at worst, %.1f cycles per command back to back\n", label, count, average,
+              (unsigned long long)worst, double(bench.cycle - first) / count);
+  *average_out = average;
+  return true;
+}
+
+static bool test_cost(Bench& bench) {
+  bench.audit_lookups = false;
+  double idle_average, loaded_average;
+  if (!measure(bench, "bus always ready", 0.0, &idle_average)) return false;
+  if (!measure(bench, "root table and result memory busy 74.4 percent", 0.744, &loaded_average)) return false;
+  if (loaded_average > 400.0) {
+    bench.fail("%.1f cycles per command on average at 74.4 percent load, the budget is 400", loaded_average);
+    return false;
+  }
+  return bench.settle();
+}
+
+// MAIN
+int main(int argc, char** argv) {
+  auto context = std::make_unique<VerilatedContext>();
+  context->commandArgs(argc, argv);
+  std::string test = "walkthrough";
+  uint64_t seed = 1;
+  int commands = 2000;
+  for (int k = 1; k < argc; k++) {
+    if (!std::strncmp(argv[k], "+test=", 6)) test = argv[k] + 6;
+    if (!std::strncmp(argv[k], "+seed=", 6)) seed = std::strtoull(argv[k] + 6, nullptr, 0);
+    if (!std::strncmp(argv[k], "+commands=", 10)) commands = std::atoi(argv[k] + 10);
+  }
+  g_tag = uint32_t(seed * 7919);
+
+  std::map<std::string, std::function<bool(Bench&)>> tests = {
+      {"walkthrough", test_walkthrough},
+      {"default_route", test_default_route},
+      {"host_routes", test_host_routes},
+      {"stride_edges", test_stride_edges},
+      {"replace_absent", test_replace_absent},
+      {"malformed", test_malformed},
+      {"node_kinds", test_node_kinds},
+      {"alloc_refused", test_alloc_refused},
+      {"big_node", test_big_node},
+      {"reset", test_reset},
+      {"late_placement", test_late_placement},
+      {"bus_stall", test_bus_stall},
+      {"random", [commands](Bench& bench) { return test_random(bench, commands); }},
+      {"cost", test_cost},
+  };
+  auto found = tests.find(test);
+  if (found == tests.end()) {
+    std::fprintf(stderr, "ERROR unknown test %s\n", test.c_str());
+    return 1;
+  }
+
+  Bench bench(context.get(), seed, test);
+  for (int k = 1; k < argc; k++) bench.trace |= !std::strcmp(argv[k], "+trace");
+  bench.reset();
+  bool ok = found->second(bench);
+  if (ok) ok = bench.settle();
+  ok = ok && bench.errors == 0;
+  std::printf("%s %s seed %llu: %zu commands, %llu cycles, version %u\n", ok ? "PASS" : "FAIL", test.c_str(), (unsigned long long)seed,
+              bench.records.size(), (unsigned long long)bench.cycle, bench.expected_version);
+  return ok ? 0 : 1;
+}
