@@ -15,6 +15,8 @@ pys_lpm_result_stage.sv
 pys_lpm_lookup_pipe.sv
 pys_lpm_alloc_place.sv
 pys_lpm_alloc_head_bits.sv
+pys_lpm_alloc_ready.sv
+pys_lpm_alloc_range.sv
 pys_lpm_alloc_buddy.sv
 pys_lpm_reclaim.sv
 pys_lpm_alloc.sv

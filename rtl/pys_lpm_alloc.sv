@@ -106,6 +106,8 @@ module pys_lpm_alloc
   export "DPI-C" function pys_lpm_alloc_head;
   export "DPI-C" function pys_lpm_alloc_held_units;
   export "DPI-C" function pys_lpm_alloc_head_bit;
+  export "DPI-C" function pys_lpm_alloc_ready;
+  export "DPI-C" function pys_lpm_alloc_ready_units;
 
   // Memory 0 to 19 is a bank in units, 20 the result memory in entries
   function automatic void pys_lpm_alloc_free_units(input int unsigned memory, output int unsigned units);
@@ -141,6 +143,21 @@ module pys_lpm_alloc
   function automatic void pys_lpm_alloc_head_bit(input int unsigned memory, input int unsigned addr,
                                                  output bit value);
     value = u_buddy.u_head_bits.head_bit(memory, addr);
+  endfunction
+
+  // Ready block in one slot, in units or in result pairs
+  function automatic void pys_lpm_alloc_ready(input int unsigned memory, input int unsigned index,
+                                              output bit valid, output int unsigned addr,
+                                              output int unsigned order);
+    u_buddy.u_ready.slot(memory, index, valid, addr, order);
+  endfunction
+
+  // Part of the held units that sits in ready blocks, which stay held while idle
+  function automatic void pys_lpm_alloc_ready_units(input int unsigned memory, output int unsigned units);
+    units = u_buddy.u_ready.held(memory);
+    if (memory == NumStages) begin
+      units *= 2;
+    end
   endfunction
 
   initial pys_lpm_scope_register($sformatf("%m"), "alloc", 0, 0);

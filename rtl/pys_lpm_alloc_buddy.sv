@@ -48,7 +48,11 @@ module pys_lpm_alloc_buddy
   localparam int unsigned PairW = 2 * NextHopW;
   localparam int unsigned PairsPerRow = ResultLanes / 2;
   localparam int unsigned RangeSlots = 4;
-  localparam int unsigned RangeSlotW = $clog2(RangeSlots);
+  localparam int unsigned ReadySlots = 3;
+  // Reserve for deletes, one block for 63 bitmap nodes or for 254 result entries
+  localparam int unsigned BankReserveOrder = 10;
+  localparam int unsigned ResultReserveOrder = 7;
+  localparam int unsigned SlotW = $clog2(ReadySlots);
 
   if (ResultMaxOrder != BankMaxOrder) begin : gen_order_check
     $error("pys_lpm_alloc_buddy assumes one top order for banks and results");
@@ -88,7 +92,9 @@ module pys_lpm_alloc_buddy
     StPushLink,
     StPushWrite,
     StPushHb,
-    StPushDone
+    StPushDone,
+    StRefill,
+    StGiveBack
   } state_e;
 
   typedef enum logic [1:0] {
@@ -158,6 +164,7 @@ module pys_lpm_alloc_buddy
   logic [NumMems-1:0][NumOrders-1:0]                 head_valid_q;
   logic [NumMems-1:0][NumOrders-1:0][BlockAddrW-1:0] head_addr_q;
   logic [NumMems-1:0][CountW-1:0]                    count_q;
+  logic [NumMems-1:0][CountW-1:0]                    big_q;  // free units in blocks of the reserve order or more
 
   logic                    head_write;
   logic [OrderW-1:0]       head_write_order;
@@ -170,6 +177,7 @@ module pys_lpm_alloc_buddy
   logic                    count_up_q;
   logic [MemIdxW-1:0]      count_mem_q;
   logic [CountW-1:0]       count_step_q;
+  logic                    count_big_q;
 
   // SEQUENCER STATE
   state_e                  state_q, state_d;
@@ -201,6 +209,14 @@ module pys_lpm_alloc_buddy
   logic [BlockAddrW-1:0]   unlink_addr_q, unlink_addr_d;
   link_t                   unlink_link_q, unlink_link_d;
 
+  // FREE SET ASIDE FOR AN ALLOCATION
+  logic                    park_valid_q, park_valid_d;
+  logic                    park_push_q, park_push_d;  // resume at the push
+  logic [MemIdxW-1:0]      park_mem_q, park_mem_d;
+  logic [BlockAddrW-1:0]   park_addr_q, park_addr_d;
+  logic [OrderW-1:0]       park_order_q, park_order_d;
+  logic                    preempt;
+
   // ALLOCATION
   logic [OrderW-1:0]       need_order_q, need_order_d;
   logic [AllocSizeW-1:0]   need_q, need_d;
@@ -211,38 +227,123 @@ module pys_lpm_alloc_buddy
   logic [MemIdxW-1:0]      place_mem;
   logic [OrderW-1:0]       place_order;
   logic [AllocSizeW-1:0]   place_need;
+  logic                    place_legal;
+  logic                    place_retry;
+  alloc_req_t              place_req;
+  alloc_req_t              alloc_req_q;       // kept for a retry after a giveback
+  logic                    refill_q, refill_d;
+  logic [SlotW-1:0]        refill_slot_q, refill_slot_d;
+  logic                    giveback_q, giveback_d;
+  logic                    retry_q, retry_d;
+
+  // READY BLOCKS
+  logic [NumMems-1:0][NumOrders-1:0] order_ready;
+  logic                    ready_hit;
+  logic [SlotW-1:0]        ready_hit_slot;
+  logic [BlockAddrW-1:0]   ready_hit_addr;
+  logic [OrderW-1:0]       ready_hit_order;
+  logic                    ready_take;
+  logic [MemIdxW-1:0]      ready_take_mem;
+  logic [SlotW-1:0]        ready_take_slot;
+  logic                    ready_fill;
+  logic                    want_any;
+  logic                    want_valid;
+  logic [MemIdxW-1:0]      want_mem;
+  logic [SlotW-1:0]        want_slot;
+  logic [OrderW-1:0]       want_order;
+  logic                    want_still;
+  logic [NumMems-1:0]      giveback_mask;
+  logic                    giveback_valid;
+  logic [MemIdxW-1:0]      giveback_mem;
+  logic [SlotW-1:0]        giveback_slot;
+  logic [BlockAddrW-1:0]   giveback_addr;
+  logic [OrderW-1:0]       giveback_order;
 
   // RANGES WAITING TO GO ON THE LISTS
   // Allocation tails and the free in progress, worked on from the oldest
-  logic [RangeSlotW:0]                    range_count_q, range_count_d;
-  logic [RangeSlotW-1:0]                  range_head_q, range_head_d;
-  logic [RangeSlotW-1:0]                  range_tail_q, range_tail_d;
-  logic [RangeSlots-1:0][MemIdxW-1:0]     range_mem_q;
-  logic [RangeSlots-1:0][CursorW-1:0]     range_cursor_q;
-  logic [RangeSlots-1:0][CursorW-1:0]     range_left_q;
-  logic                                   range_push;
-  logic [MemIdxW-1:0]                     range_push_mem;
-  logic [CursorW-1:0]                     range_push_cursor;
-  logic [CursorW-1:0]                     range_push_left;
-  logic                                   range_advance;
-  logic [CursorW-1:0]                     range_next_cursor;
-  logic [CursorW-1:0]                     range_next_left;
-  logic                                   range_room;
-  logic                                   range_busy;
+  logic                    range_push;
+  logic [MemIdxW-1:0]      range_push_mem;
+  logic [CursorW-1:0]      range_push_cursor;
+  logic [CursorW-1:0]      range_push_left;
+  logic                    range_advance;
+  logic                    range_room;
+  logic                    range_busy;
+  logic [MemIdxW-1:0]      range_head_mem;
+  logic [BlockAddrW-1:0]   range_head_addr;
+  logic [OrderW-1:0]       range_head_order;
 
   // BANK CHOICE
-  pys_lpm_alloc_place u_place (
-    .clk_i        (clk_i),
-    .rst_ni       (rst_ni),
-    .start_i      (place_start),
-    .req_i        (alloc_req_i),
-    .order_free_i (head_valid_q),
-    .free_count_i (count_q),
+  // Ready blocks make a memory a candidate, but never count as free units
+  assign place_req = place_retry ? alloc_req_q : alloc_req_i;
+
+  pys_lpm_alloc_place #(
+    .BankReserveOrder   (BankReserveOrder),
+    .ResultReserveOrder (ResultReserveOrder)
+  ) u_place (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .start_i       (place_start),
+    .req_i         (place_req),
+    .order_list_i  (head_valid_q),
+    .order_ready_i (order_ready),
+    .free_count_i  (count_q),
+    .big_count_i   (big_q),
     .done_o       (place_done),
     .ok_o         (place_ok),
+    .legal_o      (place_legal),
     .mem_o        (place_mem),
     .order_o      (place_order),
     .need_o       (place_need)
+  );
+
+  // READY BLOCKS
+  always_comb begin
+    giveback_mask = '0;
+    if (alloc_req_q.mem == MEM_RESULT) begin
+      giveback_mask[ResultMem] = 1'b1;
+    end else if (alloc_req_q.mem == MEM_BANK) begin
+      for (int unsigned b = 0; b < NumStages; b++) begin
+        giveback_mask[b] = (StageW'(b) >= alloc_req_q.stage_lo) && (StageW'(b) <= alloc_req_q.stage_hi);
+      end
+    end
+  end
+
+  pys_lpm_alloc_ready #(
+    .ReadySlots         (ReadySlots),
+    .BankReserveOrder   (BankReserveOrder),
+    .ResultReserveOrder (ResultReserveOrder)
+  ) u_ready (
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .mem_i            (mem_q),
+    .order_i          (need_order_q),
+    .hit_o            (ready_hit),
+    .hit_slot_o       (ready_hit_slot),
+    .hit_addr_o       (ready_hit_addr),
+    .hit_order_o      (ready_hit_order),
+    .take_i           (ready_take),
+    .take_mem_i       (ready_take_mem),
+    .take_slot_i      (ready_take_slot),
+    .fill_i           (ready_fill),
+    .fill_mem_i       (mem_q),
+    .fill_slot_i      (refill_slot_q),
+    .fill_addr_i      (alloc_base_q),
+    .head_valid_i     (head_valid_q),
+    .free_count_i     (count_q),
+    .big_count_i      (big_q),
+    .order_ready_o    (order_ready),
+    .want_any_o       (want_any),
+    .want_valid_o     (want_valid),
+    .want_mem_o       (want_mem),
+    .want_slot_o      (want_slot),
+    .want_order_o     (want_order),
+    .want_still_o     (want_still),
+    .giveback_mask_i  (giveback_mask),
+    .giveback_valid_o (giveback_valid),
+    .giveback_mem_o   (giveback_mem),
+    .giveback_slot_o  (giveback_slot),
+    .giveback_addr_o  (giveback_addr),
+    .giveback_order_o (giveback_order)
   );
 
   // FREE-HEAD BITS
@@ -312,24 +413,24 @@ module pys_lpm_alloc_buddy
               && (free_req_i.mem != MEM_BANK || 32'(free_req_i.stage) < NumStages);
   end
 
-  // Largest aligned block that starts at the cursor and fits what is left
-  logic [OrderW-1:0] align_order;
-  logic [OrderW-1:0] fit_order;
-
-  always_comb begin
-    align_order = TopOrder;
-    for (int k = BankMaxOrder - 1; k >= 0; k--) begin
-      if (range_cursor_q[range_head_q][k]) begin
-        align_order = OrderW'(k);
-      end
-    end
-    fit_order = '0;
-    for (int k = 1; k <= BankMaxOrder; k++) begin
-      if ((range_left_q[range_head_q] >> k) != '0) begin
-        fit_order = OrderW'(k);
-      end
-    end
-  end
+  // RANGE QUEUE
+  pys_lpm_alloc_range #(
+    .RangeSlots (RangeSlots)
+  ) u_range (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .push_i          (range_push),
+    .push_mem_i      (range_push_mem),
+    .push_cursor_i   (range_push_cursor),
+    .push_left_i     (range_push_left),
+    .advance_i       (range_advance),
+    .advance_order_i (block_order_q),
+    .busy_o          (range_busy),
+    .room_o          (range_room),
+    .head_mem_o      (range_head_mem),
+    .head_addr_o     (range_head_addr),
+    .head_order_o    (range_head_order)
+  );
 
   // SEQUENCER
   logic [NumOrders-1:0] pick_mask;
@@ -353,6 +454,21 @@ module pys_lpm_alloc_buddy
     block_order_d = block_order_q;
     unlink_addr_d = unlink_addr_q;
     unlink_link_d = unlink_link_q;
+    park_valid_d = park_valid_q;
+    park_push_d = park_push_q;
+    park_mem_d = park_mem_q;
+    park_addr_d = park_addr_q;
+    park_order_d = park_order_q;
+    preempt = 1'b0;
+    refill_d = refill_q;
+    refill_slot_d = refill_slot_q;
+    giveback_d = giveback_q;
+    retry_d = retry_q;
+    place_retry = 1'b0;
+    ready_take = 1'b0;
+    ready_take_mem = mem_q;
+    ready_take_slot = ready_hit_slot;
+    ready_fill = 1'b0;
     need_order_d = need_order_q;
     need_d = need_q;
     alloc_base_d = alloc_base_q;
@@ -361,8 +477,6 @@ module pys_lpm_alloc_buddy
     range_push_cursor = free_cursor;
     range_push_left = free_left;
     range_advance = 1'b0;
-    range_next_cursor = range_cursor_q[range_head_q] + (CursorW'(1) << block_order_q);
-    range_next_left = range_left_q[range_head_q] - (CursorW'(1) << block_order_q);
 
     alloc_ready_o = 1'b0;
     alloc_rsp_valid_o = 1'b0;
@@ -412,15 +526,26 @@ module pys_lpm_alloc_buddy
       // An allocation needs a free slot for its tail
       StIdle: begin
         alloc_ready_o = range_room;
-        free_ready_o = !(alloc_valid_i && range_room) && !range_busy;
+        free_ready_o = !(alloc_valid_i && range_room) && !range_busy && !park_valid_q && !want_valid;
         if (alloc_valid_i && range_room) begin
           op_alloc_d = 1'b1;
+          refill_d = 1'b0;
+          retry_d = 1'b0;
           place_start = 1'b1;
           state_d = StPlace;
+        end else if (park_valid_q) begin
+          mem_d = park_mem_q;
+          block_addr_d = park_addr_q;
+          block_order_d = park_order_q;
+          op_alloc_d = 1'b0;
+          park_valid_d = 1'b0;
+          state_d = park_push_q ? StPush : StMerge;
         end else if (range_busy) begin
-          mem_d = range_mem_q[range_head_q];
+          mem_d = range_head_mem;
           op_alloc_d = 1'b0;
           state_d = StFreeBlock;
+        end else if (want_valid) begin
+          state_d = StRefill;
         end else if (free_valid_i) begin
           range_push = free_legal;
         end
@@ -458,6 +583,9 @@ module pys_lpm_alloc_buddy
             need_order_d = place_order;
             need_d = place_need;
             state_d = StAllocPick;
+          end else if (place_legal && !retry_q && giveback_valid) begin
+            giveback_d = 1'b1;
+            state_d = StGiveBack;
           end else begin
             alloc_rsp_valid_o = 1'b1;
             state_d = StIdle;
@@ -465,18 +593,73 @@ module pys_lpm_alloc_buddy
         end
       end
 
+      // A refused request first frees the ready blocks of its candidates and is placed once more
+      StGiveBack: begin
+        if (giveback_valid) begin
+          ready_take = 1'b1;
+          ready_take_mem = giveback_mem;
+          ready_take_slot = giveback_slot;
+          mem_d = giveback_mem;
+          block_addr_d = giveback_addr;
+          block_order_d = giveback_order;
+          op_alloc_d = 1'b0;
+          state_d = StMerge;
+        end else begin
+          giveback_d = 1'b0;
+          retry_d = 1'b1;
+          op_alloc_d = 1'b1;
+          place_retry = 1'b1;
+          place_start = 1'b1;
+          state_d = StPlace;
+        end
+      end
+
+      // REFILL
+      // The registered choice is one cycle old, so it is checked again here
+      StRefill: begin
+        if (want_still && range_room) begin
+          mem_d = want_mem;
+          need_order_d = want_order;
+          need_d = AllocSizeW'(1) << want_order;
+          refill_d = 1'b1;
+          refill_slot_d = want_slot;
+          op_alloc_d = 1'b1;
+          state_d = StAllocPick;
+        end else begin
+          state_d = StIdle;
+        end
+      end
+
       StAllocPick: begin
-        alloc_base_d = head_addr_q[mem_q][pick_order];
-        block_order_d = pick_order;
-        access_write_d = 1'b0;
-        access_addr_d = head_addr_q[mem_q][pick_order];
-        return_d = StAllocPop;
-        state_d = StBusReq;
+        if (ready_hit && !refill_q) begin
+          alloc_rsp_valid_o = 1'b1;
+          alloc_rsp_o.ok = 1'b1;
+          if (mem_q == ResultMem) begin
+            alloc_rsp_o.addr = AllocAddrW'({ready_hit_addr, 1'b0});
+          end else begin
+            alloc_rsp_o.stage = StageW'(mem_q);
+            alloc_rsp_o.addr = AllocAddrW'(ready_hit_addr);
+          end
+          ready_take = 1'b1;
+          range_push = (CursorW'(need_q) != (CursorW'(1) << ready_hit_order));
+          range_push_mem = mem_q;
+          range_push_cursor = CursorW'(ready_hit_addr) + CursorW'(need_q);
+          range_push_left = (CursorW'(1) << ready_hit_order) - CursorW'(need_q);
+          state_d = StIdle;
+        end else begin
+          alloc_base_d = head_addr_q[mem_q][pick_order];
+          block_order_d = pick_order;
+          access_write_d = 1'b0;
+          access_addr_d = head_addr_q[mem_q][pick_order];
+          return_d = StAllocPop;
+          state_d = StBusReq;
+        end
       end
 
       // Answer as soon as the head is read, the rest only touches free space
       StAllocPop: begin
-        alloc_rsp_valid_o = 1'b1;
+        alloc_rsp_valid_o = !refill_q;
+        ready_fill = refill_q;
         alloc_rsp_o.ok = 1'b1;
         if (mem_q == ResultMem) begin
           alloc_rsp_o.addr = AllocAddrW'({alloc_base_q, 1'b0});
@@ -495,8 +678,8 @@ module pys_lpm_alloc_buddy
 
       // FREE
       StFreeBlock: begin
-        block_addr_d = BlockAddrW'(range_cursor_q[range_head_q]);
-        block_order_d = (align_order < fit_order) ? align_order : fit_order;
+        block_addr_d = range_head_addr;
+        block_order_d = range_head_order;
         state_d = StFreeAdvance;
       end
 
@@ -505,8 +688,13 @@ module pys_lpm_alloc_buddy
         state_d = StMerge;
       end
 
+      // A free steps aside between merges, so an allocation waits for one step at most
       StMerge: begin
-        if (block_order_q == TopOrder) begin
+        alloc_ready_o = range_room && !giveback_q;
+        if (alloc_valid_i && range_room && !giveback_q) begin
+          preempt = 1'b1;
+          park_push_d = 1'b0;
+        end else if (block_order_q == TopOrder) begin
           state_d = StPush;
         end else begin
           hb_op_d = HbTest;
@@ -591,6 +779,7 @@ module pys_lpm_alloc_buddy
         count_sub = 1'b1;
         count_order = unlink_link_q.order;
         if (op_alloc_q) begin
+          refill_d = 1'b0;
           state_d = StIdle;
         end else begin
           block_addr_d = block_addr_q & ~(BlockAddrW'(1) << block_order_q);
@@ -601,7 +790,11 @@ module pys_lpm_alloc_buddy
 
       // PUSH A FREE BLOCK
       StPush: begin
-        if (head_valid_q[mem_q][block_order_q]) begin
+        alloc_ready_o = range_room && !giveback_q;
+        if (alloc_valid_i && range_room && !giveback_q) begin
+          preempt = 1'b1;
+          park_push_d = 1'b1;
+        end else if (head_valid_q[mem_q][block_order_q]) begin
           access_write_d = 1'b0;
           access_addr_d = head_addr_q[mem_q][block_order_q];
           return_d = StPushLink;
@@ -644,30 +837,24 @@ module pys_lpm_alloc_buddy
         head_write_valid = 1'b1;
         head_write_addr = block_addr_q;
         count_add = 1'b1;
-        state_d = StIdle;
+        state_d = giveback_q ? StGiveBack : StIdle;
       end
 
       default: begin
         state_d = StIdle;
       end
     endcase
-  end
 
-  // RANGE QUEUE
-  assign range_busy = (range_count_q != '0);
-  assign range_room = (32'(range_count_q) < RangeSlots);
-
-  always_comb begin
-    range_count_d = range_count_q;
-    range_head_d = range_head_q;
-    range_tail_d = range_tail_q;
-    if (range_push) begin
-      range_tail_d = range_tail_q + 1'b1;
-      range_count_d = range_count_d + 1'b1;
-    end
-    if (range_advance && range_next_left == '0) begin
-      range_head_d = range_head_q + 1'b1;
-      range_count_d = range_count_d - 1'b1;
+    if (preempt) begin
+      refill_d = 1'b0;
+      retry_d = 1'b0;
+      park_valid_d = 1'b1;
+      park_mem_d = mem_q;
+      park_addr_d = block_addr_q;
+      park_order_d = block_order_q;
+      op_alloc_d = 1'b1;
+      place_start = 1'b1;
+      state_d = StPlace;
     end
   end
 
@@ -677,25 +864,28 @@ module pys_lpm_alloc_buddy
       state_q <= StInit;
       return_q <= StInit;
       init_q <= '0;
-      range_count_q <= '0;
-      range_head_q <= '0;
-      range_tail_q <= '0;
       op_alloc_q <= 1'b0;
+      park_valid_q <= 1'b0;
+      refill_q <= 1'b0;
+      giveback_q <= 1'b0;
+      retry_q <= 1'b0;
       for (int unsigned m = 0; m < NumMems; m++) begin
         head_valid_q[m] <= '0;
         head_valid_q[m][BankMaxOrder] <= 1'b1;
         head_addr_q[m] <= '0;
         count_q[m] <= (m == NumMems - 1) ? CountW'(ResultPairs) : CountW'(BankUnits);
+        big_q[m] <= (m == NumMems - 1) ? CountW'(ResultPairs) : CountW'(BankUnits);
       end
       count_pending_q <= 1'b0;
     end else begin
       state_q <= state_d;
       return_q <= return_d;
       init_q <= init_d;
-      range_count_q <= range_count_d;
-      range_head_q <= range_head_d;
-      range_tail_q <= range_tail_d;
       op_alloc_q <= op_alloc_d;
+      park_valid_q <= park_valid_d;
+      refill_q <= refill_d;
+      giveback_q <= giveback_d;
+      retry_q <= retry_d;
 
       if (head_write) begin
         head_valid_q[mem_q][head_write_order] <= head_write_valid;
@@ -710,6 +900,11 @@ module pys_lpm_alloc_buddy
         end else begin
           count_q[count_mem_q] <= count_q[count_mem_q] - count_step_q;
         end
+        if (count_big_q && count_up_q) begin
+          big_q[count_mem_q] <= big_q[count_mem_q] + count_step_q;
+        end else if (count_big_q) begin
+          big_q[count_mem_q] <= big_q[count_mem_q] - count_step_q;
+        end
       end
     end
   end
@@ -719,6 +914,7 @@ module pys_lpm_alloc_buddy
     count_up_q <= count_add;
     count_mem_q <= mem_q;
     count_step_q <= CountW'(1) << count_order;
+    count_big_q <= (count_order >= ((mem_q == ResultMem) ? OrderW'(ResultReserveOrder) : OrderW'(BankReserveOrder)));
     mem_q <= mem_d;
     access_write_q <= access_write_d;
     access_addr_q <= access_addr_d;
@@ -731,18 +927,17 @@ module pys_lpm_alloc_buddy
     block_order_q <= block_order_d;
     unlink_addr_q <= unlink_addr_d;
     unlink_link_q <= unlink_link_d;
+    park_push_q <= park_push_d;
+    refill_slot_q <= refill_slot_d;
+    if (alloc_valid_i && alloc_ready_o) begin
+      alloc_req_q <= alloc_req_i;
+    end
+    park_mem_q <= park_mem_d;
+    park_addr_q <= park_addr_d;
+    park_order_q <= park_order_d;
     need_order_q <= need_order_d;
     need_q <= need_d;
     alloc_base_q <= alloc_base_d;
-    if (range_push) begin
-      range_mem_q[range_tail_q] <= range_push_mem;
-      range_cursor_q[range_tail_q] <= range_push_cursor;
-      range_left_q[range_tail_q] <= range_push_left;
-    end
-    if (range_advance) begin
-      range_cursor_q[range_head_q] <= range_next_cursor;
-      range_left_q[range_head_q] <= range_next_left;
-    end
   end
 
   assign sweep_done_o = sweep_done && (state_q != StInit);
@@ -750,22 +945,21 @@ module pys_lpm_alloc_buddy
   // The queue has already acted on deferred, and writes need no data back
   logic unused_inputs;
   assign unused_inputs = ^{free_req_i.deferred, bus_rsp_i.write};
-  assign quiet_o = (state_q == StIdle) && !range_busy && !count_pending_q;
+  assign quiet_o = (state_q == StIdle) && !range_busy && !park_valid_q && !count_pending_q && !want_any;
   assign free_count_o = count_q;
 
   // TESTBENCH BACKDOOR
 `ifdef PYS_LPM_BACKDOOR
-  // Units, or pairs for the result memory, in waiting ranges and the block in progress
+  // Units, or pairs for the result memory, in waiting ranges, ready blocks and the block in progress
   function automatic int unsigned held(input int unsigned memory);
     int unsigned total;
-    total = 0;
-    for (int unsigned i = 0; i < RangeSlots; i++) begin
-      if (i < 32'(range_count_q) && 32'(range_mem_q[RangeSlotW'(32'(range_head_q) + i)]) == memory) begin
-        total += 32'(range_left_q[RangeSlotW'(32'(range_head_q) + i)]);
-      end
-    end
-    if (!op_alloc_q && state_q != StIdle && state_q != StInit && 32'(mem_q) == memory) begin
+    total = u_ready.held(memory);
+    total += u_range.held(memory);
+    if (!op_alloc_q && !(state_q inside {StIdle, StInit, StRefill, StGiveBack}) && 32'(mem_q) == memory) begin
       total += 32'd1 << block_order_q;
+    end
+    if (park_valid_q && 32'(park_mem_q) == memory) begin
+      total += 32'd1 << park_order_q;
     end
     return total;
   endfunction
@@ -777,7 +971,7 @@ module pys_lpm_alloc_buddy
   `PYS_ASSERT(bus_rsp_expected_a, bus_rsp_valid_i && bus_rsp_i.src == UpdSrcAlloc |-> state_q == StBusRsp,
               clk_i, rst_ni)
   `PYS_ASSERT(bus_rsp_follows_a, bus_req_valid_o && bus_req_ready_i |=> bus_rsp_take, clk_i, rst_ni)
-  `PYS_ASSERT(pick_exists_a, state_q == StAllocPick |-> pick_mask != '0, clk_i, rst_ni)
+  `PYS_ASSERT(pick_exists_a, state_q == StAllocPick && !(ready_hit && !refill_q) |-> pick_mask != '0, clk_i, rst_ni)
   `PYS_ASSERT(popped_is_head_a, state_q == StAllocPop |-> !read_link_q.prev_valid
                                  && read_link_q.order == block_order_q, clk_i, rst_ni)
   `PYS_ASSERT(push_head_order_a, state_q == StPushLink |-> read_link_q.order == block_order_q
@@ -794,6 +988,7 @@ module pys_lpm_alloc_buddy
   `PYS_ASSERT(block_aligned_a, state_q == StPush |-> (32'(block_addr_q) & ((32'd1 << block_order_q) - 1)) == 0,
               clk_i, rst_ni)
   `PYS_ASSERT(count_no_wrap_a, count_pending_q && !count_up_q |-> count_q[count_mem_q] >= count_step_q, clk_i, rst_ni)
+  `PYS_ASSERT(big_within_count_a, big_q[count_mem_q] <= count_q[count_mem_q], clk_i, rst_ni)
   `PYS_ASSERT(count_spacing_a, count_add || count_sub |-> !count_pending_q, clk_i, rst_ni)
   `PYS_ASSERT(result_free_even_a, free_valid_i && free_ready_o && free_req_i.mem == MEM_RESULT
                                    |-> !free_req_i.addr[0], clk_i, rst_ni)
@@ -803,10 +998,17 @@ module pys_lpm_alloc_buddy
   `PYS_ASSERT(free_bank_known_a, free_valid_i && free_ready_o && free_req_i.mem == MEM_BANK
                                   |-> 32'(free_req_i.stage) < NumStages, clk_i, rst_ni)
   `PYS_ASSERT(range_push_room_a, range_push |-> range_room, clk_i, rst_ni)
-  `PYS_ASSERT(range_advance_busy_a, range_advance |-> range_busy
-                                     && range_left_q[range_head_q] >= (CursorW'(1) << block_order_q), clk_i, rst_ni)
   `PYS_ASSERT(alloc_rsp_known_a, alloc_rsp_valid_o |-> !$isunknown(alloc_rsp_o), clk_i, rst_ni)
   `PYS_ASSERT(state_known_a, !$isunknown(state_q), clk_i, rst_ni)
+  `PYS_ASSERT(park_once_a, preempt |-> !park_valid_q, clk_i, rst_ni)
+  `PYS_ASSERT(park_alloc_only_a, park_valid_q && !giveback_q |-> op_alloc_q || state_q == StIdle, clk_i, rst_ni)
+  `PYS_ASSERT(giveback_closed_a, giveback_q |-> !alloc_ready_o, clk_i, rst_ni)
+  `PYS_ASSERT(refill_room_a, ready_fill |-> range_room, clk_i, rst_ni)
+  `PYS_COVER(ready_hit_c, state_q == StAllocPick && ready_hit && !refill_q, clk_i, rst_ni)
+  `PYS_COVER(giveback_c, state_q == StGiveBack && giveback_valid, clk_i, rst_ni)
+  `PYS_COVER(retry_ok_c, alloc_rsp_valid_o && alloc_rsp_o.ok && retry_q, clk_i, rst_ni)
+  `PYS_COVER(preempt_merge_c, preempt && state_q == StMerge, clk_i, rst_ni)
+  `PYS_COVER(preempt_push_c, preempt && state_q == StPush, clk_i, rst_ni)
   `PYS_COVER(range_full_c, state_q == StIdle && !range_room, clk_i, rst_ni)
   `PYS_COVER(alloc_refused_c, alloc_rsp_valid_o && !alloc_rsp_o.ok, clk_i, rst_ni)
   `PYS_COVER(merge_refused_c, state_q == StMergeCheck && read_link_q.order != block_order_q, clk_i, rst_ni)

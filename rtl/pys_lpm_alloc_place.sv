@@ -7,7 +7,9 @@ module pys_lpm_alloc_place
   localparam int unsigned NumMems = NumStages + 1,
   localparam int unsigned MemIdxW = $clog2(NumMems),
   localparam int unsigned NumOrders = 1 << OrderW,
-  localparam int unsigned CountW = ResultPairW + 1
+  localparam int unsigned CountW = ResultPairW + 1,
+  parameter int unsigned BankReserveOrder = 10,
+  parameter int unsigned ResultReserveOrder = 7
 ) (
   input  logic                              clk_i,
   input  logic                              rst_ni,
@@ -16,12 +18,15 @@ module pys_lpm_alloc_place
   input  alloc_req_t                        req_i,
 
   // FREE SPACE
-  input  logic [NumMems-1:0][NumOrders-1:0] order_free_i,
+  input  logic [NumMems-1:0][NumOrders-1:0] order_list_i,
+  input  logic [NumMems-1:0][NumOrders-1:0] order_ready_i,
   input  logic [NumMems-1:0][CountW-1:0]    free_count_i,
+  input  logic [NumMems-1:0][CountW-1:0]    big_count_i,   // free units in blocks of the reserve order or more
 
   // CHOICE
   output logic                              done_o,
   output logic                              ok_o,
+  output logic                              legal_o,  // size, memory and range can be served
   output logic [MemIdxW-1:0]                mem_o,
   output logic [OrderW-1:0]                 order_o,
   output logic [AllocSizeW-1:0]             need_o   // units or pairs
@@ -63,6 +68,17 @@ module pys_lpm_alloc_place
   logic [NeedW-1:0]       need;
   logic                   need_legal;
   logic [OrderW-1:0]      order;
+  logic [OrderW-1:0]      reserve_order;
+  logic [CountW-1:0]      reserve_step;
+  logic [CountW-1:0]      keep_big;
+
+  // Splitting a block of the reserve order or more costs the size rounded up to
+  // that order, and one block of that order must stay free afterwards
+  always_comb begin
+    reserve_order = (req1_q.mem == MEM_RESULT) ? OrderW'(ResultReserveOrder) : OrderW'(BankReserveOrder);
+    reserve_step = CountW'(1) << reserve_order;
+    keep_big = reserve_step + ((CountW'(need) + reserve_step - 1'b1) & ~(reserve_step - 1'b1));
+  end
 
   always_comb begin
     if (req1_q.mem == MEM_RESULT) begin
@@ -89,28 +105,44 @@ module pys_lpm_alloc_place
   logic [StageW-1:0]      stage_hi2_q;
   logic [OrderW-1:0]      order2_q;
   logic [AllocSizeW-1:0]  need2_q;
+  logic                   reserve_ok2_q;
+  logic [OrderW-1:0]      reserve_order2_q;
+  logic [CountW-1:0]      keep_big2_q;
   logic [NumOrders-1:0]   order_mask;
+  logic [NumOrders-1:0]   small_mask;   // orders from the request up to below the reserve order
+  logic [NumMems-1:0]     fits;
+  logic [NumMems-1:0]     spares;       // granting keeps the reserve
   contender_t [NumStages-1:0] entrant;
   logic [NumStages-1:0]   rich;
   logic                   result_ok;
 
   always_comb begin
     order_mask = {NumOrders{1'b1}} << order2_q;
+    small_mask = order_mask & ~({NumOrders{1'b1}} << reserve_order2_q);
+    for (int unsigned m = 0; m < NumMems; m++) begin
+      fits[m] = (((order_list_i[m] | order_ready_i[m]) & order_mask) != '0);
+      spares[m] = reserve_ok2_q
+               || ((order_ready_i[m] & order_mask) != '0)
+               || ((order_list_i[m] & small_mask) != '0)
+               || (big_count_i[m] >= keep_big2_q);
+    end
     for (int unsigned b = 0; b < NumStages; b++) begin
       entrant[b].valid = legal2_q
                       && !is_result2_q
                       && (StageW'(b) >= stage_lo2_q)
                       && (StageW'(b) <= stage_hi2_q)
-                      && ((order_free_i[b] & order_mask) != '0);
+                      && fits[b]
+                      && spares[b];
       entrant[b].bank = MemIdxW'(b);
       entrant[b].count = free_count_i[b][BankCountW-1:0];
       rich[b] = entrant[b].valid && early2_q && (entrant[b].count >= EarlyHeadroom);
     end
-    result_ok = legal2_q && is_result2_q && ((order_free_i[ResultMem] & order_mask) != '0);
+    result_ok = legal2_q && is_result2_q && fits[ResultMem] && spares[ResultMem];
   end
 
   // STEP 3: EARLIEST RICH BANK AND TWO ROUNDS
   logic                        valid3_q;
+  logic                        legal3_q;
   logic                        is_result3_q;
   logic                        result_ok3_q;
   logic [OrderW-1:0]           order3_q;
@@ -142,6 +174,7 @@ module pys_lpm_alloc_place
 
   // STEP 4: TWO MORE ROUNDS
   logic                        valid4_q;
+  logic                        legal4_q;
   logic                        is_result4_q;
   logic                        result_ok4_q;
   logic [OrderW-1:0]           order4_q;
@@ -163,6 +196,7 @@ module pys_lpm_alloc_place
 
   // STEP 5: FINAL ROUND AND CHOICE
   logic                        valid5_q;
+  logic                        legal5_q;
   logic                        is_result5_q;
   logic                        result_ok5_q;
   logic [OrderW-1:0]           order5_q;
@@ -174,6 +208,7 @@ module pys_lpm_alloc_place
 
   assign best = better(round4_q[0], round4_q[1]);
   assign done_o = valid5_q;
+  assign legal_o = legal5_q;
   assign order_o = order5_q;
   assign need_o = need5_q;
 
@@ -190,9 +225,8 @@ module pys_lpm_alloc_place
     end
   end
 
-  // The reserve is not built, so reserve_ok has no effect yet
   logic unused_bits;
-  assign unused_bits = ^{req1_q.reserve_ok, best.count};
+  assign unused_bits = ^best.count;
 
   // CONTROL STATE
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -224,8 +258,12 @@ module pys_lpm_alloc_place
       stage_hi2_q <= req1_q.stage_hi;
       order2_q <= order;
       need2_q <= AllocSizeW'(need);
+      reserve_ok2_q <= req1_q.reserve_ok;
+      reserve_order2_q <= reserve_order;
+      keep_big2_q <= keep_big;
     end
     if (valid2_q) begin
+      legal3_q <= legal2_q && (is_result2_q || stage_lo2_q <= stage_hi2_q);
       is_result3_q <= is_result2_q;
       result_ok3_q <= result_ok;
       order3_q <= order2_q;
@@ -234,6 +272,7 @@ module pys_lpm_alloc_place
       rich3_q <= rich;
     end
     if (valid3_q) begin
+      legal4_q <= legal3_q;
       is_result4_q <= is_result3_q;
       result_ok4_q <= result_ok3_q;
       order4_q <= order3_q;
@@ -243,6 +282,7 @@ module pys_lpm_alloc_place
       round2_q <= round2;
     end
     if (valid4_q) begin
+      legal5_q <= legal4_q;
       is_result5_q <= is_result4_q;
       result_ok5_q <= result_ok4_q;
       order5_q <= order4_q;

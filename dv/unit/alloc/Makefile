@@ -11,6 +11,8 @@ RTL := $(ROOT)/rtl/pys_lpm_pkg.sv \
        $(ROOT)/rtl/pys_lpm_reclaim.sv \
        $(ROOT)/rtl/pys_lpm_alloc_place.sv \
        $(ROOT)/rtl/pys_lpm_alloc_head_bits.sv \
+       $(ROOT)/rtl/pys_lpm_alloc_ready.sv \
+       $(ROOT)/rtl/pys_lpm_alloc_range.sv \
        $(ROOT)/rtl/pys_lpm_alloc_buddy.sv \
        $(ROOT)/rtl/pys_lpm_alloc.sv \
        $(CURDIR)/$(TOP).sv

@@ -28,10 +28,17 @@ static const unsigned kSweepLimit = 4096;
 static const unsigned kEarlyHeadroom = 4096;
 static const unsigned kHbRows = 3328;
 static const unsigned kHbBankRows = 128;
+static const unsigned kReadySlots = 3;
+static const unsigned kReadyOrders[kReadySlots] = {0, 2, 4};
+// Reserve orders: 63 bitmap nodes of 16 units, and 254 result entries in pairs
+static const unsigned kBankReserveOrder = 10;
+static const unsigned kResultReserveOrder = 7;
 static const unsigned kMemBank = 0;
 static const unsigned kMemRoot = 1;
 static const unsigned kMemResult = 2;
 static const unsigned kSrcAlloc = 2;
+// One merge step (23 cycles) and the answer (9), with an always-ready bus
+static const unsigned kPreemptBound = 32;
 
 // DPI SCOPES
 static svScope g_alloc_scope = nullptr;
@@ -79,7 +86,7 @@ static void fail(const char* fmt, ...) {
 // Owners per unit (bank) or pair (result). Free units are also counted per
 // aligned block at every order, so the buddy state that a correct allocator
 // must hold is the set of fully free blocks whose parent is not fully free.
-enum Owner : uint8_t { kFree = 0, kAllocated = 1, kHeld = 2 };
+enum Owner : uint8_t { kFree = 0, kAllocated = 1, kHeld = 2, kReady = 3 };
 
 struct Space {
   unsigned size = 0;
@@ -181,6 +188,7 @@ struct AllocReq {
   unsigned hi = 0;
   unsigned policy = 0;
   unsigned size = 0;
+  bool reserve_ok = false;
 };
 
 struct FreeReq {
@@ -195,6 +203,12 @@ struct AllocRsp {
   bool ok = false;
   unsigned stage = 0;
   unsigned addr = 0;
+};
+
+struct ReadyBlock {
+  unsigned memory;
+  unsigned addr;   // units or pairs
+  unsigned order;
 };
 
 struct Live {
@@ -247,10 +261,15 @@ class Bench {
     bool predict;
     int expect_memory;  // -1 when no block fits
     int expect_order;
+    bool expect_ready;  // answered from a ready block at expect_addr
+    unsigned expect_addr;
+    bool giveback;      // refused at first, placed again after the ready blocks went back
+    std::vector<ReadyBlock> view;  // ready blocks hidden from the model for the order check
   };
   std::deque<Pending> outstanding;
   std::vector<std::pair<AllocReq, AllocRsp>> answers;
   uint64_t last_free_accept = 0;
+  uint64_t sweep_end = 0;  // waits are counted from here at the latest
 
   // bus
   bool rsp_valid_next = false;
@@ -259,12 +278,15 @@ class Bench {
   uint64_t bus_accesses = 0;
 
   Stats alloc_latency;
+  Stats ready_latency;
+  Stats giveback_latency;
   Stats alloc_busy;
   Stats free_immediate;
   Stats free_deferred;
   Stats stream_alloc_latency;
   Stats stream_alloc_wait;
   Stats burst_wait;
+  Stats preempt_wait;
   bool free_backpressure = false;
 
   explicit Bench(uint64_t seed) : rng(seed) {
@@ -316,6 +338,7 @@ class Bench {
       dut->alloc_stage_hi_i = r.hi;
       dut->alloc_policy_i = r.policy;
       dut->alloc_size_i = r.size;
+      dut->alloc_reserve_ok_i = r.reserve_ok;
     } else {
       dut->alloc_valid_i = 0;
       dut->alloc_mem_i = rand_below(4);
@@ -408,42 +431,176 @@ class Bench {
     if (waited > kSweepLimit) {
       fail("sweep took %u cycles", waited);
     }
+    sweep_end = cycle;
     std::printf("  sweep done %u cycles after reset\n", waited);
   }
 
+  // READY BLOCKS
+  std::vector<ReadyBlock> ready_blocks() {
+    std::vector<ReadyBlock> out;
+    svSetScope(g_alloc_scope);
+    for (unsigned m = 0; m < kMems; m++) {
+      for (unsigned slot = 0; slot < kReadySlots; slot++) {
+        svBit valid = 0;
+        unsigned addr = 0;
+        unsigned order = 0;
+        pys_lpm_alloc_ready(m, slot, &valid, &addr, &order);
+        if (!valid) {
+          continue;
+        }
+        if (order != kReadyOrders[slot]) {
+          fail("ready slot %u of memory %u holds order %u", slot, m, order);
+        }
+        out.push_back({m, addr, order});
+      }
+    }
+    return out;
+  }
+
+  unsigned ready_units(unsigned memory) {
+    unsigned total = 0;
+    for (auto& b : ready_blocks()) {
+      if (b.memory == memory) {
+        total += 1u << b.order;
+      }
+    }
+    return total;
+  }
+
+  // Takes ready blocks out of the model's free space. Each must cover free units only.
+  void hide_ready(const std::vector<ReadyBlock>& blocks, const char* where) {
+    for (auto& b : blocks) {
+      Space& s = space[b.memory];
+      unsigned length = 1u << b.order;
+      if (b.addr % length != 0 || b.addr + length > s.size) {
+        fail("%s: ready block %u order %u in memory %u is misplaced", where, b.addr, b.order, b.memory);
+        continue;
+      }
+      for (unsigned u = b.addr; u < b.addr + length; u++) {
+        if (s.owner[u] != kFree) {
+          fail("%s: ready block %u order %u in memory %u covers unit %u with owner %u", where, b.addr, b.order,
+               b.memory, u, s.owner[u]);
+          continue;
+        }
+        s.owner[u] = kReady;
+        s.change(u, false);
+      }
+    }
+  }
+
+  void show_ready(const std::vector<ReadyBlock>& blocks) {
+    for (auto& b : blocks) {
+      Space& s = space[b.memory];
+      for (unsigned u = b.addr; u < b.addr + (1u << b.order) && u < s.size; u++) {
+        if (s.owner[u] == kReady) {
+          s.owner[u] = kFree;
+          s.change(u, true);
+        }
+      }
+    }
+  }
+
   // ALLOCATION CHANNEL
-  // Expected bank and order from the placement rules, on the model state
-  void predict(const AllocReq& r, int& memory, int& order) {
-    memory = -1;
-    order = -1;
+  // Bank choice by the placement rules. A memory is a candidate when it has a
+  // free block of order k or more, or a ready block of order k or more.
+  int choose(const AllocReq& r, unsigned k, const std::vector<ReadyBlock>& blocks) {
+    auto ready_fits = [&](unsigned memory) {
+      for (auto& b : blocks) {
+        if (b.memory == memory && b.order >= k) {
+          return true;
+        }
+      }
+      return false;
+    };
+    // A request without reserve_ok must leave a free block of the reserve order or more, when there is one
+    auto spares = [&](unsigned memory) {
+      if (r.reserve_ok || ready_fits(memory)) {
+        return true;
+      }
+      unsigned reserve = memory == kResult ? kResultReserveOrder : kBankReserveOrder;
+      int taken = space[memory].smallest_order(k);
+      if (taken < (int)reserve) {
+        return true;
+      }
+      unsigned big = 0;
+      for (auto& block : space[memory].blocks()) {
+        big += block.second >= reserve;
+      }
+      unsigned need = r.mem == kMemResult ? (r.size + 1) / 2 : r.size;
+      unsigned used = (need + (1u << reserve) - 1) >> reserve << reserve;
+      bool tail_keeps = (1u << taken) > used;
+      return big - 1 + tail_keeps >= 1;
+    };
+    auto available = [&](unsigned memory) {
+      return (space[memory].full[k] > 0 || ready_fits(memory)) && spares(memory);
+    };
+    if (r.mem == kMemResult) {
+      return available(kResult) ? (int)kResult : -1;
+    }
+    int best = -1;
+    int early = -1;
+    for (unsigned b = r.lo; b <= r.hi && b < kBanks; b++) {
+      if (!available(b)) {
+        continue;
+      }
+      if (early < 0 && space[b].free_total >= kEarlyHeadroom) {
+        early = b;
+      }
+      if (best < 0 || space[b].free_total > space[best].free_total) {
+        best = b;
+      }
+    }
+    return (r.policy == 0 && early >= 0) ? early : best;
+  }
+
+  // Expected answer from the placement rules, the ready blocks and the model state
+  void predict(Pending& p) {
+    const AllocReq& r = p.req;
+    p.expect_memory = -1;
+    p.expect_order = -1;
+    p.expect_ready = false;
+    p.giveback = false;
+    p.view.clear();
     unsigned need = r.mem == kMemResult ? (r.size + 1) / 2 : r.size;
     if (need == 0 || need > (1u << kTopOrder) || r.mem == kMemRoot || r.mem > kMemResult) {
       return;
     }
     unsigned k = order_for(need);
-    if (r.mem == kMemResult) {
-      if (space[kResult].full[k] > 0) {
-        memory = kResult;
-      }
-    } else {
-      int best = -1;
-      int early = -1;
-      for (unsigned b = r.lo; b <= r.hi && b < kBanks; b++) {
-        if (space[b].full[k] == 0) {
-          continue;
-        }
-        if (early < 0 && space[b].free_total >= kEarlyHeadroom) {
-          early = b;
-        }
-        if (best < 0 || space[b].free_total > space[best].free_total) {
-          best = b;
-        }
-      }
-      memory = (r.policy == 0 && early >= 0) ? early : best;
-    }
+    std::vector<ReadyBlock> blocks = ready_blocks();
+    hide_ready(blocks, "predict");
+    int memory = choose(r, k, blocks);
     if (memory >= 0) {
-      order = space[memory].smallest_order(k);
+      int slot_order = -1;
+      for (auto& b : blocks) {
+        if (b.memory == (unsigned)memory && b.order >= k && (slot_order < 0 || (int)b.order < slot_order)) {
+          slot_order = b.order;
+          p.expect_addr = b.addr;
+        }
+      }
+      if (slot_order >= 0) {
+        p.expect_ready = true;
+        p.expect_order = slot_order;
+      } else {
+        p.expect_order = space[memory].smallest_order(k);
+        p.view = blocks;
+      }
     }
+    show_ready(blocks);
+    if (memory < 0) {
+      // Refused with ready blocks among the candidates: they go back and the request is placed again
+      bool held = false;
+      for (auto& b : blocks) {
+        held |= r.mem == kMemResult ? b.memory == kResult : (b.memory >= r.lo && b.memory <= r.hi && b.memory < kBanks);
+      }
+      if (held) {
+        p.giveback = true;
+        memory = choose(r, k, {});
+        if (memory >= 0) {
+          p.expect_order = space[memory].smallest_order(k);
+        }
+      }
+    }
+    p.expect_memory = memory;
   }
 
   void accept_alloc() {
@@ -454,7 +611,7 @@ class Bench {
     p.presented = alloc_presented;
     p.predict = outstanding.empty() && quiet_model();
     if (p.predict) {
-      predict(p.req, p.expect_memory, p.expect_order);
+      predict(p);
     }
     outstanding.push_back(p);
   }
@@ -481,10 +638,16 @@ class Bench {
     rsp.addr = dut->alloc_rsp_addr_o;
     answers.push_back({p.req, rsp});
     if (p.predict && bus_ready_prob == 1.0) {
-      alloc_latency.add(cycle - p.accepted);
+      if (p.giveback) {
+        giveback_latency.add(cycle - p.accepted);
+      } else if (p.expect_ready) {
+        ready_latency.add(cycle - p.accepted);
+      } else {
+        alloc_latency.add(cycle - p.accepted);
+      }
     } else if (!p.predict) {
       stream_alloc_latency.add(cycle - p.accepted);
-      stream_alloc_wait.add(cycle - p.presented);
+      stream_alloc_wait.add(cycle - std::max(p.presented, sweep_end));
     }
 
     if (p.predict) {
@@ -519,12 +682,18 @@ class Bench {
       fail("allocation %u+%u beyond memory %u", base, need, memory);
       return;
     }
-    if (p.predict) {
+    if (p.predict && p.expect_ready) {
+      if (base != p.expect_addr) {
+        fail("allocation of %u in memory %u at %u, expected the ready block at %u", need, memory, base, p.expect_addr);
+      }
+    } else if (p.predict) {
       int j = p.expect_order;
+      hide_ready(p.view, "answer");
       if (!s.canonical(base, j)) {
         fail("allocation of %u at %u in memory %u is not the start of a free block of order %d", need, base, memory,
              j);
       }
+      show_ready(p.view);
     }
     for (unsigned u = base; u < base + need; u++) {
       if (s.owner[u] == kAllocated) {
@@ -668,6 +837,11 @@ class Bench {
   }
 
   void check_write(unsigned memory, unsigned unit) {
+    for (auto& b : ready_blocks()) {
+      if (b.memory == memory && unit >= b.addr && unit < b.addr + (1u << b.order)) {
+        fail("allocator writes %u in memory %u inside ready block %u order %u", unit, memory, b.addr, b.order);
+      }
+    }
     const Space& s = space[memory];
     if (s.owner[unit] == kAllocated) {
       fail("allocator writes live block at %u in memory %u", unit, memory);
@@ -750,6 +924,8 @@ class Bench {
       return;
     }
     std::vector<std::set<unsigned>> heads(kMems);
+    std::vector<ReadyBlock> blocks = ready_blocks();
+    hide_ready(blocks, where);
     for (unsigned m = 0; m < kMems; m++) {
       const Space& s = space[m];
       unsigned before = g_errors;
@@ -813,8 +989,14 @@ class Bench {
       if (dut_free(m) != scale * s.free_total) {
         fail("%s: memory %u free count %u, model %ld", where, m, dut_free(m), scale * s.free_total);
       }
-      if (dut_held(m) != 0 || s.held_total != 0) {
-        fail("%s: memory %u holds %u units while idle", where, m, dut_held(m));
+      long ready = 0;
+      for (auto& b : blocks) {
+        if (b.memory == m) {
+          ready += 1l << b.order;
+        }
+      }
+      if (dut_held(m) != scale * ready || s.held_total != 0) {
+        fail("%s: memory %u holds %u units while idle, ready blocks %ld", where, m, dut_held(m), scale * ready);
       }
       long allocated = 0;
       for (auto& l : live) {
@@ -822,8 +1004,9 @@ class Bench {
           allocated += l.length;
         }
       }
-      if (allocated + s.free_total != (long)s.size) {
-        fail("%s: memory %u allocated %ld + free %ld is not %u", where, m, allocated, s.free_total, s.size);
+      if (allocated + s.free_total + ready != (long)s.size) {
+        fail("%s: memory %u allocated %ld + free %ld + ready %ld is not %u", where, m, allocated, s.free_total, ready,
+             s.size);
       }
       if (m < kBanks) {
         unsigned port = get_bits(dut->bank_free_units_o, 16 * m, 16);
@@ -834,6 +1017,7 @@ class Bench {
         fail("%s: result_free_entries_o = %u, model %ld", where, dut->result_free_entries_o, 2 * s.free_total);
       }
     }
+    show_ready(blocks);
 
     // head bits, straight from the RAM
     for (unsigned row = 0; row < kHbRows; row++) {
@@ -857,13 +1041,14 @@ class Bench {
   }
 
   // QUIET OPERATIONS
-  AllocRsp alloc(unsigned mem, unsigned lo, unsigned hi, unsigned policy, unsigned size) {
+  AllocRsp alloc(unsigned mem, unsigned lo, unsigned hi, unsigned policy, unsigned size, bool reserve_ok = false) {
     AllocReq r;
     r.mem = mem;
     r.lo = lo;
     r.hi = hi;
     r.policy = policy;
     r.size = size;
+    r.reserve_ok = reserve_ok;
     size_t count = answers.size();
     uint64_t start = cycle;
     alloc_queue.push_back(r);
@@ -966,56 +1151,79 @@ static void test_reset(Bench& tb) {
   tb.audit("after reset");
 }
 
-// Allocate A (units 0 to 1), B (2) and C (3), free B then A. A must not
-// merge with 2 to 3 while C is live, and C must survive the next allocation.
+// A block of four units is cut into A (first two), B (third) and C (fourth).
+// Free B, then A. A must not merge with B's pair while C is live, and C must
+// survive the next allocations.
 static void test_finding6(Bench& tb) {
   g_test = "finding6_buddy_order";
   const unsigned bank = 11;
-  AllocRsp a = tb.alloc(kMemBank, bank, bank, 0, 2);
-  AllocRsp b = tb.alloc(kMemBank, bank, bank, 0, 1);
-  AllocRsp c = tb.alloc(kMemBank, bank, bank, 0, 1);
-  if (!a.ok || !b.ok || !c.ok || a.addr != 0 || b.addr != 2 || c.addr != 3) {
-    fail("setup expected A=0 B=2 C=3, got %u/%u %u/%u %u/%u", a.ok, a.addr, b.ok, b.addr, c.ok, c.addr);
+  AllocRsp whole = tb.alloc(kMemBank, bank, bank, 0, 4);
+  if (!whole.ok || whole.stage != bank || whole.addr % 4 != 0) {
+    fail("setup expected an aligned block of four in bank %u, got %u/%u/%u", bank, whole.ok, whole.stage, whole.addr);
     return;
   }
+  unsigned a = whole.addr;
   uint64_t marker = 0x0123456789ABCDEFull;
-  tb.bank[bank][3] = marker;
-  tb.free_range(bank, 2, 1, false);
+  tb.bank[bank][a + 3] = marker;
+  tb.free_range(bank, a + 2, 1, false);
   tb.audit("after free B");
-  tb.free_range(bank, 0, 2, false);
+  tb.free_range(bank, a, 2, false);
   tb.audit("after free A");
-  if (!tb.space[bank].canonical(0, 1) || !tb.space[bank].canonical(2, 0)) {
-    fail("model does not hold blocks 0 order 1 and 2 order 0");
+  if (!tb.space[bank].canonical(a, 1) || !tb.space[bank].canonical(a + 2, 0)) {
+    fail("model does not hold blocks %u order 1 and %u order 0", a, a + 2);
   }
-  AllocRsp d = tb.alloc(kMemBank, bank, bank, 0, 4);
-  if (!d.ok || d.addr < 4) {
-    fail("order-2 allocation returned %u/%u, which overlaps C", d.ok, d.addr);
+  std::vector<AllocRsp> taken;
+  for (unsigned i = 0; i < 4; i++) {
+    taken.push_back(tb.alloc(kMemBank, bank, bank, 0, 4));
+    if (!taken.back().ok || (taken.back().addr <= a + 3 && taken.back().addr + 4 > a + 3)) {
+      fail("order-2 allocation returned %u/%u, which overlaps C", taken.back().ok, taken.back().addr);
+    }
   }
-  if (tb.bank[bank][3] != marker) {
+  if (tb.bank[bank][a + 3] != marker) {
     fail("C was overwritten");
   }
-  tb.audit("after order-2 allocation");
-  tb.free_range(bank, 3, 1, false);
-  tb.free_range(bank, d.addr, 4, false);
+  tb.audit("after order-2 allocations");
+  tb.free_range(bank, a + 3, 1, false);
+  for (auto& t : taken) {
+    tb.free_range(bank, t.addr, 4, false);
+  }
   tb.audit("after cleanup");
-  if (tb.dut_free(bank) != kBankUnits) {
+  if (tb.dut_free(bank) + tb.ready_units(bank) != kBankUnits) {
     fail("bank %u not whole again", bank);
   }
 }
 
+// Allocates, or gives back a slice when a refill overshoots, until exactly
+// keep_free units are free and not held ready
 static void fill_bank(Bench& tb, unsigned bank, unsigned keep_free) {
-  while (tb.space[bank].free_total > keep_free) {
-    unsigned excess = tb.space[bank].free_total - keep_free;
-    unsigned size = 1;
-    while (size * 2 <= excess && size * 2 <= 8192) {
-      size *= 2;
-    }
-    AllocRsp r = tb.alloc(kMemBank, bank, bank, 1, size);
-    if (!r.ok) {
-      fail("could not fill bank %u", bank);
+  for (unsigned guard = 0; guard < 1000; guard++) {
+    long visible = tb.space[bank].free_total - (long)tb.ready_units(bank);
+    if (visible == (long)keep_free) {
       return;
     }
+    if (visible > (long)keep_free) {
+      unsigned excess = visible - keep_free;
+      unsigned size = 1;
+      while (size * 2 <= excess && size * 2 <= 8192) {
+        size *= 2;
+      }
+      AllocRsp r = tb.alloc(kMemBank, bank, bank, 1, size, true);
+      if (!r.ok) {
+        fail("could not fill bank %u", bank);
+        return;
+      }
+      continue;
+    }
+    unsigned give = keep_free - visible;
+    for (auto it = tb.live.rbegin(); it != tb.live.rend(); ++it) {
+      if (it->memory == bank && it->length >= give) {
+        Live l = *it;
+        tb.free_range(bank, l.base + l.length - give, give, false);
+        break;
+      }
+    }
   }
+  fail("bank %u did not settle at %u free units", bank, keep_free);
 }
 
 static void test_placement(Bench& tb) {
@@ -1054,9 +1262,11 @@ static void test_placement(Bench& tb) {
   if (r.ok) {
     fail("8192 units fit nowhere in banks 2 to 6 but got bank %u", r.stage);
   }
-  r = tb.alloc(kMemBank, 2, 6, 1, 4096);
-  if (r.ok) {
-    fail("4096 units fit nowhere in banks 2 to 6 but got bank %u", r.stage);
+  // Only bank 2 can hold 4,096 units, and only with its ready blocks given back
+  bool fits = tb.space[2].full[12] > 0;
+  r = tb.alloc(kMemBank, 2, 6, 1, 4096, true);
+  if (r.ok != fits || (r.ok && r.stage != 2)) {
+    fail("4096 units in banks 2 to 6 answered %u/%u, model says %u in bank 2", r.ok, r.stage, fits);
   }
   r = tb.alloc(kMemBank, 9, 8, 0, 1);
   if (r.ok) {
@@ -1095,8 +1305,11 @@ static void test_exhaustion(Bench& tb) {
     }
     taken++;
   }
-  if (taken != 32) {
-    fail("bank took %u arrays of 1000 units, expected 32", taken);
+  if (taken != 31) {
+    fail("bank took %u arrays of 1000 units without the reserve, expected 31", taken);
+  }
+  if (!tb.alloc(kMemBank, bank, bank, 0, 1000, true).ok) {
+    fail("the last 1000 units were refused with reserve_ok");
   }
   tb.audit("bank exhausted for 1000");
   while (tb.alloc(kMemBank, bank, bank, 0, 1).ok) {
@@ -1109,8 +1322,8 @@ static void test_exhaustion(Bench& tb) {
   while (tb.alloc(kMemResult, 0, 0, 0, 65535).ok) {
     blocks++;
   }
-  if (blocks != 6) {
-    fail("result memory took %u top blocks, expected 6", blocks);
+  if (blocks != 5 || !tb.alloc(kMemResult, 0, 0, 0, 65535, true).ok) {
+    fail("result memory took %u top blocks without the reserve and not the sixth with it", blocks);
   }
   if (tb.alloc(kMemResult, 0, 0, 0, 1).ok) {
     fail("full result memory answered ok");
@@ -1150,7 +1363,7 @@ static void test_deferred(Bench& tb) {
   uint64_t returned = 0;
   do {
     tb.step();
-    unsigned held = tb.dut_held(bank);
+    unsigned held = tb.dut_held(bank) - tb.ready_units(bank);
     if (held < 16 && returned == 0) {
       returned = tb.cycle;
     }
@@ -1206,7 +1419,7 @@ static void test_queue_full(Bench& tb) {
     fail("the reclamation queue never held off a free");
   }
   tb.audit("after a full queue");
-  if (tb.dut_free(bank) != kBankUnits) {
+  if (tb.dut_free(bank) + tb.ready_units(bank) != kBankUnits) {
     fail("bank %u has %u units free, expected all", bank, tb.dut_free(bank));
   }
 }
@@ -1234,6 +1447,220 @@ static void test_burst(Bench& tb) {
   tb.audit("after burst cleanup");
 }
 
+// A free that merges through twelve orders must step aside for an allocation
+// offered at any point of its chain. All but the first unit of a 4,096-unit
+// block go back first, so the last unit merges all the way up.
+static void test_preempt(Bench& tb) {
+  g_test = "preempt_merge_chain";
+  const unsigned bank = 5;
+  for (unsigned offset = 0; offset < 380 && !g_errors; offset += 3) {
+    AllocRsp block = tb.alloc(kMemBank, bank, bank, 0, 4096);
+    if (!block.ok) {
+      fail("setup allocation refused");
+      return;
+    }
+    tb.free_range(bank, block.addr + 1, 4095, false);
+    FreeReq f;
+    f.mem = kMemBank;
+    f.stage = bank;
+    f.addr = block.addr;
+    f.size = 1;
+    f.deferred = false;
+    tb.free_queue.push_back(f);
+    while (!tb.free_queue.empty()) {
+      tb.step();
+    }
+    tb.remove_live(bank, block.addr, 1);
+    tb.run(offset);
+    size_t first = tb.stream_alloc_wait.samples.size();
+    AllocReq r;
+    r.mem = offset % 2 ? kMemResult : kMemBank;
+    r.lo = 9;
+    r.hi = 12;
+    r.size = 3 + offset % 5;
+    tb.alloc_queue.push_back(r);
+    tb.drain();
+    for (size_t i = first; i < tb.stream_alloc_wait.samples.size(); i++) {
+      unsigned wait = tb.stream_alloc_wait.samples[i];
+      tb.preempt_wait.add(wait);
+      if (wait > kPreemptBound) {
+        fail("allocation offered %u cycles into a merge chain waited %u cycles", offset, wait);
+      }
+    }
+    tb.audit("after preempted free");
+    free_everything(tb);
+  }
+  if (tb.dut_free(bank) + tb.ready_units(bank) != kBankUnits) {
+    fail("bank %u not whole again", bank);
+  }
+  tb.audit("after preemption");
+}
+
+// Every memory holds its ready blocks once idle. A request of a held order is
+// answered from them, and the slot is refilled from the lists.
+static void test_ready(Bench& tb) {
+  g_test = "ready_blocks";
+  tb.drain();
+  std::vector<ReadyBlock> before = tb.ready_blocks();
+  if (before.size() != kMems * kReadySlots) {
+    fail("%zu ready blocks held, expected %u", before.size(), kMems * kReadySlots);
+    return;
+  }
+  tb.audit("ready blocks held");
+  const unsigned sizes[] = {1, 4, 16, 3, 2, 9};
+  for (unsigned i = 0; i < 6 && !g_errors; i++) {
+    const unsigned bank = 10;
+    unsigned k = order_for(sizes[i]);
+    unsigned expect = 0;
+    unsigned slot_order = 99;
+    for (auto& b : tb.ready_blocks()) {
+      if (b.memory == bank && b.order >= k && b.order < slot_order) {
+        slot_order = b.order;
+        expect = b.addr;
+      }
+    }
+    uint64_t start = tb.cycle;
+    size_t count = tb.answers.size();
+    AllocReq r;
+    r.mem = kMemBank;
+    r.lo = bank;
+    r.hi = bank;
+    r.size = sizes[i];
+    tb.alloc_queue.push_back(r);
+    while (tb.answers.size() == count && tb.cycle - start < 100) {
+      tb.step();
+    }
+    AllocRsp a = tb.answers.back().second;
+    if (!a.ok || a.stage != bank || a.addr != expect) {
+      fail("size %u answered %u/%u/%u, expected the ready block at %u", sizes[i], a.ok, a.stage, a.addr, expect);
+    }
+    if (tb.cycle - start > 8) {
+      fail("size %u from a ready block answered %" PRIu64 " cycles after valid", sizes[i], tb.cycle - start);
+    }
+    tb.drain();
+    bool refilled = false;
+    for (auto& b : tb.ready_blocks()) {
+      refilled |= b.memory == bank && b.order == slot_order && b.addr != expect;
+    }
+    if (!refilled) {
+      fail("order %u of bank %u not refilled", slot_order, bank);
+    }
+    tb.audit("after a ready allocation");
+  }
+  AllocRsp result = tb.alloc(kMemResult, 0, 0, 0, 2);
+  if (!result.ok) {
+    fail("result allocation refused");
+  }
+  free_everything(tb);
+  tb.audit("after ready cleanup");
+}
+
+// Fill a fresh bank until the only free space is the aligned 32 units that
+// hold its three ready blocks. A 32-unit request fits only once they go back,
+// and it must not be refused.
+static void test_giveback(Bench& tb) {
+  g_test = "ready_giveback";
+  const unsigned bank = 17;
+  tb.reset(3, false);
+  tb.drain();
+  tb.audit("fresh bank");
+  unsigned region = 0;
+  bool found = false;
+  for (unsigned base = 0; base < kBankUnits && !found; base += 32) {
+    unsigned inside = 0;
+    for (auto& b : tb.ready_blocks()) {
+      inside += b.memory == bank && b.addr >= base && b.addr < base + 32;
+    }
+    if (inside == kReadySlots) {
+      region = base;
+      found = true;
+    }
+  }
+  if (!found) {
+    fail("the ready blocks of bank %u do not share an aligned 32-unit region", bank);
+    return;
+  }
+  std::vector<ReadyBlock> held = tb.ready_blocks();
+  tb.hide_ready(held, "fill");
+  std::set<std::pair<unsigned, unsigned>> listed = tb.space[bank].blocks();
+  tb.show_ready(held);
+  for (auto& block : listed) {
+    if (block.second >= 5) {
+      AllocRsp a = tb.alloc(kMemBank, bank, bank, 1, 1u << block.second, true);
+      if (!a.ok) {
+        fail("fill allocation of %u refused", 1u << block.second);
+        return;
+      }
+    }
+  }
+  long visible = tb.space[bank].free_total - (long)tb.ready_units(bank);
+  if (tb.space[bank].free_total != 32 || tb.ready_units(bank) != 21) {
+    fail("bank %u has %ld free with %u held ready, expected 32 and 21", bank, tb.space[bank].free_total,
+         tb.ready_units(bank));
+    return;
+  }
+  tb.audit("bank nearly full");
+  AllocRsp a = tb.alloc(kMemBank, bank, bank, 0, 32, true);
+  if (!a.ok || a.addr != region) {
+    fail("32 units that fit were answered %u/%u, expected %u (%ld visible before)", a.ok, a.addr, region, visible);
+  }
+  tb.audit("after the giveback");
+  AllocRsp b = tb.alloc(kMemBank, bank, bank, 0, 1);
+  if (b.ok) {
+    fail("a full bank answered ok at %u", b.addr);
+  }
+  free_everything(tb);
+  tb.audit("after giveback cleanup");
+}
+
+// Normal requests fill a memory until they are refused. The block kept back
+// must still take the largest allocation of a delete.
+static void fill_normal(Bench& tb, unsigned mem, unsigned bank, unsigned largest) {
+  for (unsigned size = largest; size >= 1 && !g_errors; size /= 2) {
+    while (tb.alloc(mem, bank, bank, 1, size).ok && !g_errors) {
+    }
+  }
+}
+
+static void test_reserve(Bench& tb) {
+  g_test = "reserve";
+  const unsigned bank = 8;
+  fill_normal(tb, kMemBank, bank, 8192);
+  std::vector<ReadyBlock> held = tb.ready_blocks();
+  tb.hide_ready(held, "reserve");
+  unsigned big = 0;
+  for (auto& block : tb.space[bank].blocks()) {
+    big += block.second >= kBankReserveOrder;
+  }
+  long left = tb.space[bank].free_total;
+  tb.show_ready(held);
+  if (big != 1) {
+    fail("bank %u keeps %u free blocks of order %u or more once normal requests are refused, expected 1", bank, big,
+         kBankReserveOrder);
+  }
+  tb.audit("bank filled by normal requests");
+  std::printf("  bank %u refuses normal requests with %ld units free\n", bank, left);
+  AllocRsp quarter = tb.alloc(kMemBank, bank, bank, 0, 63 * 16, true);
+  if (!quarter.ok) {
+    fail("63 bitmap nodes for a delete refused");
+  }
+  tb.alloc(kMemBank, bank, bank, 0, 1);
+  tb.audit("after the delete allocation");
+
+  fill_normal(tb, kMemResult, 0, 65535);
+  AllocRsp normal = tb.alloc(kMemResult, 0, 0, 0, 2);
+  if (normal.ok) {
+    fail("a normal result request was answered after the memory was filled");
+  }
+  AllocRsp results = tb.alloc(kMemResult, 0, 0, 0, 254, true);
+  if (!results.ok) {
+    fail("254 result entries for a delete refused");
+  }
+  tb.audit("after the delete result array");
+  free_everything(tb);
+  tb.audit("after reserve cleanup");
+}
+
 static void test_random_quiet(Bench& tb, unsigned operations) {
   g_test = "random_quiet";
   for (unsigned i = 0; i < operations; i++) {
@@ -1244,7 +1671,7 @@ static void test_random_quiet(Bench& tb, unsigned operations) {
       if (tb.chance(0.2)) {
         lo = hi = 1 + tb.rand_below(3);
       }
-      tb.alloc(result ? kMemResult : kMemBank, lo, hi, tb.rand_below(2), tb.random_size(result));
+      tb.alloc(result ? kMemResult : kMemBank, lo, hi, tb.rand_below(2), tb.random_size(result), tb.chance(0.3));
     } else {
       FreeReq f;
       unsigned memory = 0;
@@ -1285,6 +1712,7 @@ static void test_random_stream(Bench& tb, unsigned rounds, bool reset_midway) {
         r.hi = std::min<unsigned>(kBanks - 1, r.lo + tb.rand_below(8));
         r.policy = tb.rand_below(2);
         r.size = tb.random_size(result);
+        r.reserve_ok = tb.chance(0.3);
         tb.alloc_queue.push_back(r);
       }
       if (tb.free_queue.empty() && tb.chance(0.06)) {
@@ -1343,16 +1771,23 @@ int main(int argc, char** argv) {
   if (!g_errors) test_deferred(tb);
   if (!g_errors) test_queue_full(tb);
   if (!g_errors) test_burst(tb);
+  if (!g_errors) test_preempt(tb);
+  if (!g_errors) test_ready(tb);
+  if (!g_errors) test_giveback(tb);
+  if (!g_errors) test_reserve(tb);
   if (!g_errors) test_random_quiet(tb, operations);
   if (!g_errors) test_random_stream(tb, rounds, false);
   if (!g_errors) test_random_stream(tb, rounds / 4 + 1, true);
 
   std::printf("latency with an always-ready bus:\n");
+  tb.ready_latency.print("ready allocation request to answer");
   tb.alloc_latency.print("allocation request to answer");
+  tb.giveback_latency.print("giveback and retry, request to answer");
   tb.alloc_busy.print("allocation request to idle");
   tb.free_immediate.print("immediate free to idle");
   tb.free_deferred.print("deferred free to idle");
   tb.burst_wait.print("burst of four, valid to answer");
+  tb.preempt_wait.print("during a merge chain, valid to answer");
   std::printf("latency with bus ready 60%% of cycles, overlapping traffic:\n");
   tb.stream_alloc_latency.print("allocation request to answer");
   tb.stream_alloc_wait.print("allocation valid to answer");

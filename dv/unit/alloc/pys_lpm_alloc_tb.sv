@@ -13,6 +13,7 @@ module pys_lpm_alloc_tb
   input  logic [StageW-1:0]            alloc_stage_hi_i,
   input  logic                         alloc_policy_i,
   input  logic [AllocSizeW-1:0]        alloc_size_i,
+  input  logic                         alloc_reserve_ok_i,
   output logic                         alloc_rsp_valid_o,
   output logic                         alloc_rsp_ok_o,
   output logic [StageW-1:0]            alloc_rsp_stage_o,
@@ -64,6 +65,7 @@ module pys_lpm_alloc_tb
     alloc_req.stage_hi = alloc_stage_hi_i;
     alloc_req.policy = place_e'(alloc_policy_i);
     alloc_req.size = alloc_size_i;
+    alloc_req.reserve_ok = alloc_reserve_ok_i;
     free_req.mem = mem_e'(free_mem_i);
     free_req.stage = free_stage_i;
     free_req.addr = free_addr_i;
