@@ -66,6 +66,8 @@ Properties
 
 The concurrent SVA column names the ``PYS_ASSERT`` in the unit that checks the same rule in Verilator. "None" marks a rule that simulation does not check yet.
 
+The helper logic of these assertions is placed under ``ifndef SYNTHESIS`` and is reset with the unit. The level rules compare the level with 32-bit counts of pushes and pops since reset. The ordering rules track one element at a time by its push count, and the next element is tracked from the first push in or after the cycle in which the previous one leaves, so a long test checks many elements and not only the first. The memory port rules read the ports of the RAM wrapper through its instance, as the formal wrappers do.
+
 .. list-table::
    :header-rows: 1
    :widths: 26 48 26
@@ -75,7 +77,7 @@ The concurrent SVA column names the ``PYS_ASSERT`` in the unit that checks the s
      - Concurrent SVA
    * - ``fifo.level_matches_a``
      - ``level_o`` equals pushes minus pops since reset
-     - None
+     - ``level_matches_a``
    * - ``fifo.level_in_range_a``
      - ``level_o`` never exceeds ``Depth``
      - ``level_in_range_a``
@@ -87,7 +89,7 @@ The concurrent SVA column names the ``PYS_ASSERT`` in the unit that checks the s
      - ``no_pop_when_empty_a``
    * - ``fifo.tracked_in_order_a``
      - Every element pushed leaves exactly once, in order, with its data
-     - None
+     - ``tracked_in_order_a``
    * - ``upd_arb.one_grant_a``
      - At most one ``req_ready_o`` bit is set
      - ``one_grant_a``
@@ -99,19 +101,19 @@ The concurrent SVA column names the ``PYS_ASSERT`` in the unit that checks the s
      - ``ready_rule_a``
    * - ``upd_arb.bank_valid_a``, ``root_valid_a``, ``result_valid_a``
      - The target valid goes to the memory and stage of the taken request
-     - None (``bank_ready_a``, ``root_ready_a`` and ``result_ready_a`` check only the ready)
+     - ``bank_valid_a``, ``root_valid_a``, ``result_valid_a``
    * - ``upd_arb.fields_routed_a``
      - Write flag, row, mask and write data are those of the taken request
-     - None
+     - ``fields_routed_a``
    * - ``upd_arb.answer_next_a``
      - ``rsp_valid_o`` is set in exactly the cycle after a take, for that master only
      - ``answer_next_a``, ``answer_only_a``
    * - ``upd_arb.answer_fields_a``
      - The answer carries the master's source, the write flag and the target's read data
-     - None
+     - ``answer_fields_a``
    * - ``upd_arb.served_in_time_a``
      - A master whose target is ready in every cycle is served within 3 cycles
-     - None (``rr_turn_a`` checks one step of the rotation)
+     - ``served_in_time_a``
    * - ``reclaim.tracked_same_a``
      - Every free leaves exactly once, deferred frees in order, with their data
      - None
@@ -138,22 +140,22 @@ The concurrent SVA column names the ``PYS_ASSERT`` in the unit that checks the s
      - ``tready_needs_enable_a``
    * - ``cmd_in.one_record_per_last_a``
      - ``level_o`` equals TLAST beats taken minus records popped
-     - None
+     - ``one_record_per_last_a``
    * - ``cmd_in.tracked_in_order_a``
      - The records leave in TLAST order, each with the header fields of its first beat
-     - None
+     - ``tracked_in_order_a``
    * - ``node_bank.ready_when_idle_a``, ``root_table.ready_when_idle_a``
      - ``up_ready_o`` equals ``!lk_valid_i``
-     - None (``one_port_a`` checks only that both ports are never served together)
+     - ``ready_when_idle_a`` in both units
    * - ``node_bank.write_columns_a``
      - A taken write enables exactly the columns in its mask, with write enable, row and column data, in that cycle
-     - ``write_one_cycle_a`` checks the column enables only
+     - ``write_columns_a``
    * - ``node_bank.lookup_reads_a``, ``root_table.lookup_reads_a``
      - A lookup reads every column, or the entry, at its own row without writing
-     - None
+     - ``lookup_reads_a`` in both units
    * - ``root_table.write_entry_a``
      - A taken write writes its entry and data in that cycle
-     - None
+     - ``write_entry_a``
    * - ``root_table.write_sets_valid_a``
      - The valid flop of a written entry is set in the next cycle
      - ``write_sets_valid_a``

@@ -163,6 +163,87 @@ module pys_lpm_cmd_in
 
   assign cmd_o = cmd_t'(cmd_bits);
 
+  // CHECKS
+`ifndef SYNTHESIS
+  localparam int unsigned CountW = 32;
+
+  typedef struct packed {
+    cmd_op_e             op;
+    family_e             family;
+    logic [VrfW-1:0]     vrf;
+    logic [LenW-1:0]     len;
+    logic [NextHopW-1:0] nh;
+    logic [TagW-1:0]     tag;
+  } record_fields_t;
+
+  record_fields_t    beat_fields;
+  record_fields_t    frame_fields;
+  record_fields_t    record_fields;
+  record_fields_t    first_fields_q;  // first beat of the open frame
+  record_fields_t    tracked_fields_q;
+  logic              stream_beat;
+  logic              last_beat;
+  logic              record_pop;
+  logic              first_beat_q;
+  logic [CountW-1:0] last_count_q;
+  logic [CountW-1:0] pop_count_q;
+  logic              tracking_q;
+  logic [CountW-1:0] tracked_last_q;  // TLAST count of the tracked record
+  logic              tracked_pop;
+
+  assign stream_beat = s_axis_cmd_tvalid_i && s_axis_cmd_tready_o;
+  assign last_beat = stream_beat && s_axis_cmd_tlast_i;
+  assign record_pop = cmd_valid_o && cmd_ready_i;
+  assign frame_fields = first_beat_q ? beat_fields : first_fields_q;
+  assign tracked_pop = tracking_q && record_pop && pop_count_q == tracked_last_q;
+
+  always_comb begin
+    beat_fields.op = beat_header.op;
+    beat_fields.family = beat_header.family;
+    beat_fields.vrf = beat_header.vrf;
+    beat_fields.len = beat_header.len;
+    beat_fields.nh = beat_header.nh;
+    beat_fields.tag = beat_header.tag;
+    record_fields.op = cmd_o.op;
+    record_fields.family = cmd_o.family;
+    record_fields.vrf = cmd_o.vrf;
+    record_fields.len = cmd_o.len;
+    record_fields.nh = cmd_o.nh;
+    record_fields.tag = cmd_o.tag;
+  end
+
+  // Track the next record as soon as the previous tracked one has left.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      first_beat_q <= 1'b1;
+      first_fields_q <= '0;
+      last_count_q <= '0;
+      pop_count_q <= '0;
+      tracking_q <= 1'b0;
+      tracked_last_q <= '0;
+      tracked_fields_q <= '0;
+    end else begin
+      if (stream_beat) begin
+        first_beat_q <= s_axis_cmd_tlast_i;
+        first_fields_q <= frame_fields;
+      end
+      if (last_beat) begin
+        last_count_q <= last_count_q + 1'b1;
+      end
+      if (record_pop) begin
+        pop_count_q <= pop_count_q + 1'b1;
+      end
+      if (last_beat && (!tracking_q || tracked_pop)) begin
+        tracking_q <= 1'b1;
+        tracked_last_q <= last_count_q;
+        tracked_fields_q <= frame_fields;
+      end else if (tracked_pop) begin
+        tracking_q <= 1'b0;
+      end
+    end
+  end
+`endif
+
   // ASSERTIONS
   `PYS_ASSUME(tvalid_held_m,
               s_axis_cmd_tvalid_i && !s_axis_cmd_tready_o
@@ -173,6 +254,8 @@ module pys_lpm_cmd_in
               |=> $stable(s_axis_cmd_tdata_i) && $stable(s_axis_cmd_tlast_i),
               clk_i, rst_ni)
   `PYS_ASSERT(tready_needs_enable_a, s_axis_cmd_tready_o |-> enable_i, clk_i, rst_ni)
+  `PYS_ASSERT(one_record_per_last_a, CountW'(level_o) == last_count_q - pop_count_q, clk_i, rst_ni)
+  `PYS_ASSERT(tracked_in_order_a, tracked_pop |-> record_fields == tracked_fields_q, clk_i, rst_ni)
   `PYS_ASSERT(cmd_held_a,
               cmd_valid_o && !cmd_ready_i
               |=> cmd_valid_o && $stable(cmd_o),

@@ -83,11 +83,52 @@ module pys_lpm_fifo #(
   assign pop_data_o = entry_q[read_ptr_q];
   assign level_o = level_q;
 
+  // CHECKS
+`ifndef SYNTHESIS
+  localparam int unsigned CountW = 32;
+
+  logic [CountW-1:0] push_count_q;
+  logic [CountW-1:0] pop_count_q;
+  logic              tracking_q;
+  logic [CountW-1:0] tracked_push_q;  // push count of the tracked element
+  logic [Width-1:0]  tracked_data_q;
+  logic              tracked_pop;
+
+  // Track the next push as soon as the previous tracked element has left.
+  assign tracked_pop = tracking_q && pop && pop_count_q == tracked_push_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      push_count_q <= '0;
+      pop_count_q <= '0;
+      tracking_q <= 1'b0;
+      tracked_push_q <= '0;
+      tracked_data_q <= '0;
+    end else begin
+      if (push) begin
+        push_count_q <= push_count_q + 1'b1;
+      end
+      if (pop) begin
+        pop_count_q <= pop_count_q + 1'b1;
+      end
+      if (push && (!tracking_q || tracked_pop)) begin
+        tracking_q <= 1'b1;
+        tracked_push_q <= push_count_q;
+        tracked_data_q <= push_data_i;
+      end else if (tracked_pop) begin
+        tracking_q <= 1'b0;
+      end
+    end
+  end
+`endif
+
   // ASSERTIONS
   `PYS_ASSERT(level_in_range_a, level_q <= FullLevel, clk_i, rst_ni)
   `PYS_ASSERT(no_push_when_full_a, push |-> level_q != FullLevel, clk_i, rst_ni)
   `PYS_ASSERT(no_pop_when_empty_a, pop |-> level_q != '0, clk_i, rst_ni)
   `PYS_ASSERT(pointers_match_level_a, (write_ptr_q - read_ptr_q) == PtrW'(level_q), clk_i, rst_ni)
+  `PYS_ASSERT(level_matches_a, CountW'(level_q) == push_count_q - pop_count_q, clk_i, rst_ni)
+  `PYS_ASSERT(tracked_in_order_a, tracked_pop |-> pop_data_o == tracked_data_q, clk_i, rst_ni)
   `PYS_ASSERT_KNOWN(push_valid_known_a, push_valid_i, clk_i, rst_ni)
   `PYS_ASSERT_KNOWN(pop_ready_known_a, pop_ready_i, clk_i, rst_ni)
 

@@ -64,5 +64,24 @@ module pys_lpm_node_bank
   `PYS_ASSERT(one_port_a, !(lk_valid_i && up_take), clk_i, rst_ni)
   `PYS_ASSERT(write_mask_a, (up_take && up_write_i) |-> (up_mask_i != '0), clk_i, rst_ni)
   `PYS_ASSERT(write_one_cycle_a, (up_take && up_write_i) |-> (col_req == up_mask_i), clk_i, rst_ni)
+  `PYS_ASSERT(ready_when_idle_a, up_ready_o == !lk_valid_i, clk_i, rst_ni)
+
+  // The column RAM ports are checked through the instances, so the
+  // connections are covered as well as the select logic.
+  for (genvar c = 0; c < UnitsPerRow; c++) begin : g_col_check
+    `PYS_ASSERT(write_columns_a,
+                (up_valid_i && up_ready_o && up_write_i)
+                |-> g_col[c].u_ram.req_i == up_mask_i[c]
+                    && g_col[c].u_ram.we_i
+                    && g_col[c].u_ram.addr_i == up_row_i
+                    && g_col[c].u_ram.wdata_i == up_wdata_i[c*UnitW+:UnitW],
+                clk_i, rst_ni)
+    `PYS_ASSERT(lookup_reads_a,
+                lk_valid_i
+                |-> g_col[c].u_ram.req_i
+                    && !g_col[c].u_ram.we_i
+                    && g_col[c].u_ram.addr_i == lk_row_i,
+                clk_i, rst_ni)
+  end
 
 endmodule

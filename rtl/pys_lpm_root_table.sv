@@ -97,5 +97,19 @@ module pys_lpm_root_table
   `PYS_ASSERT_KNOWN(up_valid_known_a, up_valid_i, clk_i, rst_ni)
   `PYS_ASSERT(one_port_a, !(lk_valid_i && up_take), clk_i, rst_ni)
   `PYS_ASSERT(write_sets_valid_a, ram_we |=> valid_q[$past(up_index_i)], clk_i, rst_ni)
+  `PYS_ASSERT(ready_when_idle_a, up_ready_o == !lk_valid_i, clk_i, rst_ni)
+  `PYS_ASSERT(write_entry_a,
+              (up_valid_i && up_ready_o && up_write_i)
+              |-> u_ram.req_i
+                  && u_ram.we_i
+                  && u_ram.addr_i == up_index_i
+                  && u_ram.wdata_i == up_wdata_i,
+              clk_i, rst_ni)
+  `PYS_ASSERT(lookup_reads_a,
+              lk_valid_i
+              |-> u_ram.req_i
+                  && !u_ram.we_i
+                  && u_ram.addr_i == lk_index_i,
+              clk_i, rst_ni)
 
 endmodule

@@ -176,6 +176,79 @@ module pys_lpm_upd_arb
 
   assign rsp_valid_o = rsp_valid_q;
 
+  // CHECKS
+`ifndef SYNTHESIS
+  localparam int unsigned WaitW = $clog2(NumSrc) + 1;
+
+  logic [NumSrc-1:0]            accepted;
+  logic                         any_accepted;
+  /* verilator lint_off UNUSEDSIGNAL */
+  upd_req_t                     accepted_req;  // src is checked against the master index
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [UpdSrcW-1:0]           accepted_src;
+  logic [NumSrc-1:0]            target_free;
+  logic                         settled_q;  // clear in the first cycle after reset
+  logic                         answer_due_q;
+  logic [UpdSrcW-1:0]           answer_src_q;
+  logic                         answer_write_q;
+  mem_e                         answer_mem_q;
+  logic [StageW-1:0]            answer_stage_q;
+  logic [RowW-1:0]              answer_rdata;
+  logic [NumSrc-1:0][WaitW-1:0] wait_q;  // cycles eligible and not served
+
+  always_comb begin
+    accepted_req = '0;
+    accepted_src = '0;
+    for (int k = 0; k < NumSrc; k++) begin
+      accepted[k] = req_valid_i[k] && req_ready_o[k];
+      target_free[k] = (req_i[k].mem == MEM_BANK && 32'(req_i[k].stage) < NumStages
+                        && bank_up_ready_i[req_i[k].stage])
+                    || (req_i[k].mem == MEM_ROOT && root_up_ready_i)
+                    || (req_i[k].mem == MEM_RESULT && result_up_ready_i);
+      if (accepted[k]) begin
+        accepted_req = req_i[k];
+        accepted_src = UpdSrcW'(k);
+      end
+    end
+  end
+
+  assign any_accepted = |accepted;
+
+  always_comb begin
+    unique case (answer_mem_q)
+      MEM_ROOT:   answer_rdata = RowW'(root_rdata_i);
+      MEM_RESULT: answer_rdata = RowW'(result_rdata_i);
+      default:    answer_rdata = bank_rdata_i[answer_stage_q];
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      settled_q <= 1'b0;
+      answer_due_q <= 1'b0;
+      answer_src_q <= '0;
+      answer_write_q <= 1'b0;
+      answer_mem_q <= MEM_BANK;
+      answer_stage_q <= '0;
+      wait_q <= '0;
+    end else begin
+      settled_q <= 1'b1;
+      answer_due_q <= any_accepted;
+      answer_src_q <= accepted_src;
+      answer_write_q <= accepted_req.write;
+      answer_mem_q <= accepted_req.mem;
+      answer_stage_q <= accepted_req.stage;
+      for (int k = 0; k < NumSrc; k++) begin
+        if (!(settled_q && req_valid_i[k] && target_free[k]) || req_ready_o[k]) begin
+          wait_q[k] <= '0;
+        end else if (wait_q[k] != '1) begin
+          wait_q[k] <= wait_q[k] + 1'b1;
+        end
+      end
+    end
+  end
+`endif
+
   // ASSERTIONS
   for (genvar k = 0; k < NumSrc; k++) begin : g_src_check
     `PYS_ASSERT_KNOWN(req_valid_known_a, req_valid_i[k], clk_i, rst_ni)
@@ -195,10 +268,15 @@ module pys_lpm_upd_arb
                 clk_i, rst_ni)
     `PYS_ASSERT(answer_only_a, !(req_valid_i[k] && req_ready_o[k]) |=> !rsp_valid_o[k],
                 clk_i, rst_ni)
+    `PYS_ASSERT(served_in_time_a, wait_q[k] < WaitW'(NumSrc), clk_i, rst_ni)
   end
 
   for (genvar s = 0; s < NumStages; s++) begin : g_bank_check
     `PYS_ASSERT(bank_ready_a, bank_up_valid_o[s] |-> bank_up_ready_i[s], clk_i, rst_ni)
+    `PYS_ASSERT(bank_valid_a,
+                bank_up_valid_o[s]
+                  == (any_accepted && accepted_req.mem == MEM_BANK && 32'(accepted_req.stage) == s),
+                clk_i, rst_ni)
   end
 
   `PYS_ASSERT(one_grant_a, $onehot0(req_ready_o), clk_i, rst_ni)
@@ -208,5 +286,24 @@ module pys_lpm_upd_arb
               $onehot0({bank_up_valid_o, root_up_valid_o, result_up_valid_o}),
               clk_i, rst_ni)
   `PYS_ASSERT(rr_first_range_a, 32'(rr_first_q) < NumSrc, clk_i, rst_ni)
+  `PYS_ASSERT(root_valid_a,
+              root_up_valid_o == (any_accepted && accepted_req.mem == MEM_ROOT),
+              clk_i, rst_ni)
+  `PYS_ASSERT(result_valid_a,
+              result_up_valid_o == (any_accepted && accepted_req.mem == MEM_RESULT),
+              clk_i, rst_ni)
+  `PYS_ASSERT(fields_routed_a,
+              any_accepted
+              |-> up_write_o == accepted_req.write
+                  && up_row_o == accepted_req.row
+                  && up_mask_o == accepted_req.mask
+                  && up_wdata_o == accepted_req.wdata,
+              clk_i, rst_ni)
+  `PYS_ASSERT(answer_fields_a,
+              answer_due_q
+              |-> rsp_o.src == answer_src_q
+                  && rsp_o.write == answer_write_q
+                  && rsp_o.rdata == answer_rdata,
+              clk_i, rst_ni)
 
 endmodule
