@@ -1,0 +1,66 @@
+#!/bin/sh
+sim=$1
+list=$2
+known=$3
+cases=$4
+logs=$5
+jobs=${TEST_JOBS:-2}
+timeout_seconds=${TEST_TIMEOUT:-1200}
+
+if [ ! -x "$sim" ] || [ ! -r "$list" ] || [ ! -r "$known" ]; then
+  echo "FAIL simulator, test list or known failure list missing"
+  exit 1
+fi
+
+# RUN
+run_one() {
+  name=$1
+  seed=$2
+  log=$logs/$name.log
+  begin=$(date +%s)
+  if [ -z "$seed" ]; then
+    echo "no seed given in the test list" > "$log"
+  else
+    timeout "$timeout_seconds" "$sim" +test="$name" +seed="$seed" +verilator+seed+"$seed" \
+      +verilator+rand+reset+2 +cases="$cases" > "$log" 2>&1 < /dev/null
+    echo "exit status $?" >> "$log"
+  fi
+  echo "seconds $(( $(date +%s) - begin ))" >> "$log"
+}
+
+rm -f "$logs"/*.log
+grep -v '^[[:space:]]*\(#\|$\)' "$list" | {
+  while read -r name seed rest; do
+    while [ "$(jobs -p | wc -l)" -ge "$jobs" ]; do sleep 1; done
+    run_one "$name" "$seed" &
+  done
+  wait
+}
+
+# SUMMARY
+unexpected=0
+total=0
+while read -r name seed rest; do
+  case "$name" in ''|'#'*) continue ;; esac
+  total=$((total + 1))
+  log=$logs/$name.log
+  if [ -r "$log" ] && grep -q "^RESULT $name PASS" "$log" && grep -q "^exit status 0$" "$log"; then
+    passed=1
+  else
+    passed=0
+  fi
+  if grep -q "^$name\( \|$\)" "$known"; then listed=1; else listed=0; fi
+
+  case "$passed$listed" in
+    10) verdict="PASS" ;;
+    11) verdict="PASS    listed as a known failure, can leave the list" ;;
+    01) verdict="KNOWN   known failure" ;;
+    *) verdict="FAIL"; unexpected=$((unexpected + 1)) ;;
+  esac
+  seconds=$(sed -n 's/^seconds //p' "$log" 2>/dev/null)
+  detail=$(grep -m1 "^ERROR\|^ABORT" "$log" 2>/dev/null | cut -c1-100)
+  printf '%-26s seed %-6s %4ss  %s  %s\n' "$name" "$seed" "${seconds:-?}" "$verdict" "$detail"
+done < "$list"
+
+echo "$total tests, $unexpected unexpected failures"
+[ "$unexpected" -eq 0 ]

@@ -1,0 +1,914 @@
+#include "tests.h"
+
+#include <algorithm>
+#include <cstdio>
+#include <fstream>
+#include <set>
+#include <sstream>
+
+#include "audit_selftest.h"
+#include "model_selftest.h"
+
+namespace pys {
+
+namespace {
+
+// HELPERS
+u128 address(Harness& harness, uint32_t family, const std::string& text) {
+  u128 value = 0;
+  if (!parse_key(text, family, value)) harness.fatal("cannot parse address " + text);
+  return value;
+}
+
+void start(Harness& harness) {
+  harness.reset(8);
+  if (!harness.wait_command_ready()) harness.fatal("command port never became ready after reset");
+}
+
+void drain(Harness& harness) {
+  if (!harness.drain()) harness.fatal("commands or lookups did not drain");
+}
+
+// Lets the reclamation queue empty, then checks memory ownership and accounting
+void settle(Harness& harness, const std::string& when) {
+  drain(harness);
+  harness.run(4 * kLatency);
+  harness.wait_allocator_quiet(50000);
+  harness.audit(true, when);
+}
+
+u128 random_bits(std::mt19937_64& rng) { return (static_cast<u128>(rng()) << 64) | rng(); }
+
+// Lookups at the prefix, at its last address, inside it and just outside it
+void probe(Harness& harness, uint32_t family, uint32_t vrf, u128 prefix, uint32_t length) {
+  u128 mask = prefix_mask(length);
+  u128 inside = family == kIpv4 ? prefix_mask(32) : ~u128(0);
+  harness.lookup(family, vrf, prefix);
+  harness.lookup(family, vrf, (prefix | ~mask) & inside);
+  harness.lookup(family, vrf, (prefix | (random_bits(harness.rng) & ~mask)) & inside);
+  if (length > 0) harness.lookup(family, vrf, prefix ^ (static_cast<u128>(1) << (128 - length)));
+}
+
+// A test fails when an event it exists to reach never happened
+void cover(Harness& harness, bool reached, const std::string& what) {
+  if (!reached) harness.error("not reached: " + what);
+}
+
+void cover_statuses(Harness& harness, std::initializer_list<uint32_t> statuses) {
+  for (uint32_t status : statuses)
+    cover(harness, harness.stats.status_count[status] > 0, std::string("a completion with status ") + cpl_status_name(status));
+}
+
+void cover_results(Harness& harness, std::initializer_list<uint32_t> statuses) {
+  for (uint32_t status : statuses)
+    cover(harness, harness.stats.result_count[status] > 0, std::string("a lookup result ") + lookup_status_name(status));
+}
+
+void flush_lookups(Harness& harness) {
+  harness.run_until([&harness] { return harness.lookups_idle(); }, 100000, "directed lookups");
+}
+
+// Route tables in text: "route FAMILY VRF PREFIX/LENGTH NEXT_HOP", "delete FAMILY VRF PREFIX/LENGTH",
+// "lookup FAMILY VRF ADDRESS"
+void run_case(Harness& harness, const TestContext& context, const std::string& file) {
+  std::string path = context.cases + "/" + file;
+  std::ifstream input(path);
+  if (context.cases.empty() || !input) harness.fatal("cannot open case file " + file);
+
+  std::string line;
+  int number = 0;
+  bool lookups_pending = false;
+  while (std::getline(input, line)) {
+    ++number;
+    if (line.empty() || line[0] == '#') continue;
+    std::istringstream fields(line);
+    std::string verb, family_text, target;
+    uint32_t vrf = 0, next_hop = 0;
+    fields >> verb >> family_text >> vrf >> target;
+    if (verb == "route") fields >> next_hop;
+    uint32_t family = family_text == "ipv6" ? kIpv6 : kIpv4;
+    std::string rest;
+    bool bad = fields.fail() || (fields >> rest) || (family_text != "ipv4" && family_text != "ipv6") || vrf > 4095;
+    if (bad) harness.fatal(file + " line " + std::to_string(number) + " not understood: " + line);
+
+    if (verb == "lookup") {
+      harness.lookup(family, vrf, address(harness, family, target));
+      lookups_pending = true;
+      continue;
+    }
+    size_t slash = target.find('/');
+    if (slash == std::string::npos || (verb != "route" && verb != "delete"))
+      harness.fatal(file + " line " + std::to_string(number) + " not understood: " + line);
+    u128 prefix = address(harness, family, target.substr(0, slash));
+    uint32_t length = std::stoul(target.substr(slash + 1));
+    if (lookups_pending) flush_lookups(harness);
+    lookups_pending = false;
+    if (verb == "route")
+      harness.insert(family, vrf, prefix, length, next_hop);
+    else
+      harness.remove(family, vrf, prefix, length);
+    drain(harness);
+  }
+  flush_lookups(harness);
+}
+
+// Random lookups near known prefixes, in their tables and in others
+struct KeyPool {
+  std::vector<Route> prefixes;
+  std::vector<std::pair<uint32_t, uint32_t>> tables;
+
+  void add(uint32_t family, uint32_t vrf, u128 prefix, uint32_t length) {
+    prefixes.push_back({family, vrf, prefix, length, 0});
+    auto table = std::make_pair(family, vrf);
+    if (std::find(tables.begin(), tables.end(), table) == tables.end()) tables.push_back(table);
+  }
+
+  LookupKey pick(std::mt19937_64& rng) const {
+    LookupKey key;
+    if (prefixes.empty() || rng() % 16 == 0) {
+      key.family = rng() & 1;
+      key.vrf = tables.empty() || rng() % 2 ? rng() & 0xfff : tables[rng() % tables.size()].second;
+      key.address = random_bits(rng);
+    } else {
+      const Route& route = prefixes[rng() % prefixes.size()];
+      key.family = route.family;
+      key.vrf = route.vrf;
+      u128 host = random_bits(rng);
+      uint32_t choice = rng() % 8;
+      if (choice == 0) host = 0;
+      if (choice == 1) host = ~u128(0);
+      key.address = (route.prefix & prefix_mask(route.length)) | (host & ~prefix_mask(route.length));
+      if (choice == 2 && route.length > 0) key.address ^= static_cast<u128>(1) << (128 - route.length);
+      if (rng() % 32 == 0) key.vrf = (key.vrf + 1) & 0xfff;
+    }
+    if (key.family == kIpv4) key.address &= prefix_mask(32);
+    return key;
+  }
+};
+
+// Clustered prefixes, so that lists, bitmaps and chains appear
+struct PrefixMaker {
+  std::vector<u128> bases[2];
+
+  explicit PrefixMaker(std::mt19937_64& rng) {
+    for (uint32_t family = 0; family < 2; ++family)
+      for (int i = 0; i < 6; ++i) bases[family].push_back(random_bits(rng) & prefix_mask(family ? 128 : 32));
+  }
+
+  uint32_t length(std::mt19937_64& rng, uint32_t family) const {
+    static const uint32_t v4[] = {8, 12, 15, 16, 17, 20, 22, 23, 24, 24, 24, 25, 26, 28, 31, 32, 32};
+    static const uint32_t v6[] = {16, 24, 32, 40, 47, 48, 48, 56, 63, 64, 64, 72, 96, 120, 127, 128, 128};
+    if (rng() % 8 == 0) return static_cast<uint32_t>(1 + rng() % family_width(family));
+    return family == kIpv4 ? v4[rng() % 17] : v6[rng() % 17];
+  }
+
+  // Prefixes in the region of one of two fixed nodes, which fill until they turn into bitmap nodes
+  void dense(std::mt19937_64& rng, uint32_t family, u128& prefix, uint32_t& length) const {
+    uint32_t which = rng() & 1;
+    uint32_t level = family == kIpv4 ? 1 + which : 1 + 2 * which;
+    uint32_t depth = 8 * level + 1;
+    uint32_t extra = static_cast<uint32_t>(rng() % 10);
+    length = extra < 8 ? depth + extra : depth + 8 + static_cast<uint32_t>(rng() % 8);
+    prefix = ((bases[family][which] & prefix_mask(depth)) | (random_bits(rng) & ~prefix_mask(depth))) &
+             prefix_mask(length) & prefix_mask(family_width(family));
+  }
+
+  u128 prefix(std::mt19937_64& rng, uint32_t family, uint32_t length) const {
+    u128 base = bases[family][rng() % bases[family].size()];
+    uint32_t shared = static_cast<uint32_t>(rng() % (family_width(family) + 1));
+    u128 value = (base & prefix_mask(shared)) | (random_bits(rng) & ~prefix_mask(shared));
+    return value & prefix_mask(length) & prefix_mask(family_width(family));
+  }
+};
+
+// IPv6 pair that differs only in the last bits, so the second insert builds a chain of lists down to level 15
+u128 chain_base(uint32_t index) { return static_cast<u128>(index & 511) << 119 | static_cast<u128>(0xabcd) << 64; }
+
+void add_chain(Harness& harness, uint32_t vrf, uint32_t index, uint32_t next_hop) {
+  harness.insert(kIpv6, vrf, chain_base(index) | 1, 128, next_hop);
+  harness.insert(kIpv6, vrf, chain_base(index) | 2, 128, next_hop + 1);
+}
+
+// Internal nodes land in early banks, which pushes the emptiest bank, and so leaves, late
+void prefill_early_banks(Harness& harness, uint32_t vrf) {
+  for (uint32_t index = 0; index < 6; ++index) add_chain(harness, vrf, index, 500 + 2 * index);
+  drain(harness);
+}
+
+// TESTS
+void test_walkthrough(Harness& harness, TestContext& context) {
+  start(harness);
+  run_case(harness, context, "walkthrough.txt");
+  cover_results(harness, {kHit, kDefault});
+  settle(harness, "after the walk-through table");
+}
+
+void test_default_route(Harness& harness, TestContext&) {
+  start(harness);
+  const uint32_t vrfs[] = {0, 17, 4095};
+  for (uint32_t family = 0; family < 2; ++family) {
+    for (uint32_t vrf : vrfs) {
+      u128 other = family == kIpv4 ? address(harness, kIpv4, "203.0.113.9") : address(harness, kIpv6, "2001:db8::9");
+      harness.lookup(family, vrf, other);
+      harness.insert(family, vrf, 0, 0, 0x100 + vrf);
+      drain(harness);
+      probe(harness, family, vrf, other, 0);
+      harness.lookup(family, vrf ^ 1, other);
+      flush_lookups(harness);
+
+      // A more specific route beside the default, then the default goes
+      harness.insert(family, vrf, other, family_width(family) / 2, 0x200 + vrf);
+      harness.insert(family, vrf, 0, 0, 0x300 + vrf);
+      drain(harness);
+      probe(harness, family, vrf, other, family_width(family) / 2);
+      harness.lookup(family, vrf, ~other & prefix_mask(family_width(family)));
+      harness.remove(family, vrf, 0, 0);
+      drain(harness);
+      harness.lookup(family, vrf, ~other & prefix_mask(family_width(family)));
+      probe(harness, family, vrf, other, family_width(family) / 2);
+      harness.remove(family, vrf, 0, 0);
+      harness.remove(family, vrf, other, family_width(family) / 2);
+      harness.insert(family, vrf, 0, 0, 0x400 + vrf);
+      drain(harness);
+      harness.lookup(family, vrf, other);
+      flush_lookups(harness);
+    }
+  }
+  cover_statuses(harness, {kInserted, kReplaced, kDeleted, kNotFound});
+  cover_results(harness, {kHit, kDefault, kMiss});
+  settle(harness, "after default route changes");
+}
+
+void test_host_routes(Harness& harness, TestContext&) {
+  start(harness);
+  const char* v4[] = {"0.0.0.0", "255.255.255.255", "10.1.2.3", "10.1.2.4", "192.0.2.1"};
+  const char* v6[] = {"::", "ffff:ffff:ffff:ffff:ffff:ffff:ffff:ffff", "2001:db8::1", "2001:db8::2",
+                      "2001:db8:1:2:3:4:5:6"};
+  uint32_t next_hop = 1000;
+  for (uint32_t vrf : {3u, 4094u}) {
+    for (const char* text : v4) harness.insert(kIpv4, vrf, address(harness, kIpv4, text), 32, next_hop++);
+    for (const char* text : v6) harness.insert(kIpv6, vrf, address(harness, kIpv6, text), 128, next_hop++);
+    drain(harness);
+    for (const char* text : v4) probe(harness, kIpv4, vrf, address(harness, kIpv4, text), 32);
+    for (const char* text : v6) probe(harness, kIpv6, vrf, address(harness, kIpv6, text), 128);
+    flush_lookups(harness);
+  }
+  harness.remove(kIpv4, 3, address(harness, kIpv4, "10.1.2.3"), 32);
+  harness.remove(kIpv6, 3, address(harness, kIpv6, "2001:db8::1"), 128);
+  drain(harness);
+  for (uint32_t vrf : {3u, 4094u}) {
+    for (const char* text : v4) probe(harness, kIpv4, vrf, address(harness, kIpv4, text), 32);
+    for (const char* text : v6) probe(harness, kIpv6, vrf, address(harness, kIpv6, text), 128);
+  }
+  flush_lookups(harness);
+  cover_results(harness, {kHit, kMiss});
+  settle(harness, "after host routes");
+}
+
+void test_stride_edges(Harness& harness, TestContext&) {
+  start(harness);
+  const uint32_t v4_lengths[] = {1, 7, 8, 9, 15, 16, 17, 23, 24, 25, 31, 32};
+  const uint32_t v6_lengths[] = {1, 7, 9, 15, 17, 23, 25, 31, 63, 64, 65, 119, 120, 121, 127, 128};
+  u128 v4_base = address(harness, kIpv4, "172.31.255.255");
+  u128 v6_base = address(harness, kIpv6, "2001:db8:aaaa:5555:ffff:0:1234:ffff");
+  uint32_t next_hop = 2000;
+  for (uint32_t vrf : {5u, 6u}) {
+    // One table nests every length on one path, the other holds each length apart
+    for (uint32_t length : v4_lengths) {
+      u128 prefix = vrf == 5 ? v4_base : v4_base ^ (static_cast<u128>(1) << (128 - length));
+      harness.insert(kIpv4, vrf, prefix & prefix_mask(length), length, next_hop++);
+    }
+    for (uint32_t length : v6_lengths) {
+      u128 prefix = vrf == 5 ? v6_base : v6_base ^ (static_cast<u128>(1) << (128 - length));
+      harness.insert(kIpv6, vrf, prefix & prefix_mask(length), length, next_hop++);
+    }
+    drain(harness);
+    for (uint32_t length : v4_lengths) {
+      u128 prefix = vrf == 5 ? v4_base : v4_base ^ (static_cast<u128>(1) << (128 - length));
+      probe(harness, kIpv4, vrf, prefix & prefix_mask(length), length);
+    }
+    for (uint32_t length : v6_lengths) {
+      u128 prefix = vrf == 5 ? v6_base : v6_base ^ (static_cast<u128>(1) << (128 - length));
+      probe(harness, kIpv6, vrf, prefix & prefix_mask(length), length);
+    }
+    flush_lookups(harness);
+  }
+
+  // Remove every other length from the nested path
+  for (size_t i = 0; i < sizeof v4_lengths / sizeof v4_lengths[0]; i += 2)
+    harness.remove(kIpv4, 5, v4_base & prefix_mask(v4_lengths[i]), v4_lengths[i]);
+  for (size_t i = 0; i < sizeof v6_lengths / sizeof v6_lengths[0]; i += 2)
+    harness.remove(kIpv6, 5, v6_base & prefix_mask(v6_lengths[i]), v6_lengths[i]);
+  drain(harness);
+  for (uint32_t length : v4_lengths) probe(harness, kIpv4, 5, v4_base & prefix_mask(length), length);
+  for (uint32_t length : v6_lengths) probe(harness, kIpv6, 5, v6_base & prefix_mask(length), length);
+  flush_lookups(harness);
+  settle(harness, "after stride edge routes");
+}
+
+void test_replace_absent(Harness& harness, TestContext&) {
+  start(harness);
+  u128 v4 = address(harness, kIpv4, "198.51.100.0");
+  u128 v6 = address(harness, kIpv6, "2001:db8:77::");
+  harness.remove(kIpv4, 8, v4, 24);
+  harness.remove(kIpv6, 8, v6, 48);
+  harness.insert(kIpv4, 8, v4, 24, 11);
+  harness.insert(kIpv6, 8, v6, 48, 12);
+  harness.insert(kIpv4, 8, v4 | 0x55, 24, 13);
+  harness.insert(kIpv6, 8, v6 | 0x77, 48, 14);
+  harness.insert(kIpv6, 8, v6, 48, 14);
+  drain(harness);
+  probe(harness, kIpv4, 8, v4, 24);
+  probe(harness, kIpv6, 8, v6, 48);
+  flush_lookups(harness);
+
+  // Absent prefixes close to present ones
+  harness.remove(kIpv4, 8, v4, 23);
+  harness.remove(kIpv4, 8, v4, 25);
+  harness.remove(kIpv4, 9, v4, 24);
+  harness.remove(kIpv6, 8, v6, 47);
+  harness.remove(kIpv6, 8, v6, 128);
+  harness.remove(kIpv4, 8, v4, 24);
+  harness.remove(kIpv4, 8, v4, 24);
+  harness.remove(kIpv6, 8, v6, 48);
+  harness.remove(kIpv6, 8, v6, 48);
+  harness.remove(kIpv4, 8, 0, 0);
+  drain(harness);
+  probe(harness, kIpv4, 8, v4, 24);
+  probe(harness, kIpv6, 8, v6, 48);
+  flush_lookups(harness);
+  cover_statuses(harness, {kInserted, kReplaced, kDeleted, kNotFound});
+  settle(harness, "after replaces and absent deletes");
+}
+
+void test_malformed(Harness& harness, TestContext&) {
+  start(harness);
+  u128 v4 = address(harness, kIpv4, "100.64.0.0");
+  u128 v6 = address(harness, kIpv6, "fd00:1::");
+  harness.insert(kIpv4, 1, v4, 10, 41);
+  drain(harness);
+
+  std::vector<std::vector<Beat>> bad;
+  for (uint32_t opcode : {0u, 3u, 8u, 15u}) {
+    bad.push_back(encode_command(opcode, kIpv4, 1, v4, 16, 42, harness.next_tag()));
+    bad.push_back(encode_command(opcode, kIpv6, 1, v6, 32, 42, harness.next_tag()));
+  }
+  bad.push_back(encode_command(kOpInsert, kIpv4, 1, v4, 33, 43, harness.next_tag()));
+  bad.push_back(encode_command(kOpDelete, kIpv4, 1, v4, 200, 43, harness.next_tag()));
+  bad.push_back(encode_command(kOpInsert, kIpv6, 1, v6, 129, 43, harness.next_tag()));
+  bad.push_back(encode_command(kOpInsert, kIpv6, 1, v6, 255, 43, harness.next_tag()));
+
+  // Early TLAST and one-beat commands
+  bad.push_back({{command_header(kOpInsert, kIpv4, 16, 1, harness.next_tag(), 44), true}});
+  bad.push_back({{command_header(kOpInsert, kIpv6, 16, 1, harness.next_tag(), 44), true}});
+  bad.push_back({{command_header(kOpDelete, kIpv4, 10, 1, harness.next_tag(), 0), true}});
+  std::vector<Beat> short_v6 = encode_command(kOpInsert, kIpv6, 1, v6, 32, 44, harness.next_tag());
+  short_v6.pop_back();
+  short_v6.back().last = true;
+  bad.push_back(short_v6);
+
+  // Missing TLAST, followed by beats that the block discards
+  std::vector<Beat> long_v4 = encode_command(kOpInsert, kIpv4, 1, v4, 16, 45, harness.next_tag());
+  long_v4.back().last = false;
+  long_v4.push_back({encode_command(kOpInsert, kIpv4, 1, v4, 12, 46, 0)[0].data, true});
+  bad.push_back(long_v4);
+  std::vector<Beat> long_v6 = encode_command(kOpInsert, kIpv6, 1, v6, 32, 45, harness.next_tag());
+  long_v6.back().last = false;
+  for (int i = 0; i < 3; ++i) long_v6.push_back({harness.rng(), i == 2});
+  bad.push_back(long_v6);
+
+  for (const auto& beats : bad) {
+    harness.send(beats);
+    harness.insert(kIpv4, 1, v4 | (static_cast<u128>(harness.rng() & 0xffff) << 96), 24, 47);
+  }
+  drain(harness);
+  probe(harness, kIpv4, 1, v4, 10);
+  probe(harness, kIpv4, 1, v4, 16);
+  probe(harness, kIpv6, 1, v6, 32);
+  flush_lookups(harness);
+
+  // Back to back malformed commands with no gaps
+  harness.set_command_gaps(0, 0);
+  for (const auto& beats : bad) harness.send(beats);
+  harness.insert(kIpv6, 1, v6, 32, 48);
+  drain(harness);
+  probe(harness, kIpv6, 1, v6, 32);
+  flush_lookups(harness);
+  cover(harness, harness.stats.status_count[kMalformed] == 2 * bad.size(), "a malformed completion for every malformed command");
+  settle(harness, "after malformed commands");
+}
+
+void test_completion_backpressure(Harness& harness, TestContext&) {
+  start(harness);
+  KeyPool pool;
+  PrefixMaker maker(harness.rng);
+  harness.set_load(0.5, LoadShape::kRandom, [&pool](std::mt19937_64& rng) { return pool.pick(rng); });
+
+  for (int round = 0; round < 3; ++round) {
+    harness.hold_completions(3000 + 2000 * round);
+    uint64_t ready_low_cycles = 0;
+    for (int i = 0; i < 48; ++i) {
+      uint32_t family = harness.rng() & 1;
+      uint32_t length = maker.length(harness.rng, family);
+      u128 prefix = maker.prefix(harness.rng, family, length);
+      pool.add(family, 30 + round, prefix, length);
+      if (i % 7 == 6)
+        harness.remove(family, 30 + round, prefix, length);
+      else
+        harness.insert(family, 30 + round, prefix, length, harness.rng() & 0xfffff);
+    }
+    harness.run_until(
+        [&] {
+          if (!harness.command_ready()) ++ready_low_cycles;
+          return harness.beats_queued() == 0 && harness.commands_outstanding() == 0;
+        },
+        200000, "commands behind held completions");
+    printf("INFO round %d: command port low for %llu cycles behind held completions\n", round,
+           static_cast<unsigned long long>(ready_low_cycles));
+  }
+
+  // Sparse ready
+  harness.set_completion_ready(0.05);
+  for (int i = 0; i < 40; ++i) harness.insert(kIpv4, 33, static_cast<u128>(harness.rng()) << 96, 32, i);
+  drain(harness);
+  harness.set_completion_ready(0.8);
+  harness.stop_load();
+  settle(harness, "after completion backpressure");
+}
+
+void test_first_cycle(Harness& harness, TestContext&) {
+  harness.check_apb_stub(true);
+  for (int round = 0; round < 3; ++round) {
+    harness.set_reset(true);
+    harness.run(3 + round);
+    harness.set_reset(false);
+
+    // Presented in the first cycle after reset
+    for (int i = 0; i < 4; ++i) harness.lookup(i & 1, i, random_bits(harness.rng) & (i & 1 ? ~u128(0) : prefix_mask(32)));
+    harness.insert(kIpv4, 2, address(harness, kIpv4, "10.0.0.0"), 8, 7 + round);
+    harness.insert(kIpv6, 2, address(harness, kIpv6, "2001:db8::"), 32, 17 + round);
+    harness.apb_access(false, 0, 0);
+    drain(harness);
+    printf("INFO round %d: command port ready %llu cycles after reset\n", round,
+           static_cast<unsigned long long>(harness.stats.ready_after_reset));
+    probe(harness, kIpv4, 2, address(harness, kIpv4, "10.0.0.0"), 8);
+    probe(harness, kIpv6, 2, address(harness, kIpv6, "2001:db8::"), 32);
+    flush_lookups(harness);
+  }
+  settle(harness, "after commands in the first cycles");
+}
+
+void run_steps_with_probes(Harness& harness, uint32_t family, uint32_t vrf, const std::vector<u128>& prefixes,
+                           uint32_t length, bool insert) {
+  for (size_t i = 0; i < prefixes.size(); ++i) {
+    if (insert)
+      harness.insert(family, vrf, prefixes[i], length, 3000 + static_cast<uint32_t>(i));
+    else
+      harness.remove(family, vrf, prefixes[i], length);
+    drain(harness);
+    for (size_t j = 0; j < prefixes.size(); ++j) probe(harness, family, vrf, prefixes[j], length);
+    flush_lookups(harness);
+  }
+}
+
+void test_node_transitions(Harness& harness, TestContext&) {
+  start(harness);
+
+  // Leaf to list, list to bitmap and back down to nothing
+  for (uint32_t family = 0; family < 2; ++family) {
+    uint32_t vrf = 50 + family;
+    u128 region = family == kIpv4 ? address(harness, kIpv4, "10.0.0.0") : address(harness, kIpv6, "2001:db8::");
+    uint32_t length = family == kIpv4 ? 16 : 40;
+    std::vector<u128> prefixes;
+    for (uint32_t i = 1; i <= 20; ++i) prefixes.push_back(region | (static_cast<u128>(i) << (128 - length)));
+    run_steps_with_probes(harness, family, vrf, prefixes, length, true);
+    harness.audit(false, "with 20 routes in one node");
+
+    // Children of the dense node
+    std::vector<u128> deeper;
+    for (uint32_t i = 1; i <= 18; ++i) deeper.push_back(prefixes[i % 3] | (static_cast<u128>(i) << (120 - length)));
+    run_steps_with_probes(harness, family, vrf, deeper, length + 8, true);
+    run_steps_with_probes(harness, family, vrf, deeper, length + 8, false);
+    std::reverse(prefixes.begin(), prefixes.end());
+    run_steps_with_probes(harness, family, vrf, prefixes, length, false);
+    settle(harness, "after a node emptied");
+  }
+
+  // Chains of lists under one root
+  harness.insert(kIpv6, 52, address(harness, kIpv6, "::1"), 128, 61);
+  drain(harness);
+  harness.insert(kIpv6, 52, address(harness, kIpv6, "::2"), 128, 62);
+  drain(harness);
+  harness.insert(kIpv6, 52, address(harness, kIpv6, "::1:0:0:2"), 128, 63);
+  harness.insert(kIpv6, 52, address(harness, kIpv6, "::3"), 127, 64);
+  drain(harness);
+  for (const char* text : {"::1", "::2", "::3", "::1:0:0:2", "::1:0:0:3", "8000::2"})
+    probe(harness, kIpv6, 52, address(harness, kIpv6, text), 128);
+  flush_lookups(harness);
+  harness.remove(kIpv6, 52, address(harness, kIpv6, "::1"), 128);
+  harness.remove(kIpv6, 52, address(harness, kIpv6, "::2"), 128);
+  drain(harness);
+  for (const char* text : {"::1", "::2", "::3", "::1:0:0:2"}) probe(harness, kIpv6, 52, address(harness, kIpv6, text), 128);
+  flush_lookups(harness);
+
+  // IPv4 host routes in one /24, a list that fills and turns into a bitmap
+  std::vector<u128> hosts;
+  for (uint32_t i = 0; i < 24; ++i) hosts.push_back(address(harness, kIpv4, "192.0.2.0") | (static_cast<u128>(i * 9) << 96));
+  run_steps_with_probes(harness, kIpv4, 53, hosts, 32, true);
+  run_steps_with_probes(harness, kIpv4, 53, hosts, 32, false);
+  settle(harness, "after node kind transitions");
+}
+
+void test_root_replacement(Harness& harness, TestContext&) {
+  start(harness);
+  const uint32_t vrf = 77;
+  KeyPool pool;
+  for (uint32_t family = 0; family < 2; ++family) {
+    u128 first = family == kIpv4 ? address(harness, kIpv4, "10.1.0.0") : address(harness, kIpv6, "2001:db8::");
+    u128 second = family == kIpv4 ? address(harness, kIpv4, "10.200.0.0") : address(harness, kIpv6, "2001:db9::");
+    u128 other_half = family == kIpv4 ? address(harness, kIpv4, "200.0.0.0") : address(harness, kIpv6, "fe80::");
+    uint32_t length = family == kIpv4 ? 16 : 32;
+    pool.add(family, vrf, first, length);
+    pool.add(family, vrf, second, length);
+    pool.add(family, vrf, other_half, 8);
+    pool.add(family, vrf, 0, 0);
+  }
+
+  // Every lookup goes to the table whose root entry changes
+  harness.set_load(0.9, LoadShape::kRandom, [&pool](std::mt19937_64& rng) { return pool.pick(rng); });
+  for (int round = 0; round < 3; ++round) {
+    for (const Route& route : pool.prefixes) {
+      harness.insert(route.family, route.vrf, route.prefix, route.length, 900 + round);
+      drain(harness);
+      harness.run(200);
+    }
+    for (const Route& route : pool.prefixes) {
+      harness.remove(route.family, route.vrf, route.prefix, route.length);
+      drain(harness);
+      harness.run(200);
+    }
+  }
+  harness.stop_load();
+  printf("INFO %llu lookups reflected the commit made during their flight\n",
+         static_cast<unsigned long long>(harness.stats.newer_version_results));
+  settle(harness, "after root replacements");
+}
+
+void test_review_stage_order(Harness& harness, TestContext& context) {
+  start(harness);
+  prefill_early_banks(harness, 60);
+  run_case(harness, context, "review_stage_order.txt");
+  settle(harness, "after the /8 /24 /24 load order");
+}
+
+void test_review_doc_order(Harness& harness, TestContext& context) {
+  start(harness);
+  prefill_early_banks(harness, 61);
+  run_case(harness, context, "review_doc_order.txt");
+  settle(harness, "after the /16 /24 /25 load order");
+}
+
+void test_review_shared_row(Harness& harness, TestContext&) {
+  start(harness);
+  const uint32_t vrf = 40;
+  KeyPool pool;
+  for (uint32_t region = 0; region < 8; ++region) {
+    for (uint32_t second : {1u, 2u}) {
+      u128 prefix = static_cast<u128>(((20 + region) << 24) | (second << 16)) << 96;
+      harness.insert(kIpv4, vrf, prefix, 16, 100 * region + second);
+      pool.add(kIpv4, vrf, prefix, 16);
+    }
+  }
+  drain(harness);
+  harness.audit(false, "with eight small result arrays");
+
+  // Region 0 grows and shrinks while every region is looked up
+  harness.set_load(0.744, LoadShape::kEven, [&pool](std::mt19937_64& rng) { return pool.pick(rng); });
+  u128 region0 = static_cast<u128>(20u << 24) << 96;
+  for (int round = 0; round < 2; ++round) {
+    for (uint32_t second = 3; second < 12; ++second) {
+      harness.insert(kIpv4, vrf, region0 | (static_cast<u128>(second) << 112), 16, 7000 + second + round);
+      drain(harness);
+    }
+    harness.insert(kIpv4, vrf, static_cast<u128>((21u << 24) | (1u << 16)) << 96, 16, 8000 + round);
+    for (uint32_t second = 3; second < 12; ++second) {
+      harness.remove(kIpv4, vrf, region0 | (static_cast<u128>(second) << 112), 16);
+      drain(harness);
+    }
+  }
+  harness.stop_load();
+  cover(harness, harness.stats.results_checked > 1000, "lookups across the updates");
+  settle(harness, "after shared row updates");
+}
+
+void test_review_deep_host(Harness& harness, TestContext& context) {
+  start(harness);
+  run_case(harness, context, "deep_host.txt");
+  settle(harness, "after a /128 below a level-0 node");
+}
+
+void test_memory_exhausted(Harness& harness, TestContext& context) {
+  start(harness);
+  harness.allow_no_memory = true;
+  harness.apply_at_completion = true;
+  harness.audit_each_commit = false;
+  harness.set_command_gaps(0, 0);
+  harness.set_completion_ready(1.0);
+
+  // Pairs of /48s that differ in their last bits, so the second of each builds lists on levels 1 to 5. Every
+  // level window of IPv6 internal nodes then fills at the same pace, which needs the fewest commands.
+  // +fill_length=128 builds chains down to level 15 instead.
+  const uint32_t limit = 40000;
+  const uint32_t length = context.fill_length;
+  if (length < 48 || length > 128) harness.fatal("fill length must lie in 48 to 128");
+  uint32_t sent = 0;
+  std::vector<Route> refused;
+  harness.on_completion = [&](const Command& command, const Completion& completion) {
+    if (completion.status == kNoMemory)
+      refused.push_back({command.family, command.vrf, command.prefix, command.length, command.next_hop});
+  };
+  while (refused.empty() && sent < limit) {
+    if (harness.commands_outstanding() + harness.beats_queued() / 3 < 4) {
+      uint32_t chain = sent / 2;
+      uint32_t member = 1 + sent % 2;
+      u128 prefix = (static_cast<u128>(chain & 511) << 119) | (static_cast<u128>(0x5a5a5a5a) << 88) |
+                    (static_cast<u128>(member) << (128 - length));
+      harness.insert(kIpv6, 200 + chain / 512, prefix, length, (sent + 1) & 0xfffff);
+      ++sent;
+      if (sent % 2000 == 0)
+        printf("INFO cycle %llu: %u inserts sent\n", static_cast<unsigned long long>(harness.cycle()), sent);
+    }
+    harness.tick();
+  }
+  drain(harness);
+  harness.apply_at_completion = false;
+  printf("INFO fill: %u inserts, %zu routes held, %zu refused, cycle %llu\n", sent, harness.model.route_count(),
+         refused.size(), static_cast<unsigned long long>(harness.cycle()));
+  if (refused.empty()) harness.fatal("memory never ran out within " + std::to_string(limit) + " inserts");
+
+  // The table is unchanged after the refusals
+  harness.audit(false, "after no-memory");
+  std::string usage;
+  for (uint32_t stage = 0; stage < kStages; ++stage) usage += " " + std::to_string(harness.last_audit.bank_units[stage]);
+  printf("INFO units reachable per bank:%s, result entries %u\n", usage.c_str(), harness.last_audit.result_entries);
+  for (const Route& lost : refused) probe(harness, lost.family, lost.vrf, lost.prefix, lost.length);
+  flush_lookups(harness);
+
+  // Deletes succeed on a full memory
+  harness.allow_no_memory = false;
+  std::vector<Route> routes = harness.model.routes();
+  for (size_t i = 0; i < routes.size() && i < 32; ++i) {
+    harness.remove(routes[i].family, routes[i].vrf, routes[i].prefix, routes[i].length);
+    drain(harness);
+  }
+  harness.audit(false, "after deletes on a full memory");
+  if (harness.errors()) harness.fatal("deletes failed on a full memory, the rest of the test would only repeat it");
+
+  // Then everything goes and every block returns
+  routes = harness.model.routes();
+  for (size_t i = 0; i < routes.size(); ++i) {
+    harness.remove(routes[i].family, routes[i].vrf, routes[i].prefix, routes[i].length);
+    harness.run_until([&harness] { return harness.commands_outstanding() + harness.beats_queued() / 3 < 4; }, 100000,
+                      "deletes to complete");
+  }
+  settle(harness, "after deleting every route");
+  if (harness.model.route_count() != 0) harness.error("model still holds routes");
+}
+
+struct RandomPlan {
+  uint32_t families;  // bit 0 IPv4, bit 1 IPv6
+  uint32_t commands;
+  uint32_t depth;
+};
+
+void test_random(Harness& harness, TestContext&, const RandomPlan& plan) {
+  start(harness);
+  std::mt19937_64& rng = harness.rng;
+  PrefixMaker maker(rng);
+  KeyPool pool;
+  std::vector<uint32_t> vrfs = {0, 4095, static_cast<uint32_t>(rng() & 0xfff), static_cast<uint32_t>(rng() & 0xfff),
+                                static_cast<uint32_t>(rng() & 0xfff), static_cast<uint32_t>(rng() & 0xfff)};
+  harness.set_load(0.744, LoadShape::kEven, [&pool](std::mt19937_64& generator) { return pool.pick(generator); });
+
+  uint32_t sent = 0;
+  uint64_t phase_end = harness.cycle() + 3000;
+  int phase = 0;
+  while (sent < plan.commands) {
+    if (harness.cycle() >= phase_end) {
+      phase = (phase + 1) % 4;
+      static const double rates[] = {0.744, 0.5, 0.744, 1.0};
+      static const LoadShape shapes[] = {LoadShape::kEven, LoadShape::kRandom, LoadShape::kBursts, LoadShape::kEven};
+      harness.set_load(rates[phase], shapes[phase], [&pool](std::mt19937_64& generator) { return pool.pick(generator); });
+      harness.set_completion_ready(phase == 1 ? 0.3 : 0.9);
+      phase_end = harness.cycle() + (phase == 3 ? 800 : 3000);
+    }
+    if (harness.commands_outstanding() + harness.beats_queued() / 2 < plan.depth) {
+      uint32_t family = plan.families == 3 ? rng() & 1 : plan.families == 2 ? kIpv6 : kIpv4;
+      uint32_t vrf = vrfs[rng() % vrfs.size()];
+      uint32_t choice = rng() % 100;
+      std::vector<Route> live;
+      if (choice < 45) {
+        if (harness.model.route_count() > 0) live = harness.model.routes();
+      }
+      if (choice < 20 && !live.empty()) {
+        const Route& route = live[rng() % live.size()];
+        harness.insert(route.family, route.vrf, route.prefix, route.length, rng() & 0xfffff);
+      } else if (choice < 45 && !live.empty()) {
+        const Route& route = live[rng() % live.size()];
+        harness.remove(route.family, route.vrf, route.prefix, route.length);
+      } else if (choice < 50) {
+        uint32_t length = maker.length(rng, family);
+        harness.remove(family, vrf, maker.prefix(rng, family, length), length);
+      } else if (choice < 53) {
+        harness.insert(family, vrf, 0, 0, rng() & 0xfffff);
+      } else {
+        uint32_t length = maker.length(rng, family);
+        u128 prefix = maker.prefix(rng, family, length);
+        if (rng() % 3 == 0) {
+          maker.dense(rng, family, prefix, length);
+          vrf = vrfs[0];
+        }
+        pool.add(family, vrf, prefix, length);
+        harness.insert(family, vrf, prefix, length, rng() & 0xfffff);
+      }
+      ++sent;
+    }
+    harness.tick();
+  }
+  harness.set_load(0.744, LoadShape::kEven, [&pool](std::mt19937_64& generator) { return pool.pick(generator); });
+  harness.set_completion_ready(0.9);
+  drain(harness);
+  harness.stop_load();
+  cover_statuses(harness, {kInserted, kReplaced, kDeleted, kNotFound});
+  cover_results(harness, {kHit, kDefault, kMiss});
+  cover(harness, harness.stats.most_nodes[1] > 0, "a leaf in memory");
+  cover(harness, harness.stats.most_nodes[2] > 0, "a list node in memory");
+  cover(harness, harness.stats.most_nodes[3] > 0, "a bitmap node in memory");
+  settle(harness, "at the end of random traffic");
+  printf("INFO %zu routes at the end, %llu lookups saw the commit landing during their flight\n",
+         harness.model.route_count(), static_cast<unsigned long long>(harness.stats.newer_version_results));
+  printf("INFO most nodes in one audit: %u leaves, %u lists, %u bitmaps\n", harness.stats.most_nodes[1],
+         harness.stats.most_nodes[2], harness.stats.most_nodes[3]);
+}
+
+void test_random_ipv4(Harness& harness, TestContext& context) { test_random(harness, context, {1, 1500, 4}); }
+void test_random_ipv6(Harness& harness, TestContext& context) { test_random(harness, context, {2, 1200, 4}); }
+void test_random_mixed(Harness& harness, TestContext& context) { test_random(harness, context, {3, 2000, 8}); }
+
+void test_measure_latency(Harness& harness, TestContext& context) {
+  start(harness);
+  run_case(harness, context, "walkthrough.txt");
+  KeyPool pool;
+  PrefixMaker maker(harness.rng);
+  for (int i = 0; i < 150; ++i) {
+    uint32_t family = i & 1;
+    uint32_t vrf = 1 + (i % 3);
+    uint32_t length = maker.length(harness.rng, family);
+    u128 prefix = maker.prefix(harness.rng, family, length);
+    harness.insert(family, vrf, prefix, length, i + 1);
+    pool.add(family, vrf, prefix, length);
+  }
+  add_chain(harness, 2, 77, 900);
+  pool.add(kIpv6, 2, chain_base(77), 126);
+  pool.add(kIpv4, 0, address(harness, kIpv4, "192.168.1.0"), 24);
+  pool.add(kIpv6, 4000, 0, 0);
+  drain(harness);
+
+  // One lookup in every cycle, every result checked for its latency and value
+  const uint64_t cycles = 20000;
+  harness.set_load(1.0, LoadShape::kEven, [&pool](std::mt19937_64& rng) { return pool.pick(rng); });
+  uint64_t first = harness.stats.lookups_sent;
+  harness.run(cycles);
+  harness.stop_load();
+  flush_lookups(harness);
+  uint64_t accepted = harness.stats.lookups_sent - first;
+  if (accepted != cycles) harness.error("only " + std::to_string(accepted) + " lookups in " + std::to_string(cycles) + " cycles");
+  printf("MEASURE lookups %llu in %llu cycles, latency min %u max %u cycles\n",
+         static_cast<unsigned long long>(accepted), static_cast<unsigned long long>(cycles), harness.stats.min_latency,
+         harness.stats.max_latency);
+  for (uint32_t family = 0; family < 2; ++family)
+    printf("MEASURE %s: %llu results, latency min %u max %u cycles\n", family ? "IPv6" : "IPv4",
+           static_cast<unsigned long long>(harness.stats.family_results[family]), harness.stats.family_min_latency[family],
+           harness.stats.family_max_latency[family]);
+  if (harness.stats.min_latency != kLatency || harness.stats.max_latency != kLatency)
+    harness.error("latency is not exactly " + std::to_string(kLatency) + " for every lookup");
+}
+
+void test_measure_updates(Harness& harness, TestContext&) {
+  start(harness);
+  harness.audit_each_commit = false;
+  harness.set_completion_ready(1.0);
+  harness.set_command_gaps(0, 0);
+  KeyPool pool;
+  PrefixMaker maker(harness.rng);
+  harness.set_load(0.744, LoadShape::kEven, [&pool](std::mt19937_64& rng) { return pool.pick(rng); });
+
+  // 2,000 single-prefix IPv4 updates, inserts then deletes, at the port-group lookup load
+  std::vector<std::pair<u128, uint32_t>> added;
+  std::set<std::pair<u128, uint32_t>> seen;
+  while (added.size() < 1000) {
+    uint32_t length = maker.length(harness.rng, kIpv4);
+    u128 prefix = maker.prefix(harness.rng, kIpv4, length);
+    if (!seen.insert({prefix, length}).second) continue;
+    added.push_back({prefix, length});
+    pool.add(kIpv4, 70, prefix, length);
+  }
+  uint64_t begin = harness.cycle();
+  for (const auto& route : added) harness.insert(kIpv4, 70, route.first, route.second, route.second);
+  for (const auto& route : added) harness.remove(kIpv4, 70, route.first, route.second);
+  drain(harness);
+  uint64_t spent = harness.cycle() - begin;
+  double per_update = static_cast<double>(spent) / 2000.0;
+  printf("MEASURE 2000 updates in %llu cycles, %.1f cycles each, %.2f million per second at 400 MHz\n",
+         static_cast<unsigned long long>(spent), per_update, 400.0 / per_update);
+  if (per_update > 400.0) harness.error("update rate below one million per second");
+  harness.stop_load();
+  settle(harness, "after the update rate run");
+}
+
+void test_reset_under_traffic(Harness& harness, TestContext&) {
+  start(harness);
+  harness.check_apb_stub(true);
+  KeyPool pool;
+  PrefixMaker maker(harness.rng);
+  for (int round = 0; round < 3; ++round) {
+    harness.set_load(0.7, LoadShape::kRandom, [&pool](std::mt19937_64& rng) { return pool.pick(rng); });
+    for (int i = 0; i < 30; ++i) {
+      uint32_t family = harness.rng() & 1;
+      uint32_t length = maker.length(harness.rng, family);
+      u128 prefix = maker.prefix(harness.rng, family, length);
+      pool.add(family, 90, prefix, length);
+      harness.insert(family, 90, prefix, length, i);
+    }
+    harness.run(800 + harness.rng() % 3000);
+
+    // Reset lands with lookups, command beats and completions in flight
+    harness.set_reset(true);
+    for (int i = 0; i < 4; ++i) harness.insert(kIpv4, 90, static_cast<u128>(harness.rng()) << 96, 24, i);
+    harness.run(2 + round * 5);
+    harness.set_reset(false);
+
+    // First cycle after reset: lookups, a command and an APB access
+    harness.stop_load();
+    for (int i = 0; i < 8; ++i) harness.lookup(pool.pick(harness.rng));
+    harness.insert(kIpv4, 90, address(harness, kIpv4, "10.9.0.0"), 16, 99);
+    harness.apb_access(false, 4, 0);
+    drain(harness);
+    for (const Route& route : pool.prefixes) probe(harness, route.family, route.vrf, route.prefix, route.length);
+    flush_lookups(harness);
+    settle(harness, "after reset in mid-traffic");
+    pool.prefixes.clear();
+    pool.add(kIpv4, 90, address(harness, kIpv4, "10.9.0.0"), 16);
+  }
+}
+
+void test_apb_stub(Harness& harness, TestContext&) {
+  start(harness);
+  harness.check_apb_stub(true);
+  for (int i = 0; i < 64; ++i) harness.apb_access(harness.rng() & 1, (harness.rng() & 0xfff) & ~3u, harness.rng());
+  harness.insert(kIpv4, 1, address(harness, kIpv4, "10.0.0.0"), 8, 1);
+  harness.run_until([&harness] { return harness.apb_idle(); }, 2000, "APB accesses");
+  drain(harness);
+  if (harness.stats.apb_accesses != 64)
+    harness.error("only " + std::to_string(harness.stats.apb_accesses) + " of 64 APB accesses completed");
+}
+
+uint64_t run_model_selftest(TestContext& context) { return model_selftest(context.seed); }
+uint64_t run_audit_selftest(TestContext&) { return audit_selftest(); }
+
+const TestEntry kTests[] = {
+    {"model_selftest", false, nullptr, run_model_selftest},
+    {"audit_selftest", false, nullptr, run_audit_selftest},
+    {"walkthrough", true, test_walkthrough, nullptr},
+    {"default_route", true, test_default_route, nullptr},
+    {"host_routes", true, test_host_routes, nullptr},
+    {"stride_edges", true, test_stride_edges, nullptr},
+    {"replace_absent", true, test_replace_absent, nullptr},
+    {"malformed", true, test_malformed, nullptr},
+    {"completion_backpressure", true, test_completion_backpressure, nullptr},
+    {"first_cycle", true, test_first_cycle, nullptr},
+    {"node_transitions", true, test_node_transitions, nullptr},
+    {"root_replacement", true, test_root_replacement, nullptr},
+    {"review_stage_order", true, test_review_stage_order, nullptr},
+    {"review_doc_order", true, test_review_doc_order, nullptr},
+    {"review_shared_row", true, test_review_shared_row, nullptr},
+    {"review_deep_host", true, test_review_deep_host, nullptr},
+    {"memory_exhausted", true, test_memory_exhausted, nullptr},
+    {"random_ipv4", true, test_random_ipv4, nullptr},
+    {"random_ipv6", true, test_random_ipv6, nullptr},
+    {"random_mixed", true, test_random_mixed, nullptr},
+    {"measure_latency", true, test_measure_latency, nullptr},
+    {"measure_updates", true, test_measure_updates, nullptr},
+    {"reset_under_traffic", true, test_reset_under_traffic, nullptr},
+    {"apb_stub", true, test_apb_stub, nullptr},
+};
+
+}  // namespace
+
+const TestEntry* find_test(const std::string& name) {
+  for (const TestEntry& test : kTests)
+    if (name == test.name) return &test;
+  return nullptr;
+}
+
+}  // namespace pys
