@@ -64,9 +64,11 @@ Every proof was also run against a copy of its unit with one planted fault (for 
 Properties
 ----------
 
-The concurrent SVA column names the ``PYS_ASSERT`` in the unit that checks the same rule in Verilator. "None" marks a rule that simulation does not check yet.
+The concurrent SVA column names the ``PYS_ASSERT`` in the unit that checks the same rule in Verilator.
 
 The helper logic of these assertions is placed under ``ifndef SYNTHESIS`` and is reset with the unit. The level rules compare the level with 32-bit counts of pushes and pops since reset. The ordering rules track one element at a time by its push count, and the next element is tracked from the first push in or after the cycle in which the previous one leaves, so a long test checks many elements and not only the first. The memory port rules read the ports of the RAM wrapper through its instance, as the formal wrappers do.
+
+The reclamation queue checks sort each free by its deferred flag at the ports. The immediate slot is modelled by a flag and a copy of the held free, and deferred frees are tracked like FIFO elements. Simulation cannot know that the output will stay ready, so the release bound counts the cycles of a held free from the later of its push and the start of the current run of cycles with ``out_ready_i`` high, and is checked only while that run lasts. The bound is 47 cycles plus two per queue entry at the instance's own ``Depth`` (111 cycles at 32 entries).
 
 .. list-table::
    :header-rows: 1
@@ -116,10 +118,10 @@ The helper logic of these assertions is placed under ``ifndef SYNTHESIS`` and is
      - ``served_in_time_a``
    * - ``reclaim.tracked_same_a``
      - Every free leaves exactly once, deferred frees in order, with their data
-     - None
+     - ``tracked_same_a``, ``slot_same_a``, ``deferred_held_a``
    * - ``reclaim.deferred_ripe_a``
      - A deferred free leaves no earlier than 47 cycles after it was taken
-     - None
+     - ``deferred_ripe_a``
    * - ``reclaim.level_range_a``
      - The queue holds at most ``Depth`` deferred frees
      - ``level_range_a``
@@ -128,13 +130,13 @@ The helper logic of these assertions is placed under ``ifndef SYNTHESIS`` and is
      - ``no_overflow_a``
    * - ``reclaim.ready_when_slot_full_a``
      - ``free_ready_o`` is low for an immediate free when the slot is full
-     - None
+     - ``ready_when_slot_full_a``
    * - ``reclaim.empty_a``
      - ``empty_o`` is set exactly when no free is held
-     - None
+     - ``empty_a``
    * - ``reclaim.released_in_time_a``
      - Once the output is ready in every cycle, a free leaves within 51 cycles of its push or of that point, whichever is later (47 plus two per queue entry)
-     - None
+     - ``released_in_time_a``
    * - ``cmd_in.tready_needs_enable_a``
      - ``s_axis_cmd_tready_o`` is low while ``enable_i`` is low
      - ``tready_needs_enable_a``

@@ -21,7 +21,10 @@ module pys_lpm_copy
   input  logic      req_ready_i,
   output upd_req_t  req_o,
   input  logic      rsp_valid_i,
+  // The answer source and write flag are read only by assertions
+  // verilator lint_off UNUSEDSIGNAL
   input  upd_rsp_t  rsp_i
+  // verilator lint_on UNUSEDSIGNAL
 );
 
   localparam int unsigned AddrW      = AllocAddrW + 1;  // room for the end of a range
@@ -96,8 +99,6 @@ module pys_lpm_copy
   logic [UpdRowW-1:0]      last_row_q;
   logic [ColW-1:0]         first_col_q;
   logic [ColW-1:0]         last_col_q;
-  logic [AddrW-1:0]        dst_lo_q;
-  logic [AddrW-1:0]        dst_hi_q;
 
   // PIECE PIPELINE AND RING
   logic                    issued_valid_q;
@@ -367,8 +368,6 @@ module pys_lpm_copy
       last_row_q       <= '0;
       first_col_q      <= '0;
       last_col_q       <= '0;
-      dst_lo_q         <= '0;
-      dst_hi_q         <= '0;
       issued_valid_q   <= 1'b0;
       issued_insert_q  <= 1'b0;
       issued_col_q     <= '0;
@@ -408,8 +407,6 @@ module pys_lpm_copy
         last_row_q   <= row_of(req_dst_last, req_is_result);
         first_col_q  <= req_dst_col;
         last_col_q   <= col_of(req_dst_last[ColW-1:0], req_is_result);
-        dst_lo_q     <= AddrW'(copy_i.dst_addr);
-        dst_hi_q     <= AddrW'(copy_i.dst_addr) + req_out_units;
         // The first destination row may start part way in. Its leading slots
         // count as filled and are masked off at the write.
         ring_write_q <= RingPtrW'(req_dst_col);
@@ -480,6 +477,22 @@ module pys_lpm_copy
       end
     end
   end
+
+  // CHECKS
+`ifndef SYNTHESIS
+  logic [AddrW-1:0] dst_lo_q;
+  logic [AddrW-1:0] dst_hi_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dst_lo_q <= '0;
+      dst_hi_q <= '0;
+    end else if (accept) begin
+      dst_lo_q <= AddrW'(copy_i.dst_addr);
+      dst_hi_q <= AddrW'(copy_i.dst_addr) + req_out_units;
+    end
+  end
+`endif
 
   // ASSERTIONS
   `PYS_ASSERT_KNOWN(copy_valid_known_a, copy_valid_i, clk_i, rst_ni)

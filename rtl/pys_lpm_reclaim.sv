@@ -152,6 +152,103 @@ module pys_lpm_reclaim
   endfunction
 `endif
 
+  // CHECKS
+`ifndef SYNTHESIS
+  localparam int unsigned CountW = 32;
+  localparam int unsigned WaitW = $clog2(LookupLatency + 2 * Depth + 2) + 1;
+  // A deferred free may leave one cycle after the lookups issued with it.
+  localparam logic [WaitW-1:0] MinWait = WaitW'(LookupLatency + 1);
+  // Each entry ahead, and an immediate free between two pops, adds a cycle.
+  localparam logic [WaitW-1:0] MaxWait = WaitW'(LookupLatency + 1 + 2 * Depth);
+
+  logic              free_taken;
+  logic              deferred_taken;
+  logic              out_taken;
+  logic              deferred_left;
+  logic              immediate_left;
+  logic              tracked_left;
+  logic [CountW-1:0] deferred_in_q;  // deferred frees taken since reset
+  logic [CountW-1:0] deferred_out_q;  // deferred frees released since reset
+  logic              slot_held_q;
+  free_req_t         slot_req_q;
+  logic [WaitW-1:0]  slot_wait_q;  // cycles held in the current ready run
+  logic              tracking_q;
+  logic [CountW-1:0] tracked_count_q;  // deferred count of the tracked free
+  free_req_t         tracked_req_q;
+  logic [WaitW-1:0]  tracked_age_q;  // cycles since the tracked free was taken
+  logic [WaitW-1:0]  tracked_wait_q;  // cycles held in the current ready run
+
+  // Classify by the port fields so that the checks do not reuse the queue state.
+  assign free_taken = free_valid_i && free_ready_o;
+  assign deferred_taken = free_taken && free_req_i.deferred;
+  assign out_taken = out_valid_o && out_ready_i;
+  assign deferred_left = out_taken && out_req_o.deferred;
+  assign immediate_left = out_taken && !out_req_o.deferred;
+  assign tracked_left = tracking_q && deferred_left && deferred_out_q == tracked_count_q;
+
+  // Reference counts and slot
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      deferred_in_q <= '0;
+      deferred_out_q <= '0;
+      slot_held_q <= 1'b0;
+      slot_req_q <= '0;
+      slot_wait_q <= '0;
+    end else begin
+      if (deferred_taken) begin
+        deferred_in_q <= deferred_in_q + 1'b1;
+      end
+      if (deferred_left) begin
+        deferred_out_q <= deferred_out_q + 1'b1;
+      end
+
+      if (free_taken && !free_req_i.deferred) begin
+        slot_held_q <= 1'b1;
+        slot_req_q <= free_req_i;
+        slot_wait_q <= WaitW'(1);
+      end else if (immediate_left) begin
+        slot_held_q <= 1'b0;
+      end else if (slot_held_q && !out_ready_i) begin
+        slot_wait_q <= WaitW'(1);
+      end else if (slot_held_q && slot_wait_q != '1) begin
+        slot_wait_q <= slot_wait_q + 1'b1;
+      end
+    end
+  end
+
+  // Tracked deferred free
+  // The next deferred free is tracked from the first push in or after the
+  // cycle in which the previous one leaves.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tracking_q <= 1'b0;
+      tracked_count_q <= '0;
+      tracked_req_q <= '0;
+      tracked_age_q <= '0;
+      tracked_wait_q <= '0;
+    end else begin
+      if (deferred_taken && (!tracking_q || tracked_left)) begin
+        tracking_q <= 1'b1;
+        tracked_count_q <= deferred_in_q;
+        tracked_req_q <= free_req_i;
+        tracked_age_q <= WaitW'(1);
+        tracked_wait_q <= WaitW'(1);
+      end else if (tracked_left) begin
+        tracking_q <= 1'b0;
+      end else if (tracking_q) begin
+        if (tracked_age_q != '1) begin
+          tracked_age_q <= tracked_age_q + 1'b1;
+        end
+        if (!out_ready_i) begin
+          tracked_wait_q <= WaitW'(1);
+        end else if (tracked_wait_q != '1) begin
+          tracked_wait_q <= tracked_wait_q + 1'b1;
+        end
+      end
+    end
+  end
+`endif
+
   // ASSERTIONS
   `PYS_ASSERT(in_known_a, !$isunknown(free_valid_i), clk_i, rst_ni)
   `PYS_ASSERT(in_stable_a, free_valid_i && !free_ready_o |=> $stable(free_req_i), clk_i, rst_ni)
@@ -160,6 +257,17 @@ module pys_lpm_reclaim
   `PYS_ASSERT(level_range_a, level_q <= FullLevel, clk_i, rst_ni)
   `PYS_ASSERT(no_overflow_a, push_deferred |-> level_q != FullLevel, clk_i, rst_ni)
   `PYS_ASSERT(no_underflow_a, pop_deferred |-> level_q != '0, clk_i, rst_ni)
+  `PYS_ASSERT(tracked_same_a, tracked_left |-> out_req_o == tracked_req_q, clk_i, rst_ni)
+  `PYS_ASSERT(slot_same_a, immediate_left |-> slot_held_q && out_req_o == slot_req_q, clk_i, rst_ni)
+  `PYS_ASSERT(deferred_held_a, deferred_left |-> deferred_out_q != deferred_in_q, clk_i, rst_ni)
+  `PYS_ASSERT(deferred_ripe_a, tracked_left |-> tracked_age_q >= MinWait, clk_i, rst_ni)
+  `PYS_ASSERT(ready_when_slot_full_a, !(free_ready_o && !free_req_i.deferred && slot_held_q),
+              clk_i, rst_ni)
+  `PYS_ASSERT(empty_a, empty_o == (deferred_in_q == deferred_out_q && !slot_held_q), clk_i, rst_ni)
+  `PYS_ASSERT(released_in_time_a,
+              out_ready_i |-> (!tracking_q || tracked_wait_q <= MaxWait)
+                           && (!slot_held_q || slot_wait_q <= MaxWait),
+              clk_i, rst_ni)
   `PYS_COVER(full_c, level_q == FullLevel, clk_i, rst_ni)
 
 endmodule

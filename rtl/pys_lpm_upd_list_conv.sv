@@ -4,8 +4,11 @@
 module pys_lpm_upd_list_conv
   import pys_lpm_pkg::*;
 (
+  // Clock and reset serve only the assertions, which synthesis leaves out
+  // verilator lint_off UNUSEDSIGNAL
   input  logic              clk_i,
   input  logic              rst_ni,
+  // verilator lint_on UNUSEDSIGNAL
   input  list_node_t        list_i,
   input  family_e           family_i,
   output bitmap_node_t      bitmap_o

@@ -4,8 +4,11 @@
 module pys_lpm_upd_node_edit
   import pys_lpm_pkg::*;
 (
+  // Clock and reset serve only the assertions, which synthesis leaves out
+  // verilator lint_off UNUSEDSIGNAL
   input  logic                  clk_i,
   input  logic                  rst_ni,
+  // verilator lint_on UNUSEDSIGNAL
   input  logic [RowW-1:0]       node_i,
   input  logic                  bitmap_i,
 

@@ -5,8 +5,11 @@ module pys_lpm_upd_node_info
   import pys_lpm_pkg::*;
   import pys_lpm_upd_pkg::*;
 (
+  // Clock and reset serve only the assertions, which synthesis leaves out
+  // verilator lint_off UNUSEDSIGNAL
   input  logic                  clk_i,
   input  logic                  rst_ni,
+  // verilator lint_on UNUSEDSIGNAL
   input  logic [RowW-1:0]       node_i,
   input  logic                  bitmap_i,
   input  logic [7:0]            pos_i,

@@ -5,8 +5,11 @@ module pys_lpm_upd_plan
   import pys_lpm_pkg::*;
   import pys_lpm_upd_pkg::*;
 (
+  // Clock and reset serve only the assertions, which synthesis leaves out
+  // verilator lint_off UNUSEDSIGNAL
   input  logic                          clk_i,
   input  logic                          rst_ni,
+  // verilator lint_on UNUSEDSIGNAL
   input  upd_state_e                    state_i,
   input  cmd_t                          cmd_i,
   input  logic                          root_valid_i,   // root entry answered this cycle

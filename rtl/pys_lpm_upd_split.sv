@@ -5,9 +5,12 @@ module pys_lpm_upd_split
   import pys_lpm_pkg::*;
   import pys_lpm_upd_pkg::*;
 (
+  // Clock, reset and check_i serve only the assertions, which synthesis leaves out
+  // verilator lint_off UNUSEDSIGNAL
   input  logic                  clk_i,
   input  logic                  rst_ni,
   input  logic                  check_i,        // bottom layout is in use
+  // verilator lint_on UNUSEDSIGNAL
   input  logic [LeafW-1:0]      leaf_i,
   input  cmd_t                  cmd_i,
   input  logic                  leaf_root_i,

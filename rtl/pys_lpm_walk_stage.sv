@@ -41,8 +41,11 @@ module pys_lpm_walk_stage
   localparam int unsigned ListScale = 2;  // list bases count 4-unit lists
   localparam int unsigned BitmapScale = 4;  // bitmap bases count 16-unit rows
   localparam logic [StageW-1:0] NextStage = StageW'(Stage + 1);
+  // The last levels are read only by assertions
+  // verilator lint_off UNUSEDPARAM
   localparam logic [LevelW-1:0] LastIpv4Level = LevelW'(Ipv4Levels - 1);
   localparam logic [LevelW-1:0] LastIpv6Level = LevelW'(MaxLevels - 1);
+  // verilator lint_on UNUSEDPARAM
 
   // READ CYCLE
   walk_state_t read_state;
