@@ -12,10 +12,14 @@ UNIT_TESTS := lookup copy alloc cmd engine
 all: lint elab test
 
 # LINT
+MACRO_BUILD := -DSYNTHESIS -DPYS_LPM_ASAP7_MACROS -F $(FILELIST) syn/models/fakeram7_2048x39.v
+
 lint:
 	$(VERILATOR) --lint-only -Wall --top-module $(TOP) -F $(FILELIST)
 	$(VERILATOR) --lint-only -Wall --top-module $(TOP) -DPYS_LPM_BACKDOOR -F $(FILELIST)
+	$(VERILATOR) --lint-only -Wall --top-module $(TOP) $(MACRO_BUILD)
 	$(SLANG) --top $(TOP) -F $(FILELIST)
+	$(SLANG) --top $(TOP) $(MACRO_BUILD)
 
 # TESTS
 test: test-unit test-top

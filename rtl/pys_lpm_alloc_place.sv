@@ -11,25 +11,25 @@ module pys_lpm_alloc_place
   parameter int unsigned BankReserveOrder = 10,
   parameter int unsigned ResultReserveOrder = 7
 ) (
-  input  logic                              clk_i,
-  input  logic                              rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
-  input  logic                              start_i,
-  input  alloc_req_t                        req_i,
+  input logic       start_i,
+  input alloc_req_t req_i,
 
   // FREE SPACE
-  input  logic [NumMems-1:0][NumOrders-1:0] order_list_i,
-  input  logic [NumMems-1:0][NumOrders-1:0] order_ready_i,
-  input  logic [NumMems-1:0][CountW-1:0]    free_count_i,
+  input logic [NumMems-1:0][NumOrders-1:0] order_list_i,
+  input logic [NumMems-1:0][NumOrders-1:0] order_ready_i,
+  input logic [NumMems-1:0][CountW-1:0] free_count_i,
   input  logic [NumMems-1:0][CountW-1:0]    big_count_i,   // free units in blocks of the reserve order or more
 
   // CHOICE
-  output logic                              done_o,
-  output logic                              ok_o,
-  output logic                              legal_o,  // size, memory and range can be served
-  output logic [MemIdxW-1:0]                mem_o,
-  output logic [OrderW-1:0]                 order_o,
-  output logic [AllocSizeW-1:0]             need_o   // units or pairs
+  output logic                  done_o,
+  output logic                  ok_o,
+  output logic                  legal_o,  // size, memory and range can be served
+  output logic [   MemIdxW-1:0] mem_o,
+  output logic [    OrderW-1:0] order_o,
+  output logic [AllocSizeW-1:0] need_o    // units or pairs
 );
 
   localparam int unsigned NeedW = AllocSizeW + 1;
@@ -49,9 +49,9 @@ module pys_lpm_alloc_place
   end
 
   typedef struct packed {
-    logic                   valid;
-    logic [MemIdxW-1:0]     bank;
-    logic [BankCountW-1:0]  count;
+    logic                  valid;
+    logic [MemIdxW-1:0]    bank;
+    logic [BankCountW-1:0] count;
   } contender_t;
 
   // The lower bank wins unless the higher one has strictly more free units
@@ -63,14 +63,14 @@ module pys_lpm_alloc_place
   endfunction
 
   // STEP 1: SIZE AND ORDER
-  logic                   valid1_q;
-  alloc_req_t             req1_q;
-  logic [NeedW-1:0]       need;
-  logic                   need_legal;
-  logic [OrderW-1:0]      order;
-  logic [OrderW-1:0]      reserve_order;
-  logic [CountW-1:0]      reserve_step;
-  logic [CountW-1:0]      keep_big;
+  logic                    valid1_q;
+  alloc_req_t              req1_q;
+  logic       [ NeedW-1:0] need;
+  logic                    need_legal;
+  logic       [OrderW-1:0] order;
+  logic       [OrderW-1:0] reserve_order;
+  logic       [CountW-1:0] reserve_step;
+  logic       [CountW-1:0] keep_big;
 
   // Splitting a block of the reserve order or more costs the size rounded up to
   // that order, and one block of that order must stay free afterwards
@@ -88,7 +88,7 @@ module pys_lpm_alloc_place
     end
     need_legal = (need != '0) && (32'(need) <= MaxNeed) && (req1_q.mem != MEM_ROOT);
 
-    order = OrderW'(NumOrders - 1);
+    order      = OrderW'(NumOrders - 1);
     for (int k = NumOrders - 1; k >= 0; k--) begin
       if ((NeedW'(1) << k) >= need) begin
         order = OrderW'(k);
@@ -97,24 +97,24 @@ module pys_lpm_alloc_place
   end
 
   // STEP 2: CANDIDATES
-  logic                   valid2_q;
-  logic                   legal2_q;
-  logic                   is_result2_q;
-  logic                   early2_q;
-  logic [StageW-1:0]      stage_lo2_q;
-  logic [StageW-1:0]      stage_hi2_q;
-  logic [OrderW-1:0]      order2_q;
-  logic [AllocSizeW-1:0]  need2_q;
-  logic                   reserve_ok2_q;
-  logic [OrderW-1:0]      reserve_order2_q;
-  logic [CountW-1:0]      keep_big2_q;
-  logic [NumOrders-1:0]   order_mask;
-  logic [NumOrders-1:0]   small_mask;   // orders from the request up to below the reserve order
-  logic [NumMems-1:0]     fits;
-  logic [NumMems-1:0]     spares;       // granting keeps the reserve
-  contender_t [NumStages-1:0] entrant;
-  logic [NumStages-1:0]   rich;
-  logic                   result_ok;
+  logic                        valid2_q;
+  logic                        legal2_q;
+  logic                        is_result2_q;
+  logic                        early2_q;
+  logic       [    StageW-1:0] stage_lo2_q;
+  logic       [    StageW-1:0] stage_hi2_q;
+  logic       [    OrderW-1:0] order2_q;
+  logic       [AllocSizeW-1:0] need2_q;
+  logic                        reserve_ok2_q;
+  logic       [    OrderW-1:0] reserve_order2_q;
+  logic       [    CountW-1:0] keep_big2_q;
+  logic       [ NumOrders-1:0] order_mask;
+  logic       [ NumOrders-1:0] small_mask;  // orders from the request up to below the reserve order
+  logic       [   NumMems-1:0] fits;
+  logic       [   NumMems-1:0] spares;  // granting keeps the reserve
+  contender_t [ NumStages-1:0] entrant;
+  logic       [ NumStages-1:0] rich;
+  logic                        result_ok;
 
   always_comb begin
     order_mask = {NumOrders{1'b1}} << order2_q;
@@ -145,30 +145,31 @@ module pys_lpm_alloc_place
   logic                        legal3_q;
   logic                        is_result3_q;
   logic                        result_ok3_q;
-  logic [OrderW-1:0]           order3_q;
-  logic [AllocSizeW-1:0]       need3_q;
-  contender_t [NumStages-1:0]  entrant3_q;
-  logic [NumStages-1:0]        rich3_q;
+  logic       [    OrderW-1:0] order3_q;
+  logic       [AllocSizeW-1:0] need3_q;
+  contender_t [ NumStages-1:0] entrant3_q;
+  logic       [ NumStages-1:0] rich3_q;
   logic                        rich_found;
-  logic [MemIdxW-1:0]          rich_bank;
-  contender_t [Round1-1:0]     round1;
-  contender_t [Round2-1:0]     round2;
+  logic       [   MemIdxW-1:0] rich_bank;
+  contender_t [    Round1-1:0] round1;
+  contender_t [    Round2-1:0] round2;
 
   always_comb begin
     rich_found = 1'b0;
-    rich_bank = '0;
+    rich_bank  = '0;
     for (int b = NumStages - 1; b >= 0; b--) begin
       if (rich3_q[b]) begin
         rich_found = 1'b1;
-        rich_bank = MemIdxW'(b);
+        rich_bank  = MemIdxW'(b);
       end
     end
 
     for (int unsigned i = 0; i < Round1; i++) begin
-      round1[i] = (2 * i + 1 < NumStages) ? better(entrant3_q[2 * i], entrant3_q[2 * i + 1]) : entrant3_q[2 * i];
+      round1[i] = (2 * i + 1 < NumStages) ? better(entrant3_q[2*i], entrant3_q[2*i+1]) :
+          entrant3_q[2*i];
     end
     for (int unsigned i = 0; i < Round2; i++) begin
-      round2[i] = (2 * i + 1 < Round1) ? better(round1[2 * i], round1[2 * i + 1]) : round1[2 * i];
+      round2[i] = (2 * i + 1 < Round1) ? better(round1[2*i], round1[2*i+1]) : round1[2*i];
     end
   end
 
@@ -177,20 +178,20 @@ module pys_lpm_alloc_place
   logic                        legal4_q;
   logic                        is_result4_q;
   logic                        result_ok4_q;
-  logic [OrderW-1:0]           order4_q;
-  logic [AllocSizeW-1:0]       need4_q;
+  logic       [    OrderW-1:0] order4_q;
+  logic       [AllocSizeW-1:0] need4_q;
   logic                        rich_found4_q;
-  logic [MemIdxW-1:0]          rich_bank4_q;
-  contender_t [Round2-1:0]     round2_q;
-  contender_t [Round3-1:0]     round3;
-  contender_t [Round4-1:0]     round4;
+  logic       [   MemIdxW-1:0] rich_bank4_q;
+  contender_t [    Round2-1:0] round2_q;
+  contender_t [    Round3-1:0] round3;
+  contender_t [    Round4-1:0] round4;
 
   always_comb begin
     for (int unsigned i = 0; i < Round3; i++) begin
-      round3[i] = (2 * i + 1 < Round2) ? better(round2_q[2 * i], round2_q[2 * i + 1]) : round2_q[2 * i];
+      round3[i] = (2 * i + 1 < Round2) ? better(round2_q[2*i], round2_q[2*i+1]) : round2_q[2*i];
     end
     for (int unsigned i = 0; i < Round4; i++) begin
-      round4[i] = (2 * i + 1 < Round3) ? better(round3[2 * i], round3[2 * i + 1]) : round3[2 * i];
+      round4[i] = (2 * i + 1 < Round3) ? better(round3[2*i], round3[2*i+1]) : round3[2*i];
     end
   end
 
@@ -199,28 +200,28 @@ module pys_lpm_alloc_place
   logic                        legal5_q;
   logic                        is_result5_q;
   logic                        result_ok5_q;
-  logic [OrderW-1:0]           order5_q;
-  logic [AllocSizeW-1:0]       need5_q;
+  logic       [    OrderW-1:0] order5_q;
+  logic       [AllocSizeW-1:0] need5_q;
   logic                        rich_found5_q;
-  logic [MemIdxW-1:0]          rich_bank5_q;
-  contender_t [Round4-1:0]     round4_q;
+  logic       [   MemIdxW-1:0] rich_bank5_q;
+  contender_t [    Round4-1:0] round4_q;
   contender_t                  best;
 
-  assign best = better(round4_q[0], round4_q[1]);
-  assign done_o = valid5_q;
+  assign best    = better(round4_q[0], round4_q[1]);
+  assign done_o  = valid5_q;
   assign legal_o = legal5_q;
   assign order_o = order5_q;
-  assign need_o = need5_q;
+  assign need_o  = need5_q;
 
   always_comb begin
     if (is_result5_q) begin
-      ok_o = result_ok5_q;
+      ok_o  = result_ok5_q;
       mem_o = ResultMem;
     end else if (rich_found5_q) begin
-      ok_o = 1'b1;
+      ok_o  = 1'b1;
       mem_o = rich_bank5_q;
     end else begin
-      ok_o = best.valid;
+      ok_o  = best.valid;
       mem_o = best.bank;
     end
   end
@@ -251,52 +252,55 @@ module pys_lpm_alloc_place
       req1_q <= req_i;
     end
     if (valid1_q) begin
-      legal2_q <= need_legal;
-      is_result2_q <= (req1_q.mem == MEM_RESULT);
-      early2_q <= (req1_q.policy == PLACE_EARLY);
-      stage_lo2_q <= req1_q.stage_lo;
-      stage_hi2_q <= req1_q.stage_hi;
-      order2_q <= order;
-      need2_q <= AllocSizeW'(need);
-      reserve_ok2_q <= req1_q.reserve_ok;
+      legal2_q         <= need_legal;
+      is_result2_q     <= (req1_q.mem == MEM_RESULT);
+      early2_q         <= (req1_q.policy == PLACE_EARLY);
+      stage_lo2_q      <= req1_q.stage_lo;
+      stage_hi2_q      <= req1_q.stage_hi;
+      order2_q         <= order;
+      need2_q          <= AllocSizeW'(need);
+      reserve_ok2_q    <= req1_q.reserve_ok;
       reserve_order2_q <= reserve_order;
-      keep_big2_q <= keep_big;
+      keep_big2_q      <= keep_big;
     end
     if (valid2_q) begin
-      legal3_q <= legal2_q && (is_result2_q || stage_lo2_q <= stage_hi2_q);
+      legal3_q     <= legal2_q && (is_result2_q || stage_lo2_q <= stage_hi2_q);
       is_result3_q <= is_result2_q;
       result_ok3_q <= result_ok;
-      order3_q <= order2_q;
-      need3_q <= need2_q;
-      entrant3_q <= entrant;
-      rich3_q <= rich;
+      order3_q     <= order2_q;
+      need3_q      <= need2_q;
+      entrant3_q   <= entrant;
+      rich3_q      <= rich;
     end
     if (valid3_q) begin
-      legal4_q <= legal3_q;
-      is_result4_q <= is_result3_q;
-      result_ok4_q <= result_ok3_q;
-      order4_q <= order3_q;
-      need4_q <= need3_q;
+      legal4_q      <= legal3_q;
+      is_result4_q  <= is_result3_q;
+      result_ok4_q  <= result_ok3_q;
+      order4_q      <= order3_q;
+      need4_q       <= need3_q;
       rich_found4_q <= rich_found;
-      rich_bank4_q <= rich_bank;
-      round2_q <= round2;
+      rich_bank4_q  <= rich_bank;
+      round2_q      <= round2;
     end
     if (valid4_q) begin
-      legal5_q <= legal4_q;
-      is_result5_q <= is_result4_q;
-      result_ok5_q <= result_ok4_q;
-      order5_q <= order4_q;
-      need5_q <= need4_q;
+      legal5_q      <= legal4_q;
+      is_result5_q  <= is_result4_q;
+      result_ok5_q  <= result_ok4_q;
+      order5_q      <= order4_q;
+      need5_q       <= need4_q;
       rich_found5_q <= rich_found4_q;
-      rich_bank5_q <= rich_bank4_q;
-      round4_q <= round4;
+      rich_bank5_q  <= rich_bank4_q;
+      round4_q      <= round4;
     end
   end
 
   // ASSERTIONS
-  `PYS_ASSERT(start_spacing_a, start_i |-> !(valid1_q || valid2_q || valid3_q || valid4_q), clk_i, rst_ni)
+  `PYS_ASSERT(start_spacing_a, start_i |-> !(valid1_q || valid2_q || valid3_q || valid4_q), clk_i,
+              rst_ni)
   `PYS_ASSERT(choice_known_a, done_o |-> !$isunknown({ok_o, mem_o}), clk_i, rst_ni)
-  `PYS_ASSERT(order_holds_need_a, done_o && ok_o |-> (32'(need_o) <= (32'd1 << order_o)), clk_i, rst_ni)
-  `PYS_ASSERT(choice_in_range_a, done_o && ok_o && !is_result5_q |-> mem_o < ResultMem, clk_i, rst_ni)
+  `PYS_ASSERT(order_holds_need_a, done_o && ok_o |-> (32'(need_o) <= (32'd1 << order_o)), clk_i,
+              rst_ni)
+  `PYS_ASSERT(choice_in_range_a, done_o && ok_o && !is_result5_q |-> mem_o < ResultMem, clk_i,
+              rst_ni)
 
 endmodule

@@ -4,26 +4,26 @@
 module pys_lpm_cmd_in
   import pys_lpm_pkg::*;
 #(
-  parameter int unsigned QueueDepth = 4,
+  parameter  int unsigned QueueDepth  = 4,
   localparam int unsigned QueueLevelW = $clog2(QueueDepth) + 1
 ) (
-  input  logic                   clk_i,
+  input logic clk_i,
   // Assertions read rst_ni in disable iff, which Verilator counts as a synchronous use
   /* verilator lint_off SYNCASYNCNET */
-  input  logic                   rst_ni,
+  input logic rst_ni,
   /* verilator lint_on SYNCASYNCNET */
-  input  logic                   enable_i,  // allocator sweep done
+  input logic enable_i, // allocator sweep done
 
   // COMMAND STREAM
-  input  logic                   s_axis_cmd_tvalid_i,
-  output logic                   s_axis_cmd_tready_o,
-  input  logic [AxisW-1:0]       s_axis_cmd_tdata_i,
-  input  logic                   s_axis_cmd_tlast_i,
+  input  logic             s_axis_cmd_tvalid_i,
+  output logic             s_axis_cmd_tready_o,
+  input  logic [AxisW-1:0] s_axis_cmd_tdata_i,
+  input  logic             s_axis_cmd_tlast_i,
 
   // DECODED COMMANDS
-  output logic                   cmd_valid_o,
-  input  logic                   cmd_ready_i,
-  output cmd_t                   cmd_o,
+  output logic cmd_valid_o,
+  input  logic cmd_ready_i,
+  output cmd_t cmd_o,
 
   output logic [QueueLevelW-1:0] level_o
 );
@@ -49,31 +49,31 @@ module pys_lpm_cmd_in
     return mask;
   endfunction
 
-  frame_e            frame_q;
-  frame_e            frame_d;
-  cmd_header_t       header_q;
-  logic [AxisW-1:0]  prefix_hi_q;
+  frame_e                  frame_q;
+  frame_e                  frame_d;
+  cmd_header_t             header_q;
+  logic        [AxisW-1:0] prefix_hi_q;
 
-  cmd_header_t       beat_header;
-  cmd_header_t       header;
-  logic              queue_ready;
-  logic              beat;
-  logic              push;
-  logic              framed;
-  logic              op_ok;
-  logic              len_ok;
-  logic              malformed;
-  logic [KeyW-1:0]   raw_prefix;
-  logic [KeyW-1:0]   host_mask;
-  cmd_t              cmd;
-  logic [CmdW-1:0]   cmd_bits;
-  logic              unused_spare;
+  cmd_header_t             beat_header;
+  cmd_header_t             header;
+  logic                    queue_ready;
+  logic                    beat;
+  logic                    push;
+  logic                    framed;
+  logic                    op_ok;
+  logic                    len_ok;
+  logic                    malformed;
+  logic        [ KeyW-1:0] raw_prefix;
+  logic        [ KeyW-1:0] host_mask;
+  cmd_t                    cmd;
+  logic        [ CmdW-1:0] cmd_bits;
+  logic                    unused_spare;
 
   // BEAT ACCEPT
   assign s_axis_cmd_tready_o = enable_i & queue_ready;
-  assign beat = s_axis_cmd_tvalid_i & s_axis_cmd_tready_o;
-  assign push = beat & s_axis_cmd_tlast_i;
-  assign beat_header = cmd_header_t'(s_axis_cmd_tdata_i);
+  assign beat                = s_axis_cmd_tvalid_i & s_axis_cmd_tready_o;
+  assign push                = beat & s_axis_cmd_tlast_i;
+  assign beat_header         = cmd_header_t'(s_axis_cmd_tdata_i);
 
   // FRAMING
   always_comb begin
@@ -92,8 +92,7 @@ module pys_lpm_cmd_in
             frame_d = FRAME_DISCARD;
           end
         end
-        FRAME_PREFIX_LO,
-        FRAME_DISCARD: begin
+        FRAME_PREFIX_LO, FRAME_DISCARD: begin
           frame_d = s_axis_cmd_tlast_i ? FRAME_HEADER : FRAME_DISCARD;
         end
       endcase
@@ -136,13 +135,13 @@ module pys_lpm_cmd_in
 
   always_comb begin
     cmd.malformed = malformed;
-    cmd.op = header.op;
-    cmd.family = header.family;
-    cmd.vrf = header.vrf;
-    cmd.prefix = malformed ? '0 : (raw_prefix & host_mask);
-    cmd.len = header.len;
-    cmd.nh = header.nh;
-    cmd.tag = header.tag;
+    cmd.op        = header.op;
+    cmd.family    = header.family;
+    cmd.vrf       = header.vrf;
+    cmd.prefix    = malformed ? '0 : (raw_prefix & host_mask);
+    cmd.len       = header.len;
+    cmd.nh        = header.nh;
+    cmd.tag       = header.tag;
   end
 
   // QUEUE
@@ -176,55 +175,55 @@ module pys_lpm_cmd_in
     logic [TagW-1:0]     tag;
   } record_fields_t;
 
-  record_fields_t    beat_fields;
-  record_fields_t    frame_fields;
-  record_fields_t    record_fields;
-  record_fields_t    first_fields_q;  // first beat of the open frame
-  record_fields_t    tracked_fields_q;
-  logic              stream_beat;
-  logic              last_beat;
-  logic              record_pop;
-  logic              first_beat_q;
-  logic [CountW-1:0] last_count_q;
-  logic [CountW-1:0] pop_count_q;
-  logic              tracking_q;
-  logic [CountW-1:0] tracked_last_q;  // TLAST count of the tracked record
-  logic              tracked_pop;
+  record_fields_t              beat_fields;
+  record_fields_t              frame_fields;
+  record_fields_t              record_fields;
+  record_fields_t              first_fields_q;  // first beat of the open frame
+  record_fields_t              tracked_fields_q;
+  logic                        stream_beat;
+  logic                        last_beat;
+  logic                        record_pop;
+  logic                        first_beat_q;
+  logic           [CountW-1:0] last_count_q;
+  logic           [CountW-1:0] pop_count_q;
+  logic                        tracking_q;
+  logic           [CountW-1:0] tracked_last_q;  // TLAST count of the tracked record
+  logic                        tracked_pop;
 
-  assign stream_beat = s_axis_cmd_tvalid_i && s_axis_cmd_tready_o;
-  assign last_beat = stream_beat && s_axis_cmd_tlast_i;
-  assign record_pop = cmd_valid_o && cmd_ready_i;
+  assign stream_beat  = s_axis_cmd_tvalid_i && s_axis_cmd_tready_o;
+  assign last_beat    = stream_beat && s_axis_cmd_tlast_i;
+  assign record_pop   = cmd_valid_o && cmd_ready_i;
   assign frame_fields = first_beat_q ? beat_fields : first_fields_q;
-  assign tracked_pop = tracking_q && record_pop && pop_count_q == tracked_last_q;
+  assign tracked_pop  = tracking_q && record_pop && pop_count_q == tracked_last_q;
 
   always_comb begin
-    beat_fields.op = beat_header.op;
-    beat_fields.family = beat_header.family;
-    beat_fields.vrf = beat_header.vrf;
-    beat_fields.len = beat_header.len;
-    beat_fields.nh = beat_header.nh;
-    beat_fields.tag = beat_header.tag;
-    record_fields.op = cmd_o.op;
+    beat_fields.op       = beat_header.op;
+    beat_fields.family   = beat_header.family;
+    beat_fields.vrf      = beat_header.vrf;
+    beat_fields.len      = beat_header.len;
+    beat_fields.nh       = beat_header.nh;
+    beat_fields.tag      = beat_header.tag;
+    record_fields.op     = cmd_o.op;
     record_fields.family = cmd_o.family;
-    record_fields.vrf = cmd_o.vrf;
-    record_fields.len = cmd_o.len;
-    record_fields.nh = cmd_o.nh;
-    record_fields.tag = cmd_o.tag;
+    record_fields.vrf    = cmd_o.vrf;
+    record_fields.len    = cmd_o.len;
+    record_fields.nh     = cmd_o.nh;
+    record_fields.tag    = cmd_o.tag;
   end
 
   // Track the next record as soon as the previous tracked one has left.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      first_beat_q <= 1'b1;
-      first_fields_q <= '0;
-      last_count_q <= '0;
-      pop_count_q <= '0;
-      tracking_q <= 1'b0;
-      tracked_last_q <= '0;
+      first_beat_q     <= 1'b1;
+      first_fields_q   <= '0;
+      last_count_q     <= '0;
+      pop_count_q      <= '0;
+      tracking_q       <= 1'b0;
+      tracked_last_q   <= '0;
       tracked_fields_q <= '0;
     end else begin
       if (stream_beat) begin
-        first_beat_q <= s_axis_cmd_tlast_i;
+        first_beat_q   <= s_axis_cmd_tlast_i;
         first_fields_q <= frame_fields;
       end
       if (last_beat) begin
@@ -234,8 +233,8 @@ module pys_lpm_cmd_in
         pop_count_q <= pop_count_q + 1'b1;
       end
       if (last_beat && (!tracking_q || tracked_pop)) begin
-        tracking_q <= 1'b1;
-        tracked_last_q <= last_count_q;
+        tracking_q       <= 1'b1;
+        tracked_last_q   <= last_count_q;
         tracked_fields_q <= frame_fields;
       end else if (tracked_pop) begin
         tracking_q <= 1'b0;
@@ -245,36 +244,25 @@ module pys_lpm_cmd_in
 `endif
 
   // ASSERTIONS
-  `PYS_ASSUME(tvalid_held_m,
-              s_axis_cmd_tvalid_i && !s_axis_cmd_tready_o
-              |=> s_axis_cmd_tvalid_i,
+  `PYS_ASSUME(tvalid_held_m, s_axis_cmd_tvalid_i && !s_axis_cmd_tready_o |=> s_axis_cmd_tvalid_i,
               clk_i, rst_ni)
-  `PYS_ASSUME(tdata_held_m,
-              s_axis_cmd_tvalid_i && !s_axis_cmd_tready_o
-              |=> $stable(s_axis_cmd_tdata_i) && $stable(s_axis_cmd_tlast_i),
-              clk_i, rst_ni)
+  `PYS_ASSUME(tdata_held_m, s_axis_cmd_tvalid_i && !s_axis_cmd_tready_o |=> $stable
+                            (s_axis_cmd_tdata_i) && $stable(s_axis_cmd_tlast_i), clk_i, rst_ni)
   `PYS_ASSERT(tready_needs_enable_a, s_axis_cmd_tready_o |-> enable_i, clk_i, rst_ni)
   `PYS_ASSERT(one_record_per_last_a, CountW'(level_o) == last_count_q - pop_count_q, clk_i, rst_ni)
   `PYS_ASSERT(tracked_in_order_a, tracked_pop |-> record_fields == tracked_fields_q, clk_i, rst_ni)
-  `PYS_ASSERT(cmd_held_a,
-              cmd_valid_o && !cmd_ready_i
-              |=> cmd_valid_o && $stable(cmd_o),
-              clk_i, rst_ni)
+  `PYS_ASSERT(cmd_held_a, cmd_valid_o && !cmd_ready_i |=> cmd_valid_o && $stable(cmd_o), clk_i,
+              rst_ni)
   `PYS_ASSERT(cmd_op_legal_a,
-              cmd_valid_o && !cmd_o.malformed
-              |-> cmd_o.op inside {OP_INSERT, OP_DELETE},
+              cmd_valid_o && !cmd_o.malformed |-> cmd_o.op inside {OP_INSERT, OP_DELETE}, clk_i,
+              rst_ni)
+  `PYS_ASSERT(
+      cmd_len_legal_a,
+      cmd_valid_o && !cmd_o.malformed |-> cmd_o.len <= ((cmd_o.family == FAM_IPV6) ? Ipv6MaxLen : Ipv4MaxLen),
+      clk_i, rst_ni)
+  `PYS_ASSERT(host_bits_clear_a, cmd_valid_o |-> (cmd_o.prefix & ~prefix_mask(cmd_o.len)) == '0,
               clk_i, rst_ni)
-  `PYS_ASSERT(cmd_len_legal_a,
-              cmd_valid_o && !cmd_o.malformed
-              |-> cmd_o.len <= ((cmd_o.family == FAM_IPV6) ? Ipv6MaxLen : Ipv4MaxLen),
-              clk_i, rst_ni)
-  `PYS_ASSERT(host_bits_clear_a,
-              cmd_valid_o
-              |-> (cmd_o.prefix & ~prefix_mask(cmd_o.len)) == '0,
-              clk_i, rst_ni)
-  `PYS_ASSERT(malformed_prefix_zero_a,
-              cmd_valid_o && cmd_o.malformed
-              |-> cmd_o.prefix == '0,
+  `PYS_ASSERT(malformed_prefix_zero_a, cmd_valid_o && cmd_o.malformed |-> cmd_o.prefix == '0,
               clk_i, rst_ni)
   `PYS_ASSERT_KNOWN(tvalid_known_a, s_axis_cmd_tvalid_i, clk_i, rst_ni)
   `PYS_ASSERT_KNOWN(tlast_known_a, s_axis_cmd_tvalid_i ? s_axis_cmd_tlast_i : 1'b0, clk_i, rst_ni)

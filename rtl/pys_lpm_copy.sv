@@ -4,10 +4,10 @@
 module pys_lpm_copy
   import pys_lpm_pkg::*;
 (
-  input  logic      clk_i,
+  input logic clk_i,
   // Assertions read rst_ni in disable iff, which Verilator counts as a synchronous use
   /* verilator lint_off SYNCASYNCNET */
-  input  logic      rst_ni,
+  input logic rst_ni,
   /* verilator lint_on SYNCASYNCNET */
 
   // COPY REQUEST
@@ -17,26 +17,26 @@ module pys_lpm_copy
   output logic      done_o,
 
   // UPDATE BUS
-  output logic      req_valid_o,
-  input  logic      req_ready_i,
-  output upd_req_t  req_o,
-  input  logic      rsp_valid_i,
+  output logic     req_valid_o,
+  input  logic     req_ready_i,
+  output upd_req_t req_o,
+  input  logic     rsp_valid_i,
   // The answer source and write flag are read only by assertions
   // verilator lint_off UNUSEDSIGNAL
-  input  upd_rsp_t  rsp_i
+  input  upd_rsp_t rsp_i
   // verilator lint_on UNUSEDSIGNAL
 );
 
-  localparam int unsigned AddrW      = AllocAddrW + 1;  // room for the end of a range
-  localparam int unsigned CountW     = 14;              // units of one array
-  localparam int unsigned PieceW     = 5;               // 0 to 16 units
-  localparam int unsigned ColW       = 4;
-  localparam int unsigned RingSlots  = 48;
-  localparam int unsigned RingPtrW   = 6;
-  localparam int unsigned RingRowW   = 3;
-  localparam int unsigned FillW      = 7;
-  localparam int unsigned BankRowW   = 16;              // units per bank row
-  localparam int unsigned ResultRowW = ResultLanes;     // entries per result row
+  localparam int unsigned AddrW = AllocAddrW + 1;  // room for the end of a range
+  localparam int unsigned CountW = 14;  // units of one array
+  localparam int unsigned PieceW = 5;  // 0 to 16 units
+  localparam int unsigned ColW = 4;
+  localparam int unsigned RingSlots = 48;
+  localparam int unsigned RingPtrW = 6;
+  localparam int unsigned RingRowW = 3;
+  localparam int unsigned FillW = 7;
+  localparam int unsigned BankRowW = 16;  // units per bank row
+  localparam int unsigned ResultRowW = ResultLanes;  // entries per result row
 
   typedef enum logic [1:0] {
     ST_IDLE,
@@ -68,103 +68,103 @@ module pys_lpm_copy
   endfunction
 
   function automatic logic [ColW-1:0] col_of(input logic [ColW-1:0] low_bits,
-                                            input logic is_result);
+                                             input logic is_result);
     return is_result ? {1'b0, low_bits[2:0]} : low_bits;
   endfunction
 
-  state_e                  state_q;
-  state_e                  state_d;
-  logic                    ready_q;
-  logic                    result_q;
-  logic [StageW-1:0]       stage_q;
-  logic [4:0]              elem_q;
-  edit_e                   edit_q;
-  logic [PieceW-1:0]       row_units;
-  logic [RingRowW-1:0]     ring_last_row;
+  state_e                   state_q;
+  state_e                   state_d;
+  logic                     ready_q;
+  logic                     result_q;
+  logic   [     StageW-1:0] stage_q;
+  logic   [            4:0] elem_q;
+  edit_e                    edit_q;
+  logic   [     PieceW-1:0] row_units;
+  logic   [   RingRowW-1:0] ring_last_row;
 
   // SOURCE WALK
-  phase_e                  phase_q;
-  phase_e                  phase_d;
-  logic [AddrW-1:0]        src_q;
-  logic [AddrW-1:0]        src_d;
-  logic [CountW-1:0]       left_q;
-  logic [CountW-1:0]       left_d;
-  logic [AddrW-1:0]        tail_src_q;
-  logic [CountW-1:0]       tail_len_q;
-  logic [RowW-1:0]         insert_q;
+  phase_e                   phase_q;
+  phase_e                   phase_d;
+  logic   [      AddrW-1:0] src_q;
+  logic   [      AddrW-1:0] src_d;
+  logic   [     CountW-1:0] left_q;
+  logic   [     CountW-1:0] left_d;
+  logic   [      AddrW-1:0] tail_src_q;
+  logic   [     CountW-1:0] tail_len_q;
+  logic   [       RowW-1:0] insert_q;
 
   // DESTINATION
-  logic [UpdRowW-1:0]      dst_row_q;
-  logic [UpdRowW-1:0]      first_row_q;
-  logic [UpdRowW-1:0]      last_row_q;
-  logic [ColW-1:0]         first_col_q;
-  logic [ColW-1:0]         last_col_q;
+  logic   [    UpdRowW-1:0] dst_row_q;
+  logic   [    UpdRowW-1:0] first_row_q;
+  logic   [    UpdRowW-1:0] last_row_q;
+  logic   [       ColW-1:0] first_col_q;
+  logic   [       ColW-1:0] last_col_q;
 
   // PIECE PIPELINE AND RING
-  logic                    issued_valid_q;
-  logic                    issued_insert_q;
-  logic [ColW-1:0]         issued_col_q;
-  logic [PieceW-1:0]       issued_len_q;
-  logic                    captured_valid_q;
-  logic [ColW-1:0]         captured_col_q;
-  logic [PieceW-1:0]       captured_len_q;
-  logic [RowW-1:0]         captured_data_q;
-  logic [UnitW-1:0]        ring_q [RingSlots];
-  logic [RingPtrW-1:0]     ring_write_q;
-  logic [RingRowW-1:0]     ring_read_q;
-  logic [FillW-1:0]        fill_q;
-  logic [FillW-1:0]        fill_d;
-  logic                    read_held_q;
+  logic                     issued_valid_q;
+  logic                     issued_insert_q;
+  logic   [       ColW-1:0] issued_col_q;
+  logic   [     PieceW-1:0] issued_len_q;
+  logic                     captured_valid_q;
+  logic   [       ColW-1:0] captured_col_q;
+  logic   [     PieceW-1:0] captured_len_q;
+  logic   [       RowW-1:0] captured_data_q;
+  logic   [      UnitW-1:0] ring_q           [RingSlots];
+  logic   [   RingPtrW-1:0] ring_write_q;
+  logic   [   RingRowW-1:0] ring_read_q;
+  logic   [      FillW-1:0] fill_q;
+  logic   [      FillW-1:0] fill_d;
+  logic                     read_held_q;
 
   // REQUEST DERIVED VALUES
-  logic                    req_is_result;
-  logic [ColW-1:0]         req_dst_col;
-  logic [AddrW-1:0]        req_units;
-  logic [AddrW-1:0]        req_edit;
-  logic [AddrW-1:0]        req_elem;
-  logic [AddrW-1:0]        req_out_units;
-  logic [AddrW-1:0]        req_head_len;
-  logic [AddrW-1:0]        req_tail_src;
-  logic [AddrW-1:0]        req_tail_len;
-  logic [AddrW-1:0]        req_dst_last;
-  phase_e                  req_phase;
-  logic                    accept;
+  logic                     req_is_result;
+  logic   [       ColW-1:0] req_dst_col;
+  logic   [      AddrW-1:0] req_units;
+  logic   [      AddrW-1:0] req_edit;
+  logic   [      AddrW-1:0] req_elem;
+  logic   [      AddrW-1:0] req_out_units;
+  logic   [      AddrW-1:0] req_head_len;
+  logic   [      AddrW-1:0] req_tail_src;
+  logic   [      AddrW-1:0] req_tail_len;
+  logic   [      AddrW-1:0] req_dst_last;
+  phase_e                   req_phase;
+  logic                     accept;
 
   // PER-CYCLE CONTROL
-  phase_e                  after_head;
-  phase_e                  after_insert;
-  logic [ColW-1:0]         piece_col;
-  logic [PieceW-1:0]       piece_room;
-  logic [PieceW-1:0]       piece_len;
-  logic [FillW-1:0]        occupancy;
-  logic                    credit_ok;
-  logic                    read_ready;
-  logic                    write_ready;
-  logic                    flush_ok;
-  logic                    choose_write;
-  logic                    choose_read;
-  logic                    read_taken;
-  logic                    write_taken;
-  logic                    insert_issue;
-  logic                    piece_issue;
-  logic                    last_write;
-  logic [UnitsPerRow-1:0]  write_mask;
-  logic [RowW-1:0]         write_data;
+  phase_e                   after_head;
+  phase_e                   after_insert;
+  logic   [       ColW-1:0] piece_col;
+  logic   [     PieceW-1:0] piece_room;
+  logic   [     PieceW-1:0] piece_len;
+  logic   [      FillW-1:0] occupancy;
+  logic                     credit_ok;
+  logic                     read_ready;
+  logic                     write_ready;
+  logic                     flush_ok;
+  logic                     choose_write;
+  logic                     choose_read;
+  logic                     read_taken;
+  logic                     write_taken;
+  logic                     insert_issue;
+  logic                     piece_issue;
+  logic                     last_write;
+  logic   [UnitsPerRow-1:0] write_mask;
+  logic   [       RowW-1:0] write_data;
 
   // APPEND
-  logic [UnitW-1:0]        unit_in [BankRowW];
-  logic [UnitW-1:0]        rotated [BankRowW];
-  logic [ColW-1:0]         rotate;
-  logic [RingPtrW:0]       ring_write_sum;
-  logic [RingPtrW-1:0]     ring_write_next;
+  logic   [      UnitW-1:0] unit_in          [ BankRowW];
+  logic   [      UnitW-1:0] rotated          [ BankRowW];
+  logic   [       ColW-1:0] rotate;
+  logic   [     RingPtrW:0] ring_write_sum;
+  logic   [   RingPtrW-1:0] ring_write_next;
 
-  assign row_units     = result_q ? PieceW'(ResultRowW) : PieceW'(BankRowW);
+  assign row_units = result_q ? PieceW'(ResultRowW) : PieceW'(BankRowW);
   assign ring_last_row = result_q ? RingRowW'(RingSlots / ResultRowW - 1)
                        : RingRowW'(RingSlots / BankRowW - 1);
 
   // REQUEST DECODE
   assign req_is_result = (copy_i.mem == MEM_RESULT);
-  assign req_dst_col   = col_of(copy_i.dst_addr[ColW-1:0], req_is_result);
+  assign req_dst_col = col_of(copy_i.dst_addr[ColW-1:0], req_is_result);
 
   always_comb begin
     req_elem      = req_is_result ? AddrW'(1) : AddrW'(copy_i.elem_size);
@@ -220,7 +220,7 @@ module pys_lpm_copy
     after_insert = (tail_len_q != '0) ? PH_TAIL : PH_END;
   end
 
-  assign piece_col  = (phase_q == PH_INSERT) ? '0 : col_of(src_q[ColW-1:0], result_q);
+  assign piece_col = (phase_q == PH_INSERT) ? '0 : col_of(src_q[ColW-1:0], result_q);
   assign piece_room = row_units - PieceW'(piece_col);
   assign piece_len  = (phase_q == PH_INSERT) ? elem_q
                     : (left_q < CountW'(piece_room)) ? PieceW'(left_q) : piece_room;
@@ -233,7 +233,7 @@ module pys_lpm_copy
   assign read_ready   = (state_q == ST_COPY) && ((phase_q == PH_HEAD) || (phase_q == PH_TAIL))
                      && credit_ok;
   assign insert_issue = (state_q == ST_COPY) && (phase_q == PH_INSERT) && credit_ok;
-  assign flush_ok     = (phase_q == PH_END) && !issued_valid_q && !captured_valid_q;
+  assign flush_ok = (phase_q == PH_END) && !issued_valid_q && !captured_valid_q;
   assign write_ready  = (state_q == ST_COPY)
                      && ((fill_q >= FillW'(row_units)) || (flush_ok && (fill_q != '0)));
 
@@ -241,12 +241,12 @@ module pys_lpm_copy
   // Writes go first so the ring drains, but a read already offered is held
   // until it is taken because a request may not change while it waits.
   assign choose_write = write_ready && !read_held_q;
-  assign choose_read  = !choose_write && read_ready;
-  assign req_valid_o  = choose_write || choose_read;
-  assign read_taken   = choose_read && req_ready_i;
-  assign write_taken  = choose_write && req_ready_i;
-  assign piece_issue  = read_taken || insert_issue;
-  assign last_write   = write_taken && (dst_row_q == last_row_q);
+  assign choose_read = !choose_write && read_ready;
+  assign req_valid_o = choose_write || choose_read;
+  assign read_taken = choose_read && req_ready_i;
+  assign write_taken = choose_write && req_ready_i;
+  assign piece_issue = read_taken || insert_issue;
+  assign last_write = write_taken && (dst_row_q == last_row_q);
 
   always_comb begin
     for (int c = 0; c < UnitsPerRow; c++) begin
@@ -417,7 +417,7 @@ module pys_lpm_copy
           ring_write_q <= ring_write_next;
         end
         if (write_taken) begin
-          dst_row_q <= dst_row_q + 1'b1;
+          dst_row_q   <= dst_row_q + 1'b1;
           ring_read_q <= (ring_read_q == ring_last_row) ? '0 : ring_read_q + 1'b1;
         end
       end
@@ -455,14 +455,14 @@ module pys_lpm_copy
   always_comb begin
     for (int k = 0; k < BankRowW; k++) begin
       if (result_q) begin
-        rotated[k] = unit_in[(k + 32'(rotate)) % ResultRowW];
+        rotated[k] = unit_in[(k+32'(rotate))%ResultRowW];
       end else begin
-        rotated[k] = unit_in[(k + 32'(rotate)) % BankRowW];
+        rotated[k] = unit_in[(k+32'(rotate))%BankRowW];
       end
     end
   end
 
-  assign ring_write_sum  = {1'b0, ring_write_q} + (RingPtrW + 1)'(captured_len_q);
+  assign ring_write_sum = {1'b0, ring_write_q} + (RingPtrW + 1)'(captured_len_q);
   assign ring_write_next = (ring_write_sum >= (RingPtrW + 1)'(RingSlots))
                          ? RingPtrW'(ring_write_sum - (RingPtrW + 1)'(RingSlots))
                          : RingPtrW'(ring_write_sum);
@@ -501,35 +501,33 @@ module pys_lpm_copy
   `PYS_ASSERT(one_copy_a, copy_ready_o |-> (state_q == ST_IDLE), clk_i, rst_ni)
   `PYS_ASSERT(copy_mem_a, accept |-> ((copy_i.mem == MEM_BANK) || (copy_i.mem == MEM_RESULT)),
               clk_i, rst_ni)
-  `PYS_ASSERT(copy_elem_a,
-              (accept && (copy_i.mem == MEM_BANK))
-                |-> ((copy_i.elem_size == 5'd1) || (copy_i.elem_size == 5'd4)
-                     || (copy_i.elem_size == 5'd16)),
+  `PYS_ASSERT(
+      copy_elem_a,
+      (accept && (copy_i.mem == MEM_BANK)) |-> ((copy_i.elem_size == 5'd1) || (copy_i.elem_size == 5'd4) || (copy_i.elem_size == 5'd16)),
+      clk_i, rst_ni)
+  `PYS_ASSERT(copy_align_a, accept |-> ((AddrW'(copy_i.dst_addr) & (req_elem - 1'b1)) == '0),
               clk_i, rst_ni)
-  `PYS_ASSERT(copy_align_a,
-              accept |-> ((AddrW'(copy_i.dst_addr) & (req_elem - 1'b1)) == '0), clk_i, rst_ni)
-  `PYS_ASSERT(copy_edit_a,
-              accept |-> ((copy_i.edit == EDIT_NONE)
-                          || ((copy_i.edit == EDIT_INSERT) && (copy_i.edit_index <= copy_i.count))
-                          || ((copy_i.edit == EDIT_REMOVE) && (copy_i.edit_index < copy_i.count))),
-              clk_i, rst_ni)
-  `PYS_ASSERT(copy_apart_a,
-              accept |-> ((AddrW'(copy_i.src_addr) + req_units <= AddrW'(copy_i.dst_addr))
-                          || (AddrW'(copy_i.dst_addr) + req_out_units <= AddrW'(copy_i.src_addr))),
-              clk_i, rst_ni)
+  `PYS_ASSERT(
+      copy_edit_a,
+      accept |-> ((copy_i.edit == EDIT_NONE) || ((copy_i.edit == EDIT_INSERT) && (copy_i.edit_index <= copy_i.count)) || ((copy_i.edit == EDIT_REMOVE) && (copy_i.edit_index < copy_i.count))),
+      clk_i, rst_ni)
+  `PYS_ASSERT(
+      copy_apart_a,
+      accept |-> ((AddrW'(copy_i.src_addr) + req_units <= AddrW'(copy_i.dst_addr)) || (AddrW'(copy_i.dst_addr) + req_out_units <= AddrW'(copy_i.src_addr))),
+      clk_i, rst_ni)
 
-  `PYS_ASSERT(req_hold_a, (req_valid_o && !req_ready_i) |=> (req_valid_o && $stable(req_o)),
-              clk_i, rst_ni)
+  `PYS_ASSERT(req_hold_a, (req_valid_o && !req_ready_i) |=> (req_valid_o && $stable(req_o)), clk_i,
+              rst_ni)
   `PYS_ASSERT(read_held_a, read_held_q |-> read_ready, clk_i, rst_ni)
   `PYS_ASSERT(ring_bound_a, occupancy <= FillW'(RingSlots), clk_i, rst_ni)
   `PYS_ASSERT(read_answer_a, (issued_valid_q && !issued_insert_q) |-> (rsp_valid_i && !rsp_i.write),
               clk_i, rst_ni)
   `PYS_ASSERT(answer_src_a, rsp_valid_i |-> (rsp_i.src == UpdSrcCopy), clk_i, rst_ni)
   `PYS_ASSERT(answer_expected_a, rsp_valid_i |-> $past(req_valid_o && req_ready_i), clk_i, rst_ni)
-  `PYS_ASSERT(write_in_row_range_a,
-              (req_valid_o && req_o.write)
-                |-> ((dst_row_q >= first_row_q) && (dst_row_q <= last_row_q)),
-              clk_i, rst_ni)
+  `PYS_ASSERT(
+      write_in_row_range_a,
+      (req_valid_o && req_o.write) |-> ((dst_row_q >= first_row_q) && (dst_row_q <= last_row_q)),
+      clk_i, rst_ni)
   for (genvar c = 0; c < UnitsPerRow; c++) begin : g_mask_check
     `PYS_ASSERT(write_confined_a,
                 (req_valid_o && req_o.write && req_o.mask[c])
@@ -538,12 +536,12 @@ module pys_lpm_copy
                 clk_i, rst_ni)
   end
   `PYS_ASSERT(fence_answer_a, (state_q == ST_FENCE) |-> (rsp_valid_i && rsp_i.write), clk_i, rst_ni)
-  `PYS_ASSERT(done_after_last_a,
-              done_o |-> ((state_q == ST_EMPTY) || $past(last_write)), clk_i, rst_ni)
-  `PYS_ASSERT(drained_at_fence_a,
-              (state_q == ST_FENCE) |-> ((fill_q == '0) && !issued_valid_q && !captured_valid_q
-                                        && (phase_q == PH_END)),
-              clk_i, rst_ni)
+  `PYS_ASSERT(done_after_last_a, done_o |-> ((state_q == ST_EMPTY) || $past(last_write)), clk_i,
+              rst_ni)
+  `PYS_ASSERT(
+      drained_at_fence_a,
+      (state_q == ST_FENCE) |-> ((fill_q == '0) && !issued_valid_q && !captured_valid_q && (phase_q == PH_END)),
+      clk_i, rst_ni)
 
   `PYS_COVER(insert_cover_c, accept && (copy_i.edit == EDIT_INSERT), clk_i, rst_ni)
   `PYS_COVER(remove_cover_c, accept && (copy_i.edit == EDIT_REMOVE), clk_i, rst_ni)

@@ -2,24 +2,24 @@
 `include "pys_lpm_assert.svh"
 
 module pys_lpm_fifo #(
-  parameter int unsigned Width = 64,
-  parameter int unsigned Depth = 4,
-  localparam int unsigned PtrW = $clog2(Depth),
+  parameter  int unsigned Width  = 64,
+  parameter  int unsigned Depth  = 4,
+  localparam int unsigned PtrW   = $clog2(Depth),
   localparam int unsigned LevelW = PtrW + 1
 ) (
-  input  logic              clk_i,
+  input logic clk_i,
   // Assertions read rst_ni in disable iff, which Verilator counts as a synchronous use
   /* verilator lint_off SYNCASYNCNET */
-  input  logic              rst_ni,
+  input logic rst_ni,
   /* verilator lint_on SYNCASYNCNET */
 
-  input  logic              push_valid_i,
-  output logic              push_ready_o,
-  input  logic [Width-1:0]  push_data_i,
+  input  logic             push_valid_i,
+  output logic             push_ready_o,
+  input  logic [Width-1:0] push_data_i,
 
-  output logic              pop_valid_o,
-  input  logic              pop_ready_i,
-  output logic [Width-1:0]  pop_data_o,
+  output logic             pop_valid_o,
+  input  logic             pop_ready_i,
+  output logic [Width-1:0] pop_data_o,
 
   output logic [LevelW-1:0] level_o
 );
@@ -30,9 +30,9 @@ module pys_lpm_fifo #(
     $error("pys_lpm_fifo Depth must be a power of two of at least 2");
   end
 
-  logic [Width-1:0]  entry_q [Depth];
-  logic [PtrW-1:0]   write_ptr_q;
-  logic [PtrW-1:0]   read_ptr_q;
+  logic [ Width-1:0] entry_q                                   [Depth];
+  logic [  PtrW-1:0] write_ptr_q;
+  logic [  PtrW-1:0] read_ptr_q;
   logic [LevelW-1:0] level_q;
   logic [LevelW-1:0] level_d;
   logic              ready_q;  // clear in reset and while full
@@ -41,7 +41,7 @@ module pys_lpm_fifo #(
 
   // HANDSHAKES
   assign push = push_valid_i & ready_q;
-  assign pop = pop_valid_o & pop_ready_i;
+  assign pop  = pop_valid_o & pop_ready_i;
 
   always_comb begin
     level_d = level_q;
@@ -56,9 +56,9 @@ module pys_lpm_fifo #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       write_ptr_q <= '0;
-      read_ptr_q <= '0;
-      level_q <= '0;
-      ready_q <= 1'b0;
+      read_ptr_q  <= '0;
+      level_q     <= '0;
+      ready_q     <= 1'b0;
     end else begin
       if (push) begin
         write_ptr_q <= write_ptr_q + 1'b1;
@@ -79,9 +79,9 @@ module pys_lpm_fifo #(
   end
 
   assign push_ready_o = ready_q;
-  assign pop_valid_o = level_q != '0;
-  assign pop_data_o = entry_q[read_ptr_q];
-  assign level_o = level_q;
+  assign pop_valid_o  = level_q != '0;
+  assign pop_data_o   = entry_q[read_ptr_q];
+  assign level_o      = level_q;
 
   // CHECKS
 `ifndef SYNTHESIS
@@ -91,7 +91,7 @@ module pys_lpm_fifo #(
   logic [CountW-1:0] pop_count_q;
   logic              tracking_q;
   logic [CountW-1:0] tracked_push_q;  // push count of the tracked element
-  logic [Width-1:0]  tracked_data_q;
+  logic [ Width-1:0] tracked_data_q;
   logic              tracked_pop;
 
   // Track the next push as soon as the previous tracked element has left.
@@ -99,9 +99,9 @@ module pys_lpm_fifo #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      push_count_q <= '0;
-      pop_count_q <= '0;
-      tracking_q <= 1'b0;
+      push_count_q   <= '0;
+      pop_count_q    <= '0;
+      tracking_q     <= 1'b0;
       tracked_push_q <= '0;
       tracked_data_q <= '0;
     end else begin
@@ -112,7 +112,7 @@ module pys_lpm_fifo #(
         pop_count_q <= pop_count_q + 1'b1;
       end
       if (push && (!tracking_q || tracked_pop)) begin
-        tracking_q <= 1'b1;
+        tracking_q     <= 1'b1;
         tracked_push_q <= push_count_q;
         tracked_data_q <= push_data_i;
       end else if (tracked_pop) begin

@@ -4,29 +4,29 @@
 module pys_lpm_node_bank
   import pys_lpm_pkg::*;
 (
-  input  logic                   clk_i,
-  input  logic                   rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
   // LOOKUP PORT
-  input  logic                   lk_valid_i,
-  input  logic [RowAddrW-1:0]    lk_row_i,
+  input logic                lk_valid_i,
+  input logic [RowAddrW-1:0] lk_row_i,
 
   // UPDATE PORT
   input  logic                   up_valid_i,
   output logic                   up_ready_o,
   input  logic                   up_write_i,
-  input  logic [RowAddrW-1:0]    up_row_i,
+  input  logic [   RowAddrW-1:0] up_row_i,
   input  logic [UnitsPerRow-1:0] up_mask_i,
-  input  logic [RowW-1:0]        up_wdata_i,
+  input  logic [       RowW-1:0] up_wdata_i,
 
   // READ DATA
-  output logic [RowW-1:0]        rdata_o
+  output logic [RowW-1:0] rdata_o
 );
 
   logic                   up_take;
   logic [UnitsPerRow-1:0] col_req;
   logic                   col_we;
-  logic [RowAddrW-1:0]    col_addr;
+  logic [   RowAddrW-1:0] col_addr;
 
   // PORT SELECT
   // The lookup side drives lk_valid_i from a pipeline register, so the update

@@ -101,73 +101,73 @@ package pys_lpm_pkg;
 
   // NODE FORMATS
   typedef struct packed {
-    code_e                  code;
-    logic [StageW-1:0]      stage;
-    logic [UnitAddrW-1:0]   addr;
+    code_e                code;
+    logic [StageW-1:0]    stage;
+    logic [UnitAddrW-1:0] addr;
   } node_ptr_t;
 
   typedef struct packed {
-    node_ptr_t              root1;    // key bit 0 set
-    node_ptr_t              root0;    // key bit 0 clear
-    logic [NextHopW-1:0]    def_nh;
-    logic                   def_valid;
+    node_ptr_t           root1;      // key bit 0 set
+    node_ptr_t           root0;      // key bit 0 clear
+    logic [NextHopW-1:0] def_nh;
+    logic                def_valid;
   } root_entry_t;
 
   localparam int unsigned RootW = $bits(root_entry_t);
 
   typedef struct packed {
-    logic [31:0]            prefix;
-    logic [5:0]             len;
-    logic [5:0]             spare;
-    logic [NextHopW-1:0]    nh;
+    logic [31:0]         prefix;
+    logic [5:0]          len;
+    logic [5:0]          spare;
+    logic [NextHopW-1:0] nh;
   } leaf4_t;
 
   typedef struct packed {
-    logic [127:0]           prefix;
-    logic [7:0]             len;
-    logic [99:0]            spare;
-    logic [NextHopW-1:0]    nh;
+    logic [127:0]        prefix;
+    logic [7:0]          len;
+    logic [99:0]         spare;
+    logic [NextHopW-1:0] nh;
   } leaf6_t;
 
   // A prefix entry holds a bitmap position (1 to 255), zero when empty.
   // A child entry holds the child code and the 8-bit child index.
   typedef struct packed {
-    logic                   is_child;
-    code_e                  code;
-    logic [7:0]             value;
+    logic       is_child;
+    code_e      code;
+    logic [7:0] value;
   } list_entry_t;
 
   typedef struct packed {
-    logic [11:0]            spare;
+    logic [11:0]                   spare;
     list_entry_t [ListEntries-1:0] entry;
-    logic [UnitAddrW-1:0]   leaf_base;    // in units
-    logic [12:0]            list_base;    // in lists of 4 units
-    logic [10:0]            bitmap_base;  // in rows
-    logic [StageW-1:0]      leaf_stage;
-    logic [StageW-1:0]      int_stage;
-    logic [ResultIdxW-1:0]  result_base;
+    logic [UnitAddrW-1:0]          leaf_base;    // in units
+    logic [12:0]                   list_base;    // in lists of 4 units
+    logic [10:0]                   bitmap_base;  // in rows
+    logic [StageW-1:0]             leaf_stage;
+    logic [StageW-1:0]             int_stage;
+    logic [ResultIdxW-1:0]         result_base;
   } list_node_t;
 
   typedef struct packed {
-    logic [70:0]            spare;
-    logic [255:0]           int_bitmap;   // bit 0 unused
-    code_e [255:0]          child_code;
+    logic [70:0]               spare;
+    logic [255:0]              int_bitmap;   // bit 0 unused
+    code_e [255:0]             child_code;
     logic [3:0][UnitAddrW-1:0] leaf_base;
-    logic [3:0][12:0]       list_base;
-    logic [3:0][10:0]       bitmap_base;
-    logic [StageW-1:0]      leaf_stage;
-    logic [StageW-1:0]      int_stage;
-    logic [ResultIdxW-1:0]  result_base;
+    logic [3:0][12:0]          list_base;
+    logic [3:0][10:0]          bitmap_base;
+    logic [StageW-1:0]         leaf_stage;
+    logic [StageW-1:0]         int_stage;
+    logic [ResultIdxW-1:0]     result_base;
   } bitmap_node_t;
 
   // Head unit of a free block in a node bank
   typedef struct packed {
-    logic [27:0]            spare;
-    logic [OrderW-1:0]      order;
-    logic                   prev_valid;
-    logic [UnitAddrW-1:0]   prev;
-    logic                   next_valid;
-    logic [UnitAddrW-1:0]   next;
+    logic [27:0]          spare;
+    logic [OrderW-1:0]    order;
+    logic                 prev_valid;
+    logic [UnitAddrW-1:0] prev;
+    logic                 next_valid;
+    logic [UnitAddrW-1:0] next;
   } bank_free_head_t;
 
   // Head pair of a free block in the result memory, links are pair indices
@@ -180,48 +180,48 @@ package pys_lpm_pkg;
 
   // LOOKUP AND RESULT
   typedef struct packed {
-    family_e                family;
-    logic [VrfW-1:0]        vrf;
-    logic [KeyW-1:0]        addr;
-    logic [TagW-1:0]        tag;
+    family_e         family;
+    logic [VrfW-1:0] vrf;
+    logic [KeyW-1:0] addr;
+    logic [TagW-1:0] tag;
   } lkp_req_t;
 
   typedef struct packed {
-    logic [TagW-1:0]        tag;
-    logic [NextHopW-1:0]    next_hop;
-    logic [LenW-1:0]        length;
-    lkp_status_e            status;
+    logic [TagW-1:0]     tag;
+    logic [NextHopW-1:0] next_hop;
+    logic [LenW-1:0]     length;
+    lkp_status_e         status;
   } lkp_rsp_t;
 
   // COMMANDS AND COMPLETIONS
   localparam int unsigned AxisW = 64;
 
   typedef struct packed {
-    cmd_op_e                op;
-    family_e                family;
-    logic [2:0]             spare;
-    logic [LenW-1:0]        len;
-    logic [VrfW-1:0]        vrf;
-    logic [TagW-1:0]        tag;
-    logic [NextHopW-1:0]    nh;
+    cmd_op_e             op;
+    family_e             family;
+    logic [2:0]          spare;
+    logic [LenW-1:0]     len;
+    logic [VrfW-1:0]     vrf;
+    logic [TagW-1:0]     tag;
+    logic [NextHopW-1:0] nh;
   } cmd_header_t;
 
   typedef struct packed {
-    logic                   malformed;
-    cmd_op_e                op;
-    family_e                family;
-    logic [VrfW-1:0]        vrf;
-    logic [KeyW-1:0]        prefix;   // host bits cleared
-    logic [LenW-1:0]        len;
-    logic [NextHopW-1:0]    nh;
-    logic [TagW-1:0]        tag;
+    logic                malformed;
+    cmd_op_e             op;
+    family_e             family;
+    logic [VrfW-1:0]     vrf;
+    logic [KeyW-1:0]     prefix;     // host bits cleared
+    logic [LenW-1:0]     len;
+    logic [NextHopW-1:0] nh;
+    logic [TagW-1:0]     tag;
   } cmd_t;
 
   typedef struct packed {
-    logic [VersionW-1:0]    version;
-    logic [12:0]            spare;
-    cpl_status_e            status;
-    logic [TagW-1:0]        tag;
+    logic [VersionW-1:0] version;
+    logic [12:0]         spare;
+    cpl_status_e         status;
+    logic [TagW-1:0]     tag;
   } cpl_t;
 
   // UPDATE ACCESS BUS
@@ -245,9 +245,9 @@ package pys_lpm_pkg;
   } upd_req_t;
 
   typedef struct packed {
-    logic [UpdSrcW-1:0]     src;
-    logic                   write;
-    logic [RowW-1:0]        rdata;
+    logic [UpdSrcW-1:0] src;
+    logic               write;
+    logic [RowW-1:0]    rdata;
   } upd_rsp_t;
 
   // ALLOCATOR
@@ -255,47 +255,48 @@ package pys_lpm_pkg;
   localparam int unsigned AllocSizeW = 16;  // units or result entries
 
   typedef struct packed {
-    mem_e                   mem;
-    logic [StageW-1:0]      stage_lo;
-    logic [StageW-1:0]      stage_hi;
-    place_e                 policy;
-    logic [AllocSizeW-1:0]  size;
-    logic                   reserve_ok;
+    mem_e                  mem;
+    logic [StageW-1:0]     stage_lo;
+    logic [StageW-1:0]     stage_hi;
+    place_e                policy;
+    logic [AllocSizeW-1:0] size;
+    logic                  reserve_ok;
   } alloc_req_t;
 
   typedef struct packed {
-    logic                   ok;
-    logic [StageW-1:0]      stage;
-    logic [AllocAddrW-1:0]  addr;
+    logic                  ok;
+    logic [StageW-1:0]     stage;
+    logic [AllocAddrW-1:0] addr;
   } alloc_rsp_t;
 
   typedef struct packed {
-    mem_e                   mem;
-    logic [StageW-1:0]      stage;
-    logic [AllocAddrW-1:0]  addr;
-    logic [AllocSizeW-1:0]  size;
-    logic                   deferred;  // hold for one pipeline latency
+    mem_e                  mem;
+    logic [StageW-1:0]     stage;
+    logic [AllocAddrW-1:0] addr;
+    logic [AllocSizeW-1:0] size;
+    logic                  deferred;  // hold for one pipeline latency
   } free_req_t;
 
   // ARRAY COPY
   typedef struct packed {
-    mem_e                   mem;
-    logic [StageW-1:0]      stage;
-    logic [AllocAddrW-1:0]  src_addr;
-    logic [AllocAddrW-1:0]  dst_addr;
-    logic [8:0]             count;      // source elements
-    logic [4:0]             elem_size;  // 1, 4 or 16 units, 1 for results
-    edit_e                  edit;
-    logic [8:0]             edit_index;
-    logic [RowW-1:0]        insert_data;
+    mem_e                  mem;
+    logic [StageW-1:0]     stage;
+    logic [AllocAddrW-1:0] src_addr;
+    logic [AllocAddrW-1:0] dst_addr;
+    logic [8:0]            count;        // source elements
+    logic [4:0]            elem_size;    // 1, 4 or 16 units, 1 for results
+    edit_e                 edit;
+    logic [8:0]            edit_index;
+    logic [RowW-1:0]       insert_data;
   } copy_req_t;
 
   // HELPERS
   // Key bits 8L+1 to 8L+8, most significant bit first, zero past bit 127
-  function automatic logic [7:0] key_byte(input logic [KeyW-1:0] key, input logic [LevelW-1:0] level);
+  function automatic logic [7:0] key_byte(input logic [KeyW-1:0] key,
+                                          input logic [LevelW-1:0] level);
     logic [KeyW:0] ext;
     ext = {key, 1'b0};
-    return ext[KeyW - 1 - 8 * level -: 8];
+    return ext[KeyW-1-8*level-:8];
   endfunction
 
   // Bitmap position of the prefix of relative length rel on a key byte

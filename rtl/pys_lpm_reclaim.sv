@@ -8,20 +8,20 @@ module pys_lpm_reclaim
   localparam int unsigned PtrW = $clog2(Depth),
   localparam int unsigned QueueLevelW = PtrW + 1
 ) (
-  input  logic              clk_i,
-  input  logic              rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
   // FREES FROM THE ENGINE
-  input  logic              free_valid_i,
-  output logic              free_ready_o,
-  input  free_req_t         free_req_i,
+  input  logic      free_valid_i,
+  output logic      free_ready_o,
+  input  free_req_t free_req_i,
 
   // FREES TO THE BUDDY ENGINE
-  output logic              out_valid_o,
-  input  logic              out_ready_i,
-  output free_req_t         out_req_o,
+  output logic      out_valid_o,
+  input  logic      out_ready_i,
+  output free_req_t out_req_o,
 
-  output logic              empty_o
+  output logic empty_o
 );
 
   localparam int unsigned AgeW = 7;  // one lap must be longer than LookupLatency
@@ -32,26 +32,26 @@ module pys_lpm_reclaim
     $error("pys_lpm_reclaim Depth must be a power of two of at least 2");
   end
 
-  logic      open_q;  // clear in reset so that no free is taken
+  logic                        open_q;  // clear in reset so that no free is taken
 
   // IMMEDIATE SLOT
-  logic      immediate_valid_q;
-  free_req_t immediate_req_q;
+  logic                        immediate_valid_q;
+  free_req_t                   immediate_req_q;
 
   // DEFERRED QUEUE
-  free_req_t            entry_q [Depth];
-  logic [AgeW-1:0]      stamp_q [Depth];
-  logic [Depth-1:0]     ripe_q;
-  logic [PtrW-1:0]      write_ptr_q;
-  logic [PtrW-1:0]      read_ptr_q;
-  logic [QueueLevelW-1:0] level_q;
-  logic [AgeW-1:0]      timer_q;
+  free_req_t                   entry_q                                            [Depth];
+  logic      [       AgeW-1:0] stamp_q                                            [Depth];
+  logic      [      Depth-1:0] ripe_q;
+  logic      [       PtrW-1:0] write_ptr_q;
+  logic      [       PtrW-1:0] read_ptr_q;
+  logic      [QueueLevelW-1:0] level_q;
+  logic      [       AgeW-1:0] timer_q;
 
-  logic push_deferred;
-  logic push_immediate;
-  logic pop_deferred;
-  logic pop_immediate;
-  logic head_ripe;
+  logic                        push_deferred;
+  logic                        push_immediate;
+  logic                        pop_deferred;
+  logic                        pop_immediate;
+  logic                        head_ripe;
 
   // HANDSHAKES
   assign free_ready_o = open_q && (free_req_i.deferred ? (level_q != FullLevel) : !immediate_valid_q);
@@ -70,15 +70,15 @@ module pys_lpm_reclaim
   // CONTROL STATE
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      open_q <= 1'b0;
+      open_q            <= 1'b0;
       immediate_valid_q <= 1'b0;
-      write_ptr_q <= '0;
-      read_ptr_q <= '0;
-      level_q <= '0;
-      timer_q <= '0;
-      ripe_q <= '0;
+      write_ptr_q       <= '0;
+      read_ptr_q        <= '0;
+      level_q           <= '0;
+      timer_q           <= '0;
+      ripe_q            <= '0;
     end else begin
-      open_q <= 1'b1;
+      open_q  <= 1'b1;
       timer_q <= timer_q + 1'b1;
 
       if (push_immediate) begin
@@ -140,7 +140,7 @@ module pys_lpm_reclaim
         if (i >= 32'(level_q)) begin
           continue;
         end
-        req = entry_q[PtrW'(32'(read_ptr_q) + i)];
+        req = entry_q[PtrW'(32'(read_ptr_q)+i)];
       end
       if (req.mem == MEM_RESULT && memory == NumStages) begin
         total += 32'(req.size) + 32'(req.size[0]);
@@ -161,39 +161,39 @@ module pys_lpm_reclaim
   // Each entry ahead, and an immediate free between two pops, adds a cycle.
   localparam logic [WaitW-1:0] MaxWait = WaitW'(LookupLatency + 1 + 2 * Depth);
 
-  logic              free_taken;
-  logic              deferred_taken;
-  logic              out_taken;
-  logic              deferred_left;
-  logic              immediate_left;
-  logic              tracked_left;
-  logic [CountW-1:0] deferred_in_q;  // deferred frees taken since reset
-  logic [CountW-1:0] deferred_out_q;  // deferred frees released since reset
-  logic              slot_held_q;
-  free_req_t         slot_req_q;
-  logic [WaitW-1:0]  slot_wait_q;  // cycles held in the current ready run
-  logic              tracking_q;
-  logic [CountW-1:0] tracked_count_q;  // deferred count of the tracked free
-  free_req_t         tracked_req_q;
-  logic [WaitW-1:0]  tracked_age_q;  // cycles since the tracked free was taken
-  logic [WaitW-1:0]  tracked_wait_q;  // cycles held in the current ready run
+  logic                   free_taken;
+  logic                   deferred_taken;
+  logic                   out_taken;
+  logic                   deferred_left;
+  logic                   immediate_left;
+  logic                   tracked_left;
+  logic      [CountW-1:0] deferred_in_q;  // deferred frees taken since reset
+  logic      [CountW-1:0] deferred_out_q;  // deferred frees released since reset
+  logic                   slot_held_q;
+  free_req_t              slot_req_q;
+  logic      [ WaitW-1:0] slot_wait_q;  // cycles held in the current ready run
+  logic                   tracking_q;
+  logic      [CountW-1:0] tracked_count_q;  // deferred count of the tracked free
+  free_req_t              tracked_req_q;
+  logic      [ WaitW-1:0] tracked_age_q;  // cycles since the tracked free was taken
+  logic      [ WaitW-1:0] tracked_wait_q;  // cycles held in the current ready run
 
   // Classify by the port fields so that the checks do not reuse the queue state.
-  assign free_taken = free_valid_i && free_ready_o;
+  assign free_taken     = free_valid_i && free_ready_o;
   assign deferred_taken = free_taken && free_req_i.deferred;
-  assign out_taken = out_valid_o && out_ready_i;
-  assign deferred_left = out_taken && out_req_o.deferred;
+  assign out_taken      = out_valid_o && out_ready_i;
+  assign deferred_left  = out_taken && out_req_o.deferred;
   assign immediate_left = out_taken && !out_req_o.deferred;
-  assign tracked_left = tracking_q && deferred_left && deferred_out_q == tracked_count_q;
+  assign tracked_left   = tracking_q && deferred_left && deferred_out_q == tracked_count_q;
 
   // Reference counts and slot
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      deferred_in_q <= '0;
+      deferred_in_q  <= '0;
       deferred_out_q <= '0;
-      slot_held_q <= 1'b0;
-      slot_req_q <= '0;
-      slot_wait_q <= '0;
+      slot_held_q    <= 1'b0;
+      slot_req_q     <= '0;
+      slot_wait_q    <= '0;
     end else begin
       if (deferred_taken) begin
         deferred_in_q <= deferred_in_q + 1'b1;
@@ -204,7 +204,7 @@ module pys_lpm_reclaim
 
       if (free_taken && !free_req_i.deferred) begin
         slot_held_q <= 1'b1;
-        slot_req_q <= free_req_i;
+        slot_req_q  <= free_req_i;
         slot_wait_q <= WaitW'(1);
       end else if (immediate_left) begin
         slot_held_q <= 1'b0;
@@ -221,18 +221,18 @@ module pys_lpm_reclaim
   // cycle in which the previous one leaves.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      tracking_q <= 1'b0;
+      tracking_q      <= 1'b0;
       tracked_count_q <= '0;
-      tracked_req_q <= '0;
-      tracked_age_q <= '0;
-      tracked_wait_q <= '0;
+      tracked_req_q   <= '0;
+      tracked_age_q   <= '0;
+      tracked_wait_q  <= '0;
     end else begin
       if (deferred_taken && (!tracking_q || tracked_left)) begin
-        tracking_q <= 1'b1;
+        tracking_q      <= 1'b1;
         tracked_count_q <= deferred_in_q;
-        tracked_req_q <= free_req_i;
-        tracked_age_q <= WaitW'(1);
-        tracked_wait_q <= WaitW'(1);
+        tracked_req_q   <= free_req_i;
+        tracked_age_q   <= WaitW'(1);
+        tracked_wait_q  <= WaitW'(1);
       end else if (tracked_left) begin
         tracking_q <= 1'b0;
       end else if (tracking_q) begin
@@ -264,10 +264,10 @@ module pys_lpm_reclaim
   `PYS_ASSERT(ready_when_slot_full_a, !(free_ready_o && !free_req_i.deferred && slot_held_q),
               clk_i, rst_ni)
   `PYS_ASSERT(empty_a, empty_o == (deferred_in_q == deferred_out_q && !slot_held_q), clk_i, rst_ni)
-  `PYS_ASSERT(released_in_time_a,
-              out_ready_i |-> (!tracking_q || tracked_wait_q <= MaxWait)
-                           && (!slot_held_q || slot_wait_q <= MaxWait),
-              clk_i, rst_ni)
+  `PYS_ASSERT(
+      released_in_time_a,
+      out_ready_i |-> (!tracking_q || tracked_wait_q <= MaxWait) && (!slot_held_q || slot_wait_q <= MaxWait),
+      clk_i, rst_ni)
   `PYS_COVER(full_c, level_q == FullLevel, clk_i, rst_ni)
 
 endmodule

@@ -4,23 +4,23 @@
 module pys_lpm_result_mem
   import pys_lpm_pkg::*;
 (
-  input  logic                            clk_i,
+  input logic clk_i,
   // Assertions read rst_ni in disable iff, which Verilator counts as a synchronous use
   /* verilator lint_off SYNCASYNCNET */
-  input  logic                            rst_ni,
+  input logic rst_ni,
   /* verilator lint_on SYNCASYNCNET */
 
   // LOOKUP PORT
-  input  logic                            lk_valid_i,
-  input  logic [ResultIdxW-1:0]           lk_index_i,
-  output logic [NextHopW-1:0]             lk_rdata_o,
+  input  logic                  lk_valid_i,
+  input  logic [ResultIdxW-1:0] lk_index_i,
+  output logic [  NextHopW-1:0] lk_rdata_o,
 
   // UPDATE PORT
   input  logic                            up_valid_i,
   output logic                            up_ready_o,
   input  logic                            up_write_i,
-  input  logic [ResultRowAddrW-1:0]       up_row_i,
-  input  logic [ResultLanes-1:0]          up_mask_i,
+  input  logic [      ResultRowAddrW-1:0] up_row_i,
+  input  logic [         ResultLanes-1:0] up_mask_i,
   input  logic [ResultLanes*NextHopW-1:0] up_wdata_i,
   output logic [ResultLanes*NextHopW-1:0] up_rdata_o
 );
@@ -28,11 +28,11 @@ module pys_lpm_result_mem
   localparam int unsigned LaneW = $clog2(ResultLanes);
 
   logic                      up_take;
-  logic [ResultLanes-1:0]    lane_req;
+  logic [   ResultLanes-1:0] lane_req;
   logic                      lane_we;
   logic [ResultRowAddrW-1:0] lane_addr;
-  logic [LaneW-1:0]          lk_lane;
-  logic [LaneW-1:0]          lk_lane_q;
+  logic [         LaneW-1:0] lk_lane;
+  logic [         LaneW-1:0] lk_lane_q;
 
   // PORT SELECT
   // A lookup enables only the lane of its entry.

@@ -4,33 +4,33 @@
 module pys_lpm_root_table
   import pys_lpm_pkg::*;
 (
-  input  logic                clk_i,
+  input logic clk_i,
   // Assertions read rst_ni in disable iff, which Verilator counts as a synchronous use
   /* verilator lint_off SYNCASYNCNET */
-  input  logic                rst_ni,
+  input logic rst_ni,
   /* verilator lint_on SYNCASYNCNET */
 
   // LOOKUP PORT
-  input  logic                lk_valid_i,
-  input  logic [RootIdxW-1:0] lk_index_i,
+  input logic                lk_valid_i,
+  input logic [RootIdxW-1:0] lk_index_i,
 
   // UPDATE PORT
   input  logic                up_valid_i,
   output logic                up_ready_o,
   input  logic                up_write_i,
   input  logic [RootIdxW-1:0] up_index_i,
-  input  logic [RootW-1:0]    up_wdata_i,
+  input  logic [   RootW-1:0] up_wdata_i,
 
   // READ DATA
-  output logic [RootW-1:0]    rdata_o
+  output logic [RootW-1:0] rdata_o
 );
 
   logic                   up_take;
   logic                   ram_req;
   logic                   ram_we;
   logic                   ram_read;
-  logic [RootIdxW-1:0]    ram_index;
-  logic [RootW-1:0]       ram_rdata;
+  logic [   RootIdxW-1:0] ram_index;
+  logic [      RootW-1:0] ram_rdata;
   logic [RootEntries-1:0] valid_q;
   logic                   read_valid_q;  // valid flop of the entry last read
 
@@ -78,8 +78,8 @@ module pys_lpm_root_table
   // TESTBENCH BACKDOOR
 `ifdef PYS_LPM_BACKDOOR
   import "DPI-C" function void pys_lpm_scope_register(
-    input string path,
-    input string kind,
+    input string       path,
+    input string       kind,
     input int unsigned depth,
     input int unsigned width
   );
@@ -98,18 +98,12 @@ module pys_lpm_root_table
   `PYS_ASSERT(one_port_a, !(lk_valid_i && up_take), clk_i, rst_ni)
   `PYS_ASSERT(write_sets_valid_a, ram_we |=> valid_q[$past(up_index_i)], clk_i, rst_ni)
   `PYS_ASSERT(ready_when_idle_a, up_ready_o == !lk_valid_i, clk_i, rst_ni)
-  `PYS_ASSERT(write_entry_a,
-              (up_valid_i && up_ready_o && up_write_i)
-              |-> u_ram.req_i
-                  && u_ram.we_i
-                  && u_ram.addr_i == up_index_i
-                  && u_ram.wdata_i == up_wdata_i,
-              clk_i, rst_ni)
+  `PYS_ASSERT(
+      write_entry_a,
+      (up_valid_i && up_ready_o && up_write_i) |-> u_ram.req_i && u_ram.we_i && u_ram.addr_i == up_index_i && u_ram.wdata_i == up_wdata_i,
+      clk_i, rst_ni)
   `PYS_ASSERT(lookup_reads_a,
-              lk_valid_i
-              |-> u_ram.req_i
-                  && !u_ram.we_i
-                  && u_ram.addr_i == lk_index_i,
-              clk_i, rst_ni)
+              lk_valid_i |-> u_ram.req_i && !u_ram.we_i && u_ram.addr_i == lk_index_i, clk_i,
+              rst_ni)
 
 endmodule

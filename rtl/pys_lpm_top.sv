@@ -4,64 +4,64 @@
 module pys_lpm_top
   import pys_lpm_pkg::*;
 (
-  input  logic                 clk_i,
-  input  logic                 rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
   // LOOKUP
-  input  logic                 lkp_valid_i,
-  input  logic                 lkp_family_i,
-  input  logic [VrfW-1:0]      lkp_vrf_i,
-  input  logic [KeyW-1:0]      lkp_addr_i,
-  input  logic [TagW-1:0]      lkp_tag_i,
+  input logic            lkp_valid_i,
+  input logic            lkp_family_i,
+  input logic [VrfW-1:0] lkp_vrf_i,
+  input logic [KeyW-1:0] lkp_addr_i,
+  input logic [TagW-1:0] lkp_tag_i,
 
   // RESULT
-  output logic                 res_valid_o,
-  output logic [TagW-1:0]      res_tag_o,
-  output logic [NextHopW-1:0]  res_next_hop_o,
-  output logic [LenW-1:0]      res_length_o,
-  output logic [1:0]           res_status_o,
+  output logic                res_valid_o,
+  output logic [    TagW-1:0] res_tag_o,
+  output logic [NextHopW-1:0] res_next_hop_o,
+  output logic [    LenW-1:0] res_length_o,
+  output logic [         1:0] res_status_o,
 
   // COMMANDS
-  input  logic                 s_axis_cmd_tvalid_i,
-  output logic                 s_axis_cmd_tready_o,
-  input  logic [AxisW-1:0]     s_axis_cmd_tdata_i,
-  input  logic                 s_axis_cmd_tlast_i,
+  input  logic             s_axis_cmd_tvalid_i,
+  output logic             s_axis_cmd_tready_o,
+  input  logic [AxisW-1:0] s_axis_cmd_tdata_i,
+  input  logic             s_axis_cmd_tlast_i,
 
   // COMPLETIONS
-  output logic                 m_axis_cpl_tvalid_o,
-  input  logic                 m_axis_cpl_tready_i,
-  output logic [AxisW-1:0]     m_axis_cpl_tdata_o,
-  output logic                 m_axis_cpl_tlast_o,
+  output logic             m_axis_cpl_tvalid_o,
+  input  logic             m_axis_cpl_tready_i,
+  output logic [AxisW-1:0] m_axis_cpl_tdata_o,
+  output logic             m_axis_cpl_tlast_o,
 
   // APB4
-  input  logic                 psel_i,
-  input  logic                 penable_i,
-  input  logic                 pwrite_i,
-  input  logic [11:0]          paddr_i,
-  input  logic [31:0]          pwdata_i,
-  input  logic [3:0]           pstrb_i,
-  input  logic [2:0]           pprot_i,
-  output logic [31:0]          prdata_o,
-  output logic                 pready_o,
-  output logic                 pslverr_o,
-  output logic                 irq_o,
+  input  logic        psel_i,
+  input  logic        penable_i,
+  input  logic        pwrite_i,
+  input  logic [11:0] paddr_i,
+  input  logic [31:0] pwdata_i,
+  input  logic [ 3:0] pstrb_i,
+  input  logic [ 2:0] pprot_i,
+  output logic [31:0] prdata_o,
+  output logic        pready_o,
+  output logic        pslverr_o,
+  output logic        irq_o,
 
   // STATUS
-  output logic [VersionW-1:0]  table_version_o
+  output logic [VersionW-1:0] table_version_o
 );
 
   // LOOKUP PIPELINE
-  lkp_req_t                              lkp_req;
-  lkp_rsp_t                              res;
-  logic                                  root_rd_valid;
-  logic [RootIdxW-1:0]                   root_rd_index;
-  logic [RootW-1:0]                      root_rdata;
-  logic [NumStages-1:0]                  bank_rd_valid;
-  logic [NumStages-1:0][RowAddrW-1:0]    bank_rd_row;
-  logic [NumStages-1:0][RowW-1:0]        bank_rdata;
-  logic                                  result_rd_valid;
-  logic [ResultIdxW-1:0]                 result_rd_index;
-  logic [NextHopW-1:0]                   result_rdata;
+  lkp_req_t                                lkp_req;
+  lkp_rsp_t                                res;
+  logic                                    root_rd_valid;
+  logic     [  RootIdxW-1:0]               root_rd_index;
+  logic     [     RootW-1:0]               root_rdata;
+  logic     [ NumStages-1:0]               bank_rd_valid;
+  logic     [ NumStages-1:0][RowAddrW-1:0] bank_rd_row;
+  logic     [ NumStages-1:0][    RowW-1:0] bank_rdata;
+  logic                                    result_rd_valid;
+  logic     [ResultIdxW-1:0]               result_rd_index;
+  logic     [  NextHopW-1:0]               result_rdata;
 
   assign lkp_req.family = family_e'(lkp_family_i);
   assign lkp_req.vrf    = lkp_vrf_i;
@@ -69,21 +69,21 @@ module pys_lpm_top
   assign lkp_req.tag    = lkp_tag_i;
 
   pys_lpm_lookup_pipe u_lookup (
-    .clk_i             (clk_i),
-    .rst_ni            (rst_ni),
-    .lkp_valid_i       (lkp_valid_i),
-    .lkp_req_i         (lkp_req),
-    .res_valid_o       (res_valid_o),
-    .res_o             (res),
-    .root_rd_valid_o   (root_rd_valid),
-    .root_rd_index_o   (root_rd_index),
-    .root_rd_data_i    (root_rdata),
-    .bank_rd_valid_o   (bank_rd_valid),
-    .bank_rd_row_o     (bank_rd_row),
-    .bank_rd_data_i    (bank_rdata),
-    .result_rd_valid_o (result_rd_valid),
-    .result_rd_index_o (result_rd_index),
-    .result_rd_data_i  (result_rdata)
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .lkp_valid_i      (lkp_valid_i),
+    .lkp_req_i        (lkp_req),
+    .res_valid_o      (res_valid_o),
+    .res_o            (res),
+    .root_rd_valid_o  (root_rd_valid),
+    .root_rd_index_o  (root_rd_index),
+    .root_rd_data_i   (root_rdata),
+    .bank_rd_valid_o  (bank_rd_valid),
+    .bank_rd_row_o    (bank_rd_row),
+    .bank_rd_data_i   (bank_rdata),
+    .result_rd_valid_o(result_rd_valid),
+    .result_rd_index_o(result_rd_index),
+    .result_rd_data_i (result_rdata)
   );
 
   assign res_tag_o      = res.tag;
@@ -94,91 +94,91 @@ module pys_lpm_top
   // UPDATE ACCESS BUS
   localparam int unsigned NumUpdSrc = 3;
 
-  logic     [NumUpdSrc-1:0]           upd_req_valid;
-  logic     [NumUpdSrc-1:0]           upd_req_ready;
-  upd_req_t [NumUpdSrc-1:0]           upd_req;
-  logic     [NumUpdSrc-1:0]           upd_rsp_valid;
-  upd_rsp_t                           upd_rsp;
-  logic     [NumStages-1:0]           bank_up_valid;
-  logic     [NumStages-1:0]           bank_up_ready;
-  logic                               root_up_valid;
-  logic                               root_up_ready;
-  logic                               result_up_valid;
-  logic                               result_up_ready;
+  logic     [           NumUpdSrc-1:0] upd_req_valid;
+  logic     [           NumUpdSrc-1:0] upd_req_ready;
+  upd_req_t [           NumUpdSrc-1:0] upd_req;
+  logic     [           NumUpdSrc-1:0] upd_rsp_valid;
+  upd_rsp_t                            upd_rsp;
+  logic     [           NumStages-1:0] bank_up_valid;
+  logic     [           NumStages-1:0] bank_up_ready;
+  logic                                root_up_valid;
+  logic                                root_up_ready;
+  logic                                result_up_valid;
+  logic                                result_up_ready;
   logic     [ResultLanes*NextHopW-1:0] result_up_rdata;
-  logic                               up_write;
-  logic     [UpdRowW-1:0]             up_row;
-  logic     [UnitsPerRow-1:0]         up_mask;
-  logic     [RowW-1:0]                up_wdata;
+  logic                                up_write;
+  logic     [             UpdRowW-1:0] up_row;
+  logic     [         UnitsPerRow-1:0] up_mask;
+  logic     [                RowW-1:0] up_wdata;
 
   pys_lpm_upd_arb u_arb (
-    .clk_i             (clk_i),
-    .rst_ni            (rst_ni),
-    .req_valid_i       (upd_req_valid),
-    .req_ready_o       (upd_req_ready),
-    .req_i             (upd_req),
-    .rsp_valid_o       (upd_rsp_valid),
-    .rsp_o             (upd_rsp),
-    .bank_up_valid_o   (bank_up_valid),
-    .bank_up_ready_i   (bank_up_ready),
-    .bank_rdata_i      (bank_rdata),
-    .root_up_valid_o   (root_up_valid),
-    .root_up_ready_i   (root_up_ready),
-    .root_rdata_i      (root_rdata),
-    .result_up_valid_o (result_up_valid),
-    .result_up_ready_i (result_up_ready),
-    .result_rdata_i    (result_up_rdata),
-    .up_write_o        (up_write),
-    .up_row_o          (up_row),
-    .up_mask_o         (up_mask),
-    .up_wdata_o        (up_wdata)
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .req_valid_i      (upd_req_valid),
+    .req_ready_o      (upd_req_ready),
+    .req_i            (upd_req),
+    .rsp_valid_o      (upd_rsp_valid),
+    .rsp_o            (upd_rsp),
+    .bank_up_valid_o  (bank_up_valid),
+    .bank_up_ready_i  (bank_up_ready),
+    .bank_rdata_i     (bank_rdata),
+    .root_up_valid_o  (root_up_valid),
+    .root_up_ready_i  (root_up_ready),
+    .root_rdata_i     (root_rdata),
+    .result_up_valid_o(result_up_valid),
+    .result_up_ready_i(result_up_ready),
+    .result_rdata_i   (result_up_rdata),
+    .up_write_o       (up_write),
+    .up_row_o         (up_row),
+    .up_mask_o        (up_mask),
+    .up_wdata_o       (up_wdata)
   );
 
   // NODE BANKS
   for (genvar stage = 0; stage < NumStages; stage++) begin : g_bank
     pys_lpm_node_bank u_bank (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .lk_valid_i (bank_rd_valid[stage]),
-      .lk_row_i   (bank_rd_row[stage]),
-      .up_valid_i (bank_up_valid[stage]),
-      .up_ready_o (bank_up_ready[stage]),
-      .up_write_i (up_write),
-      .up_row_i   (up_row[RowAddrW-1:0]),
-      .up_mask_i  (up_mask),
-      .up_wdata_i (up_wdata),
-      .rdata_o    (bank_rdata[stage])
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .lk_valid_i(bank_rd_valid[stage]),
+      .lk_row_i  (bank_rd_row[stage]),
+      .up_valid_i(bank_up_valid[stage]),
+      .up_ready_o(bank_up_ready[stage]),
+      .up_write_i(up_write),
+      .up_row_i  (up_row[RowAddrW-1:0]),
+      .up_mask_i (up_mask),
+      .up_wdata_i(up_wdata),
+      .rdata_o   (bank_rdata[stage])
     );
   end
 
   // ROOT TABLE
   pys_lpm_root_table u_root (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .lk_valid_i (root_rd_valid),
-    .lk_index_i (root_rd_index),
-    .up_valid_i (root_up_valid),
-    .up_ready_o (root_up_ready),
-    .up_write_i (up_write),
-    .up_index_i (up_row[RootIdxW-1:0]),
-    .up_wdata_i (up_wdata[RootW-1:0]),
-    .rdata_o    (root_rdata)
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .lk_valid_i(root_rd_valid),
+    .lk_index_i(root_rd_index),
+    .up_valid_i(root_up_valid),
+    .up_ready_o(root_up_ready),
+    .up_write_i(up_write),
+    .up_index_i(up_row[RootIdxW-1:0]),
+    .up_wdata_i(up_wdata[RootW-1:0]),
+    .rdata_o   (root_rdata)
   );
 
   // RESULT MEMORY
   pys_lpm_result_mem u_result (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .lk_valid_i (result_rd_valid),
-    .lk_index_i (result_rd_index),
-    .lk_rdata_o (result_rdata),
-    .up_valid_i (result_up_valid),
-    .up_ready_o (result_up_ready),
-    .up_write_i (up_write),
-    .up_row_i   (up_row[ResultRowAddrW-1:0]),
-    .up_mask_i  (up_mask[ResultLanes-1:0]),
-    .up_wdata_i (up_wdata[ResultLanes*NextHopW-1:0]),
-    .up_rdata_o (result_up_rdata)
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .lk_valid_i(result_rd_valid),
+    .lk_index_i(result_rd_index),
+    .lk_rdata_o(result_rdata),
+    .up_valid_i(result_up_valid),
+    .up_ready_o(result_up_ready),
+    .up_write_i(up_write),
+    .up_row_i  (up_row[ResultRowAddrW-1:0]),
+    .up_mask_i (up_mask[ResultLanes-1:0]),
+    .up_wdata_i(up_wdata[ResultLanes*NextHopW-1:0]),
+    .up_rdata_o(result_up_rdata)
   );
 
   // ARRAY COPIER
@@ -188,53 +188,53 @@ module pys_lpm_top
   logic      copy_done;
 
   pys_lpm_copy u_copy (
-    .clk_i        (clk_i),
-    .rst_ni       (rst_ni),
-    .copy_valid_i (copy_valid),
-    .copy_ready_o (copy_ready),
-    .copy_i       (copy_req),
-    .done_o       (copy_done),
-    .req_valid_o  (upd_req_valid[UpdSrcCopy]),
-    .req_ready_i  (upd_req_ready[UpdSrcCopy]),
-    .req_o        (upd_req[UpdSrcCopy]),
-    .rsp_valid_i  (upd_rsp_valid[UpdSrcCopy]),
-    .rsp_i        (upd_rsp)
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .copy_valid_i(copy_valid),
+    .copy_ready_o(copy_ready),
+    .copy_i      (copy_req),
+    .done_o      (copy_done),
+    .req_valid_o (upd_req_valid[UpdSrcCopy]),
+    .req_ready_i (upd_req_ready[UpdSrcCopy]),
+    .req_o       (upd_req[UpdSrcCopy]),
+    .rsp_valid_i (upd_rsp_valid[UpdSrcCopy]),
+    .rsp_i       (upd_rsp)
   );
 
   // ALLOCATOR
-  logic                          alloc_valid;
-  logic                          alloc_ready;
-  alloc_req_t                    alloc_req;
-  logic                          alloc_rsp_valid;
-  alloc_rsp_t                    alloc_rsp;
-  logic                          free_valid;
-  logic                          free_ready;
-  free_req_t                     free_req;
-  logic                          sweep_done;
-  logic                          alloc_idle;
-  logic [NumStages-1:0][15:0]    bank_free_units;
-  logic [ResultIdxW-1:0]         result_free_entries;
+  logic                              alloc_valid;
+  logic                              alloc_ready;
+  alloc_req_t                        alloc_req;
+  logic                              alloc_rsp_valid;
+  alloc_rsp_t                        alloc_rsp;
+  logic                              free_valid;
+  logic                              free_ready;
+  free_req_t                         free_req;
+  logic                              sweep_done;
+  logic                              alloc_idle;
+  logic       [ NumStages-1:0][15:0] bank_free_units;
+  logic       [ResultIdxW-1:0]       result_free_entries;
 
   pys_lpm_alloc u_alloc (
-    .clk_i                 (clk_i),
-    .rst_ni                (rst_ni),
-    .alloc_valid_i         (alloc_valid),
-    .alloc_ready_o         (alloc_ready),
-    .alloc_req_i           (alloc_req),
-    .alloc_rsp_valid_o     (alloc_rsp_valid),
-    .alloc_rsp_o           (alloc_rsp),
-    .free_valid_i          (free_valid),
-    .free_ready_o          (free_ready),
-    .free_req_i            (free_req),
-    .bus_req_valid_o       (upd_req_valid[UpdSrcAlloc]),
-    .bus_req_ready_i       (upd_req_ready[UpdSrcAlloc]),
-    .bus_req_o             (upd_req[UpdSrcAlloc]),
-    .bus_rsp_valid_i       (upd_rsp_valid[UpdSrcAlloc]),
-    .bus_rsp_i             (upd_rsp),
-    .sweep_done_o          (sweep_done),
-    .idle_o                (alloc_idle),
-    .bank_free_units_o     (bank_free_units),
-    .result_free_entries_o (result_free_entries)
+    .clk_i                (clk_i),
+    .rst_ni               (rst_ni),
+    .alloc_valid_i        (alloc_valid),
+    .alloc_ready_o        (alloc_ready),
+    .alloc_req_i          (alloc_req),
+    .alloc_rsp_valid_o    (alloc_rsp_valid),
+    .alloc_rsp_o          (alloc_rsp),
+    .free_valid_i         (free_valid),
+    .free_ready_o         (free_ready),
+    .free_req_i           (free_req),
+    .bus_req_valid_o      (upd_req_valid[UpdSrcAlloc]),
+    .bus_req_ready_i      (upd_req_ready[UpdSrcAlloc]),
+    .bus_req_o            (upd_req[UpdSrcAlloc]),
+    .bus_rsp_valid_i      (upd_rsp_valid[UpdSrcAlloc]),
+    .bus_rsp_i            (upd_rsp),
+    .sweep_done_o         (sweep_done),
+    .idle_o               (alloc_idle),
+    .bank_free_units_o    (bank_free_units),
+    .result_free_entries_o(result_free_entries)
   );
 
   // COMMAND AND COMPLETION QUEUES
@@ -248,30 +248,30 @@ module pys_lpm_top
   logic [3:0] cpl_level;
 
   pys_lpm_cmd_in u_cmd (
-    .clk_i               (clk_i),
-    .rst_ni              (rst_ni),
-    .enable_i            (sweep_done),
-    .s_axis_cmd_tvalid_i (s_axis_cmd_tvalid_i),
-    .s_axis_cmd_tready_o (s_axis_cmd_tready_o),
-    .s_axis_cmd_tdata_i  (s_axis_cmd_tdata_i),
-    .s_axis_cmd_tlast_i  (s_axis_cmd_tlast_i),
-    .cmd_valid_o         (cmd_valid),
-    .cmd_ready_i         (cmd_ready),
-    .cmd_o               (cmd),
-    .level_o             (cmd_level)
+    .clk_i              (clk_i),
+    .rst_ni             (rst_ni),
+    .enable_i           (sweep_done),
+    .s_axis_cmd_tvalid_i(s_axis_cmd_tvalid_i),
+    .s_axis_cmd_tready_o(s_axis_cmd_tready_o),
+    .s_axis_cmd_tdata_i (s_axis_cmd_tdata_i),
+    .s_axis_cmd_tlast_i (s_axis_cmd_tlast_i),
+    .cmd_valid_o        (cmd_valid),
+    .cmd_ready_i        (cmd_ready),
+    .cmd_o              (cmd),
+    .level_o            (cmd_level)
   );
 
   pys_lpm_cpl_out u_cpl (
-    .clk_i               (clk_i),
-    .rst_ni              (rst_ni),
-    .cpl_valid_i         (cpl_valid),
-    .cpl_ready_o         (cpl_ready),
-    .cpl_i               (cpl),
-    .m_axis_cpl_tvalid_o (m_axis_cpl_tvalid_o),
-    .m_axis_cpl_tready_i (m_axis_cpl_tready_i),
-    .m_axis_cpl_tdata_o  (m_axis_cpl_tdata_o),
-    .m_axis_cpl_tlast_o  (m_axis_cpl_tlast_o),
-    .level_o             (cpl_level)
+    .clk_i              (clk_i),
+    .rst_ni             (rst_ni),
+    .cpl_valid_i        (cpl_valid),
+    .cpl_ready_o        (cpl_ready),
+    .cpl_i              (cpl),
+    .m_axis_cpl_tvalid_o(m_axis_cpl_tvalid_o),
+    .m_axis_cpl_tready_i(m_axis_cpl_tready_i),
+    .m_axis_cpl_tdata_o (m_axis_cpl_tdata_o),
+    .m_axis_cpl_tlast_o (m_axis_cpl_tlast_o),
+    .level_o            (cpl_level)
   );
 
   // UPDATE ENGINE
@@ -281,54 +281,54 @@ module pys_lpm_top
   logic engine_stall;
 
   pys_lpm_upd_engine u_engine (
-    .clk_i             (clk_i),
-    .rst_ni            (rst_ni),
-    .cmd_valid_i       (cmd_valid),
-    .cmd_ready_o       (cmd_ready),
-    .cmd_i             (cmd),
-    .cpl_valid_o       (cpl_valid),
-    .cpl_ready_i       (cpl_ready),
-    .cpl_o             (cpl),
-    .bus_req_valid_o   (upd_req_valid[UpdSrcEngine]),
-    .bus_req_ready_i   (upd_req_ready[UpdSrcEngine]),
-    .bus_req_o         (upd_req[UpdSrcEngine]),
-    .bus_rsp_valid_i   (upd_rsp_valid[UpdSrcEngine]),
-    .bus_rsp_i         (upd_rsp),
-    .alloc_valid_o     (alloc_valid),
-    .alloc_ready_i     (alloc_ready),
-    .alloc_req_o       (alloc_req),
-    .alloc_rsp_valid_i (alloc_rsp_valid),
-    .alloc_rsp_i       (alloc_rsp),
-    .free_valid_o      (free_valid),
-    .free_ready_i      (free_ready),
-    .free_req_o        (free_req),
-    .alloc_idle_i      (alloc_idle),
-    .copy_valid_o      (copy_valid),
-    .copy_ready_i      (copy_ready),
-    .copy_req_o        (copy_req),
-    .copy_done_i       (copy_done),
-    .version_o         (table_version_o),
-    .busy_o            (engine_busy),
-    .commit_o          (engine_commit),
-    .cpl_event_o       (engine_cpl_event),
-    .stall_o           (engine_stall)
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .cmd_valid_i      (cmd_valid),
+    .cmd_ready_o      (cmd_ready),
+    .cmd_i            (cmd),
+    .cpl_valid_o      (cpl_valid),
+    .cpl_ready_i      (cpl_ready),
+    .cpl_o            (cpl),
+    .bus_req_valid_o  (upd_req_valid[UpdSrcEngine]),
+    .bus_req_ready_i  (upd_req_ready[UpdSrcEngine]),
+    .bus_req_o        (upd_req[UpdSrcEngine]),
+    .bus_rsp_valid_i  (upd_rsp_valid[UpdSrcEngine]),
+    .bus_rsp_i        (upd_rsp),
+    .alloc_valid_o    (alloc_valid),
+    .alloc_ready_i    (alloc_ready),
+    .alloc_req_o      (alloc_req),
+    .alloc_rsp_valid_i(alloc_rsp_valid),
+    .alloc_rsp_i      (alloc_rsp),
+    .free_valid_o     (free_valid),
+    .free_ready_i     (free_ready),
+    .free_req_o       (free_req),
+    .alloc_idle_i     (alloc_idle),
+    .copy_valid_o     (copy_valid),
+    .copy_ready_i     (copy_ready),
+    .copy_req_o       (copy_req),
+    .copy_done_i      (copy_done),
+    .version_o        (table_version_o),
+    .busy_o           (engine_busy),
+    .commit_o         (engine_commit),
+    .cpl_event_o      (engine_cpl_event),
+    .stall_o          (engine_stall)
   );
 
   // REGISTER BLOCK
   pys_lpm_regs u_regs (
-    .clk_i     (clk_i),
-    .rst_ni    (rst_ni),
-    .psel_i    (psel_i),
-    .penable_i (penable_i),
-    .pwrite_i  (pwrite_i),
-    .paddr_i   (paddr_i),
-    .pwdata_i  (pwdata_i),
-    .pstrb_i   (pstrb_i),
-    .pprot_i   (pprot_i),
-    .prdata_o  (prdata_o),
-    .pready_o  (pready_o),
-    .pslverr_o (pslverr_o),
-    .irq_o     (irq_o)
+    .clk_i    (clk_i),
+    .rst_ni   (rst_ni),
+    .psel_i   (psel_i),
+    .penable_i(penable_i),
+    .pwrite_i (pwrite_i),
+    .paddr_i  (paddr_i),
+    .pwdata_i (pwdata_i),
+    .pstrb_i  (pstrb_i),
+    .pprot_i  (pprot_i),
+    .prdata_o (prdata_o),
+    .pready_o (pready_o),
+    .pslverr_o(pslverr_o),
+    .irq_o    (irq_o)
   );
 
   // Status that only the register block will read, which is not built yet
@@ -339,8 +339,10 @@ module pys_lpm_top
   // verilator lint_on UNUSEDSIGNAL
 
   // CHECKS
-  `PYS_ASSERT(result_known_a, res_valid_o |-> !$isunknown({res_tag_o, res_next_hop_o, res_length_o, res_status_o}), clk_i, rst_ni)
+  `PYS_ASSERT(result_known_a, res_valid_o |-> !$isunknown({res_tag_o, res_next_hop_o, res_length_o,
+                                                           res_status_o}), clk_i, rst_ni)
   `PYS_ASSERT(cpl_known_a, m_axis_cpl_tvalid_o |-> !$isunknown(m_axis_cpl_tdata_o), clk_i, rst_ni)
-  `PYS_ASSERT_KNOWN(control_known_a, {res_valid_o, s_axis_cmd_tready_o, m_axis_cpl_tvalid_o, pready_o, irq_o}, clk_i, rst_ni)
+  `PYS_ASSERT_KNOWN(control_known_a, {res_valid_o, s_axis_cmd_tready_o, m_axis_cpl_tvalid_o,
+                                      pready_o, irq_o}, clk_i, rst_ni)
 
 endmodule

@@ -5,51 +5,58 @@ module pys_lpm_upd_build
   import pys_lpm_pkg::*;
   import pys_lpm_upd_pkg::*;
 (
-  input  logic                              clk_i,
-  input  logic                              rst_ni,
-  input  upd_state_e                        state_i,
-  input  step_e                             step_i,
-  input  logic [LogIdxW-1:0]                chain_index_i,
-  input  cmd_t                              cmd_i,
-  input  plan_t                             plan_i,
-  input  walk_t                             walk_i,
-  input  node_ptr_t                         parent_ptr_i,
-  input  node_facts_t                       facts_i,
-  input  logic [RowW-1:0]                   node_i,
-  input  logic [RowW-1:0]                   parent_i,
-  input  logic [RowW-1:0]                   conv_i,        // converted node before its edit
-  input  alloc_rsp_t                        ins_ptr_i,
-  input  alloc_rsp_t                        conv_ptr_i,
-  input  alloc_rsp_t                        rem_ptr_i,
-  input  alloc_rsp_t                        bottom_leaf_ptr_i,
-  input  alloc_rsp_t                        bottom_result_ptr_i,
-  input  free_req_t [AllocLogDepth-1:0]     log_i,
-  input  bottom_t                           bottom_i,
-  input  logic [PairLeafW-1:0]              bottom_leaf_i,
-  input  logic [RowW-1:0]                   new_leaf_i,
-  input  logic [RowW-1:0]                   new_hop_i,
-  output logic                              copy_o,        // the step is a copy, else a write
-  output upd_req_t                          write_o,
-  output copy_req_t                         copy_req_o,
-  output upd_req_t                          commit_o
+  input  logic                            clk_i,
+  input  logic                            rst_ni,
+  input  upd_state_e                      state_i,
+  input  step_e                           step_i,
+  input  logic        [      LogIdxW-1:0] chain_index_i,
+  input  cmd_t                            cmd_i,
+  input  plan_t                           plan_i,
+  input  walk_t                           walk_i,
+  input  node_ptr_t                       parent_ptr_i,
+  input  node_facts_t                     facts_i,
+  input  logic        [         RowW-1:0] node_i,
+  input  logic        [         RowW-1:0] parent_i,
+  input  logic        [         RowW-1:0] conv_i,               // converted node before its edit
+  input  alloc_rsp_t                      ins_ptr_i,
+  input  alloc_rsp_t                      conv_ptr_i,
+  input  alloc_rsp_t                      rem_ptr_i,
+  input  alloc_rsp_t                      bottom_leaf_ptr_i,
+  input  alloc_rsp_t                      bottom_result_ptr_i,
+  input  free_req_t   [AllocLogDepth-1:0] log_i,
+  input  bottom_t                         bottom_i,
+  input  logic        [    PairLeafW-1:0] bottom_leaf_i,
+  input  logic        [         RowW-1:0] new_leaf_i,
+  input  logic        [         RowW-1:0] new_hop_i,
+  output logic                            copy_o,               // the step is a copy, else a write
+  output upd_req_t                        write_o,
+  output copy_req_t                       copy_req_o,
+  output upd_req_t                        commit_o
 );
 
   // The helpers take whole records and read only the fields they need
   /* verilator lint_off UNUSEDSIGNAL */
 
   // Copy of an array into its new block with the edit applied
-  function automatic copy_req_t array_copy(input array_edit_t array,
-                                           input alloc_rsp_t dst,
-                                           input edit_e edit,
-                                           input logic [RowW-1:0] data);
-    return '{mem: array.req.mem, stage: dst.stage, src_addr: array.src, dst_addr: dst.addr,
-             count: array.count, elem_size: array.elem, edit: edit, edit_index: array.rank,
-             insert_data: data};
+  function automatic copy_req_t array_copy(input array_edit_t array, input alloc_rsp_t dst,
+                                           input edit_e edit, input logic [RowW-1:0] data);
+    return
+    '{
+        mem: array.req.mem,
+        stage: dst.stage,
+        src_addr: array.src,
+        dst_addr: dst.addr,
+        count: array.count,
+        elem_size: array.elem,
+        edit: edit,
+        edit_index: array.rank,
+        insert_data: data
+    }
+    ;
   endfunction
 
   // Direct write of the only element of a new array
-  function automatic upd_req_t element_write(input array_edit_t array,
-                                             input alloc_rsp_t dst,
+  function automatic upd_req_t element_write(input array_edit_t array, input alloc_rsp_t dst,
                                              input logic [RowW-1:0] data);
     return write_req(array.req.mem, dst.stage, dst.addr,
                      (array.req.mem == MEM_RESULT) ? 5'd1 : array.elem, data);
@@ -58,15 +65,15 @@ module pys_lpm_upd_build
   /* verilator lint_on UNUSEDSIGNAL */
 
   // COMMAND VIEW
-  logic [KeyW-1:0]      key;
-  logic [LenW-1:0]      len;
-  logic                 is_insert;
-  logic [4:0]           leaf_units;
-  logic [7:0]           cur_byte;
-  logic [7:0]           parent_byte;
-  logic [2:0]           cur_rel;
-  logic [7:0]           cur_pos;
-  logic [RootIdxW-1:0]  root_index;
+  logic [    KeyW-1:0] key;
+  logic [    LenW-1:0] len;
+  logic                is_insert;
+  logic [         4:0] leaf_units;
+  logic [         7:0] cur_byte;
+  logic [         7:0] parent_byte;
+  logic [         2:0] cur_rel;
+  logic [         7:0] cur_pos;
+  logic [RootIdxW-1:0] root_index;
 
   assign key         = cmd_i.prefix;
   assign len         = cmd_i.len;
@@ -79,13 +86,13 @@ module pys_lpm_upd_build
   assign root_index  = {cmd_i.family, cmd_i.vrf};
 
   // CHAIN NODES
-  logic [LogIdxW-1:0]  chain_sel;
-  list_node_t          chain_node;
-  free_req_t           chain_next;
+  logic       [LogIdxW-1:0] chain_sel;
+  list_node_t               chain_node;
+  free_req_t                chain_next;
 
-  assign chain_sel = ((state_i == StBuild) && (step_i == StepChain)) ? chain_index_i : '0;
+  assign chain_sel  = ((state_i == StBuild) && (step_i == StepChain)) ? chain_index_i : '0;
 
-  assign chain_next = log_i[chain_sel + 1'b1];
+  assign chain_next = log_i[chain_sel+1'b1];
 
   always_comb begin
     chain_node = '0;
@@ -96,35 +103,38 @@ module pys_lpm_upd_build
       chain_node.leaf_stage  = bottom_leaf_ptr_i.stage;
       chain_node.result_base = bottom_result_ptr_i.addr;
     end else begin
-      chain_node.entry[0]  = '{is_child: 1'b1, code: CODE_LIST,
-                               value: key_byte(key, bottom_i.start + LevelW'(chain_sel))};
+      chain_node.entry[0] = '{
+          is_child: 1'b1,
+          code: CODE_LIST,
+          value: key_byte(key, bottom_i.start + LevelW'(chain_sel))
+      };
       chain_node.list_base = chain_next.addr[UnitAddrW-1:2];
       chain_node.int_stage = chain_next.stage;
     end
   end
 
   // NODE EDIT
-  logic                   edit_build;   // the converted node, otherwise the anchor
-  logic [RowW-1:0]        edit_in;
+  logic                   edit_build;  // the converted node, otherwise the anchor
+  logic  [      RowW-1:0] edit_in;
   logic                   edit_bitmap;
   logic                   edit_set_prefix;
   logic                   edit_clear_prefix;
   logic                   edit_set_child;
   logic                   edit_clear_child;
-  logic [7:0]             edit_index;
+  logic  [           7:0] edit_index;
   code_e                  edit_code;
   logic                   edit_result_we;
-  logic [ResultIdxW-1:0]  edit_result_base;
+  logic  [ResultIdxW-1:0] edit_result_base;
   logic                   edit_first_we;
   code_e                  edit_first_code;
-  logic [UnitAddrW-1:0]   edit_first_base;
+  logic  [ UnitAddrW-1:0] edit_first_base;
   logic                   edit_first_stage_we;
-  logic [StageW-1:0]      edit_first_stage;
+  logic  [    StageW-1:0] edit_first_stage;
   logic                   edit_second_we;
   code_e                  edit_second_code;
-  logic [UnitAddrW-1:0]   edit_second_base;
-  logic [RowW-1:0]        edit_out;
-  logic [UnitAddrW-1:0]   rem_base;
+  logic  [ UnitAddrW-1:0] edit_second_base;
+  logic  [      RowW-1:0] edit_out;
+  logic  [ UnitAddrW-1:0] rem_base;
 
   assign edit_build = (plan_i.plan == PlanConvert) && (state_i != StCommit);
   assign rem_base   = plan_i.rem.need  ? rem_ptr_i.addr[UnitAddrW-1:0]
@@ -172,7 +182,7 @@ module pys_lpm_upd_build
         end
         PlanPrefixDel: begin
           edit_clear_prefix = 1'b1;
-          edit_result_we    = 1'b1;
+          edit_result_we = 1'b1;
           edit_result_base  = plan_i.rem.need  ? rem_ptr_i.addr
                             : plan_i.rem_slice ? plan_i.rem_base : '0;
         end
@@ -214,29 +224,29 @@ module pys_lpm_upd_build
   end
 
   pys_lpm_upd_node_edit u_node_edit (
-                                     .clk_i            (clk_i),
-                                     .rst_ni           (rst_ni),
-                                     .node_i           (edit_in),
-                                     .bitmap_i         (edit_bitmap),
-                                     .set_prefix_i     (edit_set_prefix),
-                                     .clear_prefix_i   (edit_clear_prefix),
-                                     .set_child_i      (edit_set_child),
-                                     .clear_child_i    (edit_clear_child),
-                                     .pos_i            (cur_pos),
-                                     .index_i          (edit_index),
-                                     .code_i           (edit_code),
-                                     .result_we_i      (edit_result_we),
-                                     .result_base_i    (edit_result_base),
-                                     .first_we_i       (edit_first_we),
-                                     .first_code_i     (edit_first_code),
-                                     .first_base_i     (edit_first_base),
-                                     .first_stage_we_i (edit_first_stage_we),
-                                     .first_stage_i    (edit_first_stage),
-                                     .second_we_i      (edit_second_we),
-                                     .second_code_i    (edit_second_code),
-                                     .second_base_i    (edit_second_base),
-                                     .node_o           (edit_out)
-                                     );
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .node_i          (edit_in),
+    .bitmap_i        (edit_bitmap),
+    .set_prefix_i    (edit_set_prefix),
+    .clear_prefix_i  (edit_clear_prefix),
+    .set_child_i     (edit_set_child),
+    .clear_child_i   (edit_clear_child),
+    .pos_i           (cur_pos),
+    .index_i         (edit_index),
+    .code_i          (edit_code),
+    .result_we_i     (edit_result_we),
+    .result_base_i   (edit_result_base),
+    .first_we_i      (edit_first_we),
+    .first_code_i    (edit_first_code),
+    .first_base_i    (edit_first_base),
+    .first_stage_we_i(edit_first_stage_we),
+    .first_stage_i   (edit_first_stage),
+    .second_we_i     (edit_second_we),
+    .second_code_i   (edit_second_code),
+    .second_base_i   (edit_second_base),
+    .node_o          (edit_out)
+  );
 
   // BUILD STEPS
   logic [RowW-1:0] ins_data;
@@ -253,22 +263,46 @@ module pys_lpm_upd_build
   end
 
   always_comb begin
-    copy_o     = 1'b0;
-    write_o    = write_req(MEM_BANK, '0, '0, '0, '0);
-    copy_req_o = '{mem: MEM_BANK, stage: '0, src_addr: '0, dst_addr: '0, count: '0,
-                       elem_size: '0, edit: EDIT_NONE, edit_index: '0, insert_data: '0};
+    copy_o = 1'b0;
+    write_o = write_req(MEM_BANK, '0, '0, '0, '0);
+    copy_req_o = '{
+        mem: MEM_BANK,
+        stage: '0,
+        src_addr: '0,
+        dst_addr: '0,
+        count: '0,
+        elem_size: '0,
+        edit: EDIT_NONE,
+        edit_index: '0,
+        insert_data: '0
+    };
     unique case (step_i)
       StepChain: begin
-        write_o = write_req(MEM_BANK, log_i[chain_index_i].stage, log_i[chain_index_i].addr,
-                            5'(ListUnits), RowW'(chain_node));
+        write_o = write_req(
+          MEM_BANK,
+          log_i[chain_index_i].stage,
+          log_i[chain_index_i].addr,
+          5'(ListUnits),
+          RowW'(chain_node)
+        );
       end
       StepBottomLeaf: begin
-        write_o = write_req(MEM_BANK, bottom_leaf_ptr_i.stage, bottom_leaf_ptr_i.addr,
-                            bottom_i.leaf_units, RowW'(bottom_leaf_i));
+        write_o = write_req(
+          MEM_BANK,
+          bottom_leaf_ptr_i.stage,
+          bottom_leaf_ptr_i.addr,
+          bottom_i.leaf_units,
+          RowW'(bottom_leaf_i)
+        );
       end
       StepBottomResult: begin
-        write_o = write_req(MEM_RESULT, '0, bottom_result_ptr_i.addr,
-                            5'(bottom_i.result_count), RowW'(bottom_i.result));
+        write_o = write_req(
+          MEM_RESULT,
+          '0,
+          bottom_result_ptr_i.addr,
+          5'(bottom_i.result_count),
+          RowW'(bottom_i.result)
+        );
       end
       StepConv: begin
         copy_o     = plan_i.conv.count != '0;
@@ -290,7 +324,7 @@ module pys_lpm_upd_build
   end
 
   // COMMIT WRITE
-  root_entry_t  root_new;
+  root_entry_t root_new;
 
   always_comb begin
     node_ptr_t ptr;
@@ -300,7 +334,7 @@ module pys_lpm_upd_build
       PlanRootLeaf: ptr.code = CODE_LEAF;
       PlanConvert:  ptr.code = CODE_BITMAP;
       PlanSplit:    ptr.code = CODE_LIST;
-      default:      ptr      = '0;
+      default:      ptr = '0;
     endcase
     if (plan_i.plan == PlanRootDefault) begin
       root_new.def_valid = is_insert;
@@ -315,18 +349,36 @@ module pys_lpm_upd_build
         || (plan_i.plan == PlanRootClear) || plan_i.anchor_root) begin
       commit_o = write_req(MEM_ROOT, '0, AllocAddrW'(root_index), '0, RowW'(root_new));
     end else if (plan_i.plan == PlanResultHop) begin
-      commit_o = write_req(MEM_RESULT, '0,
-                           AllocAddrW'(facts_i.result_base) + AllocAddrW'(facts_i.prefix_rank),
-                           5'd1, RowW'(cmd_i.nh));
+      commit_o = write_req(
+        MEM_RESULT,
+        '0,
+        AllocAddrW'(facts_i.result_base) + AllocAddrW'(facts_i.prefix_rank),
+        5'd1,
+        RowW'(cmd_i.nh)
+      );
     end else if (plan_i.plan == PlanLeafHop) begin
       commit_o = write_req(MEM_BANK, walk_i.leaf_ptr.stage, AllocAddrW'(walk_i.leaf_ptr.addr),
                            leaf_units, new_hop_i);
     end else if (plan_i.plan == PlanConvert) begin
-      commit_o = write_req(MEM_BANK, parent_ptr_i.stage, AllocAddrW'(parent_ptr_i.addr),
-                           code_units(parent_ptr_i.code, leaf_units), edit_out);
+      commit_o = write_req(
+        MEM_BANK,
+        parent_ptr_i.stage,
+        AllocAddrW'(parent_ptr_i.addr),
+        code_units(
+          parent_ptr_i.code, leaf_units
+        ),
+        edit_out
+      );
     end else begin
-      commit_o = write_req(MEM_BANK, walk_i.node_ptr.stage, AllocAddrW'(walk_i.node_ptr.addr),
-                           code_units(walk_i.node_ptr.code, leaf_units), edit_out);
+      commit_o = write_req(
+        MEM_BANK,
+        walk_i.node_ptr.stage,
+        AllocAddrW'(walk_i.node_ptr.addr),
+        code_units(
+          walk_i.node_ptr.code, leaf_units
+        ),
+        edit_out
+      );
     end
   end
 

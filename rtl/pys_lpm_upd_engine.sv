@@ -5,45 +5,45 @@ module pys_lpm_upd_engine
   import pys_lpm_pkg::*;
   import pys_lpm_upd_pkg::*;
 (
-  input  logic                clk_i,
+  input logic clk_i,
   // Assertions read rst_ni in disable iff, which Verilator counts as a synchronous use
   /* verilator lint_off SYNCASYNCNET */
-  input  logic                rst_ni,
+  input logic rst_ni,
   /* verilator lint_on SYNCASYNCNET */
 
   // COMMANDS
-  input  logic                cmd_valid_i,
-  output logic                cmd_ready_o,
-  input  cmd_t                cmd_i,
+  input  logic cmd_valid_i,
+  output logic cmd_ready_o,
+  input  cmd_t cmd_i,
 
   // COMPLETIONS
-  output logic                cpl_valid_o,
-  input  logic                cpl_ready_i,
-  output cpl_t                cpl_o,
+  output logic cpl_valid_o,
+  input  logic cpl_ready_i,
+  output cpl_t cpl_o,
 
   // UPDATE ACCESS BUS
-  output logic                bus_req_valid_o,
-  input  logic                bus_req_ready_i,
-  output upd_req_t            bus_req_o,
-  input  logic                bus_rsp_valid_i,
-  input  upd_rsp_t            bus_rsp_i,
+  output logic     bus_req_valid_o,
+  input  logic     bus_req_ready_i,
+  output upd_req_t bus_req_o,
+  input  logic     bus_rsp_valid_i,
+  input  upd_rsp_t bus_rsp_i,
 
   // ALLOCATOR
-  output logic                alloc_valid_o,
-  input  logic                alloc_ready_i,
-  output alloc_req_t          alloc_req_o,
-  input  logic                alloc_rsp_valid_i,
-  input  alloc_rsp_t          alloc_rsp_i,
-  output logic                free_valid_o,
-  input  logic                free_ready_i,
-  output free_req_t           free_req_o,
-  input  logic                alloc_idle_i,
+  output logic       alloc_valid_o,
+  input  logic       alloc_ready_i,
+  output alloc_req_t alloc_req_o,
+  input  logic       alloc_rsp_valid_i,
+  input  alloc_rsp_t alloc_rsp_i,
+  output logic       free_valid_o,
+  input  logic       free_ready_i,
+  output free_req_t  free_req_o,
+  input  logic       alloc_idle_i,
 
   // ARRAY COPIER
-  output logic                copy_valid_o,
-  input  logic                copy_ready_i,
-  output copy_req_t           copy_req_o,
-  input  logic                copy_done_i,
+  output logic      copy_valid_o,
+  input  logic      copy_ready_i,
+  output copy_req_t copy_req_o,
+  input  logic      copy_done_i,
 
   // STATUS
   output logic [VersionW-1:0] version_o,
@@ -53,73 +53,73 @@ module pys_lpm_upd_engine
   output logic                stall_o
 );
 
-  localparam int unsigned PendW    = 6;
+  localparam int unsigned PendW = 6;
   localparam int unsigned SpacingW = 6;
 
   // REGISTERS
-  upd_state_e                     state_q;
-  logic                           started_q;
-  logic                           retried_q;
-  cmd_t                           cmd_q;
-  walk_t                          walk_q;
-  node_ptr_t                      parent_ptr_q;
-  plan_t                          plan_q;
-  node_facts_t                    facts_q;
-  node_facts_t                    parent_facts_q;
-  bottom_t                        bottom_q;
-  logic [LevelW-1:0]              split_level_q;
-  logic                           leaf_same_q;
-  node_ptr_t [MaxLevels-1:0]      path_ptr_q;
-  logic [MaxLevels-1:0]           path_single_q;
-  logic [RowW-1:0]                node_q;
-  logic [RowW-1:0]                parent_q;
-  logic [RowW-1:0]                conv_q;
-  logic [LeafW-1:0]               leaf_q;
-  logic [PairLeafW-1:0]           bottom_leaf_q;
+  upd_state_e                      state_q;
+  logic                            started_q;
+  logic                            retried_q;
+  cmd_t                            cmd_q;
+  walk_t                           walk_q;
+  node_ptr_t                       parent_ptr_q;
+  plan_t                           plan_q;
+  node_facts_t                     facts_q;
+  node_facts_t                     parent_facts_q;
+  bottom_t                         bottom_q;
+  logic        [       LevelW-1:0] split_level_q;
+  logic                            leaf_same_q;
+  node_ptr_t   [    MaxLevels-1:0] path_ptr_q;
+  logic        [    MaxLevels-1:0] path_single_q;
+  logic        [         RowW-1:0] node_q;
+  logic        [         RowW-1:0] parent_q;
+  logic        [         RowW-1:0] conv_q;
+  logic        [        LeafW-1:0] leaf_q;
+  logic        [    PairLeafW-1:0] bottom_leaf_q;
 
   // Allocation results
-  alloc_rsp_t                     ins_ptr_q;
-  alloc_rsp_t                     conv_ptr_q;
-  alloc_rsp_t                     rem_ptr_q;
-  alloc_rsp_t                     bottom_leaf_ptr_q;
-  alloc_rsp_t                     bottom_result_ptr_q;
-  free_req_t [AllocLogDepth-1:0]  log_q;
-  logic [LogIdxW-1:0]             log_count_q;
-  logic [StageW-1:0]              last_stage_q;
+  alloc_rsp_t                      ins_ptr_q;
+  alloc_rsp_t                      conv_ptr_q;
+  alloc_rsp_t                      rem_ptr_q;
+  alloc_rsp_t                      bottom_leaf_ptr_q;
+  alloc_rsp_t                      bottom_result_ptr_q;
+  free_req_t   [AllocLogDepth-1:0] log_q;
+  logic        [      LogIdxW-1:0] log_count_q;
+  logic        [       StageW-1:0] last_stage_q;
 
   // Sequencing
-  step_e                          step_q;
-  logic [LogIdxW-1:0]             chain_index_q;
-  logic                           alloc_wait_q;
-  logic [1:0]                     free_slot_q;
-  logic [LevelW:0]                free_level_q;
-  logic [LogIdxW-1:0]             free_index_q;
-  logic                           cpl_done_q;
-  logic [PendW-1:0]               write_pending_q;
-  logic [PendW-1:0]               copy_pending_q;
-  logic [SpacingW-1:0]            spacing_q;
-  logic [VersionW-1:0]            version_q;
+  step_e                           step_q;
+  logic        [      LogIdxW-1:0] chain_index_q;
+  logic                            alloc_wait_q;
+  logic        [              1:0] free_slot_q;
+  logic        [         LevelW:0] free_level_q;
+  logic        [      LogIdxW-1:0] free_index_q;
+  logic                            cpl_done_q;
+  logic        [        PendW-1:0] write_pending_q;
+  logic        [        PendW-1:0] copy_pending_q;
+  logic        [     SpacingW-1:0] spacing_q;
+  logic        [     VersionW-1:0] version_q;
 
   // Output registers
-  logic                           bus_valid_q;
-  upd_req_t                       bus_req_q;
-  logic                           copy_valid_q;
-  copy_req_t                      copy_req_q;
-  logic                           alloc_valid_q;
-  alloc_req_t                     alloc_req_q;
-  logic                           free_valid_q;
-  free_req_t                      free_req_q;
-  logic                           cpl_valid_q;
-  cpl_t                           cpl_q;
+  logic                            bus_valid_q;
+  upd_req_t                        bus_req_q;
+  logic                            copy_valid_q;
+  copy_req_t                       copy_req_q;
+  logic                            alloc_valid_q;
+  alloc_req_t                      alloc_req_q;
+  logic                            free_valid_q;
+  free_req_t                       free_req_q;
+  logic                            cpl_valid_q;
+  cpl_t                            cpl_q;
 
   // COMMAND VIEW
-  logic [4:0]           leaf_units;
-  logic [7:0]           cur_byte;
-  logic [7:0]           parent_byte;
-  logic [2:0]           cur_rel;
-  logic [7:0]           cur_pos;
-  logic                 is_insert;
-  logic [RootIdxW-1:0]  root_index;
+  logic        [              4:0] leaf_units;
+  logic        [              7:0] cur_byte;
+  logic        [              7:0] parent_byte;
+  logic        [              2:0] cur_rel;
+  logic        [              7:0] cur_pos;
+  logic                            is_insert;
+  logic        [     RootIdxW-1:0] root_index;
 
   assign is_insert   = (cmd_q.op == OP_INSERT);
   assign leaf_units  = (cmd_q.family == FAM_IPV6) ? 5'(Leaf6Units) : 5'(Leaf4Units);
@@ -130,9 +130,9 @@ module pys_lpm_upd_engine
   assign root_index  = {cmd_q.family, cmd_q.vrf};
 
   // BUS RESPONSES
-  logic             rsp_read;
-  logic             rsp_write;
-  logic [RowW-1:0]  rsp_data;
+  logic            rsp_read;
+  logic            rsp_write;
+  logic [RowW-1:0] rsp_data;
 
   assign rsp_read  = bus_rsp_valid_i && (bus_rsp_i.src == UpdSrcEngine) && !bus_rsp_i.write;
   assign rsp_write = bus_rsp_valid_i && (bus_rsp_i.src == UpdSrcEngine) && bus_rsp_i.write;
@@ -148,95 +148,95 @@ module pys_lpm_upd_engine
   node_facts_t parent_facts;
 
   pys_lpm_upd_node_info u_node_info (
-    .clk_i    (clk_i),
-    .rst_ni   (rst_ni),
-    .node_i   (node_q),
-    .bitmap_i (walk_q.node_ptr.code == CODE_BITMAP),
-    .pos_i    (cur_pos),
-    .index_i  (cur_byte),
-    .facts_o  (node_facts)
+    .clk_i   (clk_i),
+    .rst_ni  (rst_ni),
+    .node_i  (node_q),
+    .bitmap_i(walk_q.node_ptr.code == CODE_BITMAP),
+    .pos_i   (cur_pos),
+    .index_i (cur_byte),
+    .facts_o (node_facts)
   );
 
   pys_lpm_upd_node_info u_parent_info (
-    .clk_i    (clk_i),
-    .rst_ni   (rst_ni),
-    .node_i   (parent_q),
-    .bitmap_i (parent_ptr_q.code == CODE_BITMAP),
-    .pos_i    (8'd1),
-    .index_i  (parent_byte),
-    .facts_o  (parent_facts)
+    .clk_i   (clk_i),
+    .rst_ni  (rst_ni),
+    .node_i  (parent_q),
+    .bitmap_i(parent_ptr_q.code == CODE_BITMAP),
+    .pos_i   (8'd1),
+    .index_i (parent_byte),
+    .facts_o (parent_facts)
   );
 
   // LIST TO BITMAP
   bitmap_node_t conv_node;
 
   pys_lpm_upd_list_conv u_list_conv (
-    .clk_i    (clk_i),
-    .rst_ni   (rst_ni),
-    .list_i   (list_node_t'(node_q[$bits(list_node_t)-1:0])),
-    .family_i (cmd_q.family),
-    .bitmap_o (conv_node)
+    .clk_i   (clk_i),
+    .rst_ni  (rst_ni),
+    .list_i  (list_node_t'(node_q[$bits(list_node_t)-1:0])),
+    .family_i(cmd_q.family),
+    .bitmap_o(conv_node)
   );
 
   // STORED LEAF
-  logic                 leaf_same;
-  logic [RowW-1:0]      leaf_new_hop;
-  logic [RowW-1:0]      new_leaf;
-  logic [LevelW-1:0]    split_level;
-  bottom_t              split_bottom;
-  logic [PairLeafW-1:0] split_leaf;
+  logic                    leaf_same;
+  logic    [     RowW-1:0] leaf_new_hop;
+  logic    [     RowW-1:0] new_leaf;
+  logic    [   LevelW-1:0] split_level;
+  bottom_t                 split_bottom;
+  logic    [PairLeafW-1:0] split_leaf;
 
   pys_lpm_upd_split u_split (
-    .clk_i         (clk_i),
-    .rst_ni        (rst_ni),
-    .check_i       ((state_q == StLeafDecode) && is_insert),
-    .leaf_i        (leaf_q),
-    .cmd_i         (cmd_q),
-    .leaf_root_i   (walk_q.leaf_root),
-    .level_i       (walk_q.level),
-    .split_level_i (split_level_q),
-    .same_o        (leaf_same),
-    .new_hop_o     (leaf_new_hop),
-    .new_leaf_o    (new_leaf),
-    .split_level_o (split_level),
-    .bottom_o      (split_bottom),
-    .bottom_leaf_o (split_leaf)
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .check_i      ((state_q == StLeafDecode) && is_insert),
+    .leaf_i       (leaf_q),
+    .cmd_i        (cmd_q),
+    .leaf_root_i  (walk_q.leaf_root),
+    .level_i      (walk_q.level),
+    .split_level_i(split_level_q),
+    .same_o       (leaf_same),
+    .new_hop_o    (leaf_new_hop),
+    .new_leaf_o   (new_leaf),
+    .split_level_o(split_level),
+    .bottom_o     (split_bottom),
+    .bottom_leaf_o(split_leaf)
   );
 
   // PLAN
-  logic        dec_capture;
-  logic        dec_descend;
-  upd_state_e  dec_state;
-  plan_t       plan_d;
-  walk_t       walk_d;
+  logic       dec_capture;
+  logic       dec_descend;
+  upd_state_e dec_state;
+  plan_t      plan_d;
+  walk_t      walk_d;
 
   pys_lpm_upd_plan u_plan (
-    .clk_i         (clk_i),
-    .rst_ni        (rst_ni),
-    .state_i       (state_q),
-    .cmd_i         (cmd_q),
-    .root_valid_i  (rsp_read && (state_q == StRootWait)),
-    .root_i        (root_entry_t'(bus_rsp_i.rdata[RootW-1:0])),
-    .facts_i       (facts_q),
-    .parent_i      (parent_facts_q),
-    .same_i        (leaf_same_q),
-    .split_start_i (split_bottom.start),
-    .split_level_i (split_level_q),
-    .path_ptr_i    (path_ptr_q),
-    .path_single_i (path_single_q),
-    .plan_i        (plan_q),
-    .walk_i        (walk_q),
-    .capture_o     (dec_capture),
-    .descend_o     (dec_descend),
-    .state_o       (dec_state),
-    .plan_o        (plan_d),
-    .walk_o        (walk_d)
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .state_i      (state_q),
+    .cmd_i        (cmd_q),
+    .root_valid_i (rsp_read && (state_q == StRootWait)),
+    .root_i       (root_entry_t'(bus_rsp_i.rdata[RootW-1:0])),
+    .facts_i      (facts_q),
+    .parent_i     (parent_facts_q),
+    .same_i       (leaf_same_q),
+    .split_start_i(split_bottom.start),
+    .split_level_i(split_level_q),
+    .path_ptr_i   (path_ptr_q),
+    .path_single_i(path_single_q),
+    .plan_i       (plan_q),
+    .walk_i       (walk_q),
+    .capture_o    (dec_capture),
+    .descend_o    (dec_descend),
+    .state_o      (dec_state),
+    .plan_o       (plan_d),
+    .walk_o       (walk_d)
   );
 
   // ALLOCATION SEQUENCE
-  step_e        alloc_step_first;
-  step_e        alloc_step_next;
-  alloc_req_t   alloc_next;
+  step_e      alloc_step_first;
+  step_e      alloc_step_next;
+  alloc_req_t alloc_next;
 
   assign alloc_step_first = plan_d.ins.need ? StepChain : (plan_d.rem.need ? StepRem : StepDone);
 
@@ -260,9 +260,15 @@ module pys_lpm_upd_engine
     unique case (step_q)
       StepChain: begin
         if (chain_index_q != '0) begin
-          alloc_next = bank_req(last_stage_q + 1'b1,
-                                stage_limit(cmd_q.family, bottom_q.start + LevelW'(chain_index_q)),
-                                PLACE_EARLY, AllocSizeW'(ListUnits), !is_insert);
+          alloc_next = bank_req(
+            last_stage_q + 1'b1,
+            stage_limit(
+              cmd_q.family, bottom_q.start + LevelW'(chain_index_q)
+            ),
+            PLACE_EARLY,
+            AllocSizeW'(ListUnits),
+            !is_insert
+          );
         end
       end
       StepBottomLeaf: begin
@@ -287,12 +293,12 @@ module pys_lpm_upd_engine
   end
 
   // BUILD SEQUENCE
-  step_e        build_step_first;
-  step_e        build_step_next;
-  logic         build_copy;
-  upd_req_t     build_write;
-  copy_req_t    build_copy_req;
-  upd_req_t     commit_write;
+  step_e     build_step_first;
+  step_e     build_step_next;
+  logic      build_copy;
+  upd_req_t  build_write;
+  copy_req_t build_copy_req;
+  upd_req_t  commit_write;
 
   always_comb begin
     if (plan_q.chain_count > LogIdxW'(1)) begin
@@ -330,39 +336,39 @@ module pys_lpm_upd_engine
   end
 
   pys_lpm_upd_build u_build (
-    .clk_i               (clk_i),
-    .rst_ni              (rst_ni),
-    .state_i             (state_q),
-    .step_i              (step_q),
-    .chain_index_i       (chain_index_q),
-    .cmd_i               (cmd_q),
-    .plan_i              (plan_q),
-    .walk_i              (walk_q),
-    .parent_ptr_i        (parent_ptr_q),
-    .facts_i             (facts_q),
-    .node_i              (node_q),
-    .parent_i            (parent_q),
-    .conv_i              (conv_q),
-    .ins_ptr_i           (ins_ptr_q),
-    .conv_ptr_i          (conv_ptr_q),
-    .rem_ptr_i           (rem_ptr_q),
-    .bottom_leaf_ptr_i   (bottom_leaf_ptr_q),
-    .bottom_result_ptr_i (bottom_result_ptr_q),
-    .log_i               (log_q),
-    .bottom_i            (bottom_q),
-    .bottom_leaf_i       (bottom_leaf_q),
-    .new_leaf_i          (new_leaf),
-    .new_hop_i           (leaf_new_hop),
-    .copy_o              (build_copy),
-    .write_o             (build_write),
-    .copy_req_o          (build_copy_req),
-    .commit_o            (commit_write)
+    .clk_i              (clk_i),
+    .rst_ni             (rst_ni),
+    .state_i            (state_q),
+    .step_i             (step_q),
+    .chain_index_i      (chain_index_q),
+    .cmd_i              (cmd_q),
+    .plan_i             (plan_q),
+    .walk_i             (walk_q),
+    .parent_ptr_i       (parent_ptr_q),
+    .facts_i            (facts_q),
+    .node_i             (node_q),
+    .parent_i           (parent_q),
+    .conv_i             (conv_q),
+    .ins_ptr_i          (ins_ptr_q),
+    .conv_ptr_i         (conv_ptr_q),
+    .rem_ptr_i          (rem_ptr_q),
+    .bottom_leaf_ptr_i  (bottom_leaf_ptr_q),
+    .bottom_result_ptr_i(bottom_result_ptr_q),
+    .log_i              (log_q),
+    .bottom_i           (bottom_q),
+    .bottom_leaf_i      (bottom_leaf_q),
+    .new_leaf_i         (new_leaf),
+    .new_hop_i          (leaf_new_hop),
+    .copy_o             (build_copy),
+    .write_o            (build_write),
+    .copy_req_o         (build_copy_req),
+    .commit_o           (commit_write)
   );
 
   // FREES
-  logic       finish_free_valid;
-  free_req_t  finish_free;
-  logic       path_left;
+  logic      finish_free_valid;
+  free_req_t finish_free;
+  logic      path_left;
 
   assign path_left = plan_q.path_free && (free_level_q <= {1'b0, plan_q.path_hi});
 
@@ -376,40 +382,40 @@ module pys_lpm_upd_engine
       finish_free       = plan_q.fix[free_slot_q];
     end else begin
       finish_free_valid = path_left;
-      finish_free       = block(MEM_BANK, ptr.stage, AllocAddrW'(ptr.addr),
-                                AllocSizeW'(code_units(ptr.code, leaf_units)));
+      finish_free = block(MEM_BANK, ptr.stage, AllocAddrW'(ptr.addr),
+                          AllocSizeW'(code_units(ptr.code, leaf_units)));
     end
   end
 
   // HANDSHAKES
-  logic       bus_free;
-  logic       bus_take;
-  logic       copy_free;
-  logic       copy_take;
-  logic       alloc_take;
-  logic       free_free;
-  logic       free_take;
-  logic       cpl_take;
-  logic       fence_clear;
-  logic       spacing_ok;
-  logic       bus_load;
-  upd_req_t   bus_next;
-  logic       copy_load;
-  logic       free_load;
-  free_req_t  free_next;
-  logic       commit_take;
+  logic      bus_free;
+  logic      bus_take;
+  logic      copy_free;
+  logic      copy_take;
+  logic      alloc_take;
+  logic      free_free;
+  logic      free_take;
+  logic      cpl_take;
+  logic      fence_clear;
+  logic      spacing_ok;
+  logic      bus_load;
+  upd_req_t  bus_next;
+  logic      copy_load;
+  logic      free_load;
+  free_req_t free_next;
+  logic      commit_take;
 
-  assign bus_take    = bus_valid_q && bus_req_ready_i;
-  assign bus_free    = !bus_valid_q || bus_req_ready_i;
-  assign copy_take   = copy_valid_q && copy_ready_i;
-  assign copy_free   = !copy_valid_q || copy_ready_i;
-  assign alloc_take  = alloc_valid_q && alloc_ready_i;
-  assign free_take   = free_valid_q && free_ready_i;
-  assign free_free   = !free_valid_q || free_ready_i;
-  assign cpl_take    = cpl_valid_q && cpl_ready_i;
+  assign bus_take = bus_valid_q && bus_req_ready_i;
+  assign bus_free = !bus_valid_q || bus_req_ready_i;
+  assign copy_take = copy_valid_q && copy_ready_i;
+  assign copy_free = !copy_valid_q || copy_ready_i;
+  assign alloc_take = alloc_valid_q && alloc_ready_i;
+  assign free_take = free_valid_q && free_ready_i;
+  assign free_free = !free_valid_q || free_ready_i;
+  assign cpl_take = cpl_valid_q && cpl_ready_i;
   assign fence_clear = !bus_valid_q && !copy_valid_q && (write_pending_q == '0)
                     && (copy_pending_q == '0);
-  assign spacing_ok  = spacing_q >= SpacingW'(LookupLatency);
+  assign spacing_ok = spacing_q >= SpacingW'(LookupLatency);
   assign commit_take = (state_q == StCommitWait) && bus_take;
 
   always_comb begin
@@ -461,9 +467,9 @@ module pys_lpm_upd_engine
   plan_t empty_plan;
 
   always_comb begin
-    empty_plan        = plan_q;
-    empty_plan.plan   = PlanNone;
-    empty_plan.status = ST_NOT_FOUND;
+    empty_plan             = plan_q;
+    empty_plan.plan        = PlanNone;
+    empty_plan.status      = ST_NOT_FOUND;
     empty_plan.anchor_root = 1'b0;
     empty_plan.ins.need    = 1'b0;
     empty_plan.conv.need   = 1'b0;
@@ -578,9 +584,9 @@ module pys_lpm_upd_engine
           bottom_result_ptr_q <= '0;
         end
         if (dec_state == StFinish) begin
-          free_slot_q          <= 2'(FixedFrees);
-          plan_q.path_free     <= 1'b0;
-          cpl_done_q           <= 1'b0;
+          free_slot_q      <= 2'(FixedFrees);
+          plan_q.path_free <= 1'b0;
+          cpl_done_q       <= 1'b0;
         end
       end
 
@@ -666,10 +672,14 @@ module pys_lpm_upd_engine
               free_index_q <= '0;
               state_q      <= StFailFree;
             end else begin
-              log_q[log_count_q] <= '{mem: alloc_req_q.mem, stage: alloc_rsp_i.stage,
-                                      addr: alloc_rsp_i.addr, size: alloc_req_q.size,
-                                      deferred: 1'b0};
-              log_count_q  <= log_count_q + 1'b1;
+              log_q[log_count_q] <= '{
+                  mem: alloc_req_q.mem,
+                  stage: alloc_rsp_i.stage,
+                  addr: alloc_rsp_i.addr,
+                  size: alloc_req_q.size,
+                  deferred: 1'b0
+              };
+              log_count_q <= log_count_q + 1'b1;
               last_stage_q <= alloc_rsp_i.stage;
               unique case (step_q)
                 StepChain: begin
@@ -677,10 +687,10 @@ module pys_lpm_upd_engine
                     ins_ptr_q <= alloc_rsp_i;
                   end
                 end
-                StepBottomLeaf:   bottom_leaf_ptr_q   <= alloc_rsp_i;
+                StepBottomLeaf:   bottom_leaf_ptr_q <= alloc_rsp_i;
                 StepBottomResult: bottom_result_ptr_q <= alloc_rsp_i;
-                StepConv:         conv_ptr_q          <= alloc_rsp_i;
-                StepRem:          rem_ptr_q           <= alloc_rsp_i;
+                StepConv:         conv_ptr_q <= alloc_rsp_i;
+                StepRem:          rem_ptr_q <= alloc_rsp_i;
                 default: begin
                 end
               endcase
@@ -778,8 +788,8 @@ module pys_lpm_upd_engine
       copy_req_q <= build_copy_req;
     end
     if ((state_q == StNodeWait) && rsp_read) begin
-      node_q <= (walk_q.node_ptr.code == CODE_BITMAP) ? rsp_data
-                                                      : RowW'(rsp_data[$bits(list_node_t)-1:0]);
+      node_q <= (walk_q.node_ptr.code == CODE_BITMAP) ? rsp_data :
+          RowW'(rsp_data[$bits(list_node_t)-1:0]);
     end
     if ((state_q == StLeafWait) && rsp_read) begin
       leaf_q <= (cmd_q.family == FAM_IPV6) ? rsp_data[LeafW-1:0] : LeafW'(rsp_data[UnitW-1:0]);
@@ -818,34 +828,39 @@ module pys_lpm_upd_engine
   assign unused_cmd = ^{cmd_q.malformed, cmd_q.nh};
 
   // ASSERTIONS
-  `PYS_ASSERT(bus_hold_a, (bus_req_valid_o && !bus_req_ready_i)
-              |=> (bus_req_valid_o && $stable(bus_req_o)), clk_i, rst_ni)
-  `PYS_ASSERT(copy_hold_a, (copy_valid_o && !copy_ready_i)
-              |=> (copy_valid_o && $stable(copy_req_o)), clk_i, rst_ni)
-  `PYS_ASSERT(alloc_hold_a, (alloc_valid_o && !alloc_ready_i)
-              |=> (alloc_valid_o && $stable(alloc_req_o)), clk_i, rst_ni)
-  `PYS_ASSERT(free_hold_a, (free_valid_o && !free_ready_i)
-              |=> (free_valid_o && $stable(free_req_o)), clk_i, rst_ni)
-  `PYS_ASSERT(cpl_hold_a, (cpl_valid_o && !cpl_ready_i) |=> (cpl_valid_o && $stable(cpl_o)),
-              clk_i, rst_ni)
+  `PYS_ASSERT(bus_hold_a, (bus_req_valid_o && !bus_req_ready_i) |=> (bus_req_valid_o && $stable
+                          (bus_req_o)), clk_i, rst_ni)
+  `PYS_ASSERT(copy_hold_a, (copy_valid_o && !copy_ready_i) |=> (copy_valid_o && $stable(copy_req_o)
+                           ), clk_i, rst_ni)
+  `PYS_ASSERT(alloc_hold_a, (alloc_valid_o && !alloc_ready_i) |=> (alloc_valid_o && $stable
+                            (alloc_req_o)), clk_i, rst_ni)
+  `PYS_ASSERT(free_hold_a, (free_valid_o && !free_ready_i) |=> (free_valid_o && $stable(free_req_o)
+                           ), clk_i, rst_ni)
+  `PYS_ASSERT(cpl_hold_a, (cpl_valid_o && !cpl_ready_i) |=> (cpl_valid_o && $stable(cpl_o)), clk_i,
+              rst_ni)
   `PYS_ASSERT(bus_source_a, bus_req_valid_o |-> (bus_req_o.src == UpdSrcEngine), clk_i, rst_ni)
   `PYS_ASSERT(commit_fenced_a, commit_o |-> ((write_pending_q == '0) && (copy_pending_q == '0)),
               clk_i, rst_ni)
   `PYS_ASSERT(commit_spacing_a, commit_o |-> spacing_ok, clk_i, rst_ni)
-  `PYS_ASSERT(alloc_answer_expected_a, alloc_rsp_valid_i |-> (alloc_wait_q || alloc_take),
-              clk_i, rst_ni)
+  `PYS_ASSERT(alloc_answer_expected_a, alloc_rsp_valid_i |-> (alloc_wait_q || alloc_take), clk_i,
+              rst_ni)
   `PYS_ASSERT(alloc_range_a, alloc_valid_o |-> (alloc_req_o.stage_lo <= alloc_req_o.stage_hi),
               clk_i, rst_ni)
   `PYS_ASSERT(alloc_log_bound_a, log_count_q <= LogIdxW'(AllocLogDepth), clk_i, rst_ni)
   `PYS_ASSERT(write_answer_expected_a, rsp_write |-> (write_pending_q != '0), clk_i, rst_ni)
-  `PYS_ASSERT(copy_done_expected_a, copy_done_i |-> ((copy_pending_q != '0) || copy_take),
-              clk_i, rst_ni)
-  `PYS_ASSERT(read_answer_expected_a, rsp_read |-> ((state_q == StRootWait)
-              || (state_q == StNodeWait) || (state_q == StLeafWait)), clk_i, rst_ni)
-  `PYS_ASSERT(deferred_free_after_commit_a, (free_valid_o && free_req_o.deferred)
-              |-> ((state_q == StFinish) || (state_q == StIdle)), clk_i, rst_ni)
-  `PYS_ASSERT(no_command_in_flight_at_idle_a, (state_q == StIdle)
-              |-> ((write_pending_q == '0) || commit_take || $past(commit_take)), clk_i, rst_ni)
+  `PYS_ASSERT(copy_done_expected_a, copy_done_i |-> ((copy_pending_q != '0) || copy_take), clk_i,
+              rst_ni)
+  `PYS_ASSERT(
+      read_answer_expected_a,
+      rsp_read |-> ((state_q == StRootWait) || (state_q == StNodeWait) || (state_q == StLeafWait)),
+      clk_i, rst_ni)
+  `PYS_ASSERT(
+      deferred_free_after_commit_a,
+      (free_valid_o && free_req_o.deferred) |-> ((state_q == StFinish) || (state_q == StIdle)),
+      clk_i, rst_ni)
+  `PYS_ASSERT(no_command_in_flight_at_idle_a,
+              (state_q == StIdle) |-> ((write_pending_q == '0) || commit_take || $past(commit_take)
+              ), clk_i, rst_ni)
   `PYS_ASSERT_KNOWN(state_known_a, state_q, clk_i, rst_ni)
   `PYS_COVER(retry_c, (state_q == StFailIdle) && alloc_idle_i, clk_i, rst_ni)
   `PYS_COVER(convert_c, commit_o && (plan_q.plan == PlanConvert), clk_i, rst_ni)

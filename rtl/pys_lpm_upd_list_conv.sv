@@ -6,12 +6,12 @@ module pys_lpm_upd_list_conv
 (
   // Clock and reset serve only the assertions, which synthesis leaves out
   // verilator lint_off UNUSEDSIGNAL
-  input  logic              clk_i,
-  input  logic              rst_ni,
+  input  logic         clk_i,
+  input  logic         rst_ni,
   // verilator lint_on UNUSEDSIGNAL
-  input  list_node_t        list_i,
-  input  family_e           family_i,
-  output bitmap_node_t      bitmap_o
+  input  list_node_t   list_i,
+  input  family_e      family_i,
+  output bitmap_node_t bitmap_o
 );
 
   localparam int unsigned CountW = 5;

@@ -6,34 +6,34 @@ module pys_lpm_upd_node_edit
 (
   // Clock and reset serve only the assertions, which synthesis leaves out
   // verilator lint_off UNUSEDSIGNAL
-  input  logic                  clk_i,
-  input  logic                  rst_ni,
+  input logic            clk_i,
+  input logic            rst_ni,
   // verilator lint_on UNUSEDSIGNAL
-  input  logic [RowW-1:0]       node_i,
-  input  logic                  bitmap_i,
+  input logic [RowW-1:0] node_i,
+  input logic            bitmap_i,
 
   // ENTRY CHANGE
-  input  logic                  set_prefix_i,
-  input  logic                  clear_prefix_i,
-  input  logic                  set_child_i,     // add or recode the child at index_i
-  input  logic                  clear_child_i,
-  input  logic [7:0]            pos_i,
-  input  logic [7:0]            index_i,
-  input  code_e                 code_i,
+  input logic        set_prefix_i,
+  input logic        clear_prefix_i,
+  input logic        set_child_i,     // add or recode the child at index_i
+  input logic        clear_child_i,
+  input logic  [7:0] pos_i,
+  input logic  [7:0] index_i,
+  input code_e       code_i,
 
   // NEW BASES
-  input  logic                  result_we_i,
-  input  logic [ResultIdxW-1:0] result_base_i,
-  input  logic                  first_we_i,
-  input  code_e                 first_code_i,
-  input  logic [UnitAddrW-1:0]  first_base_i,    // in units
-  input  logic                  first_stage_we_i,
-  input  logic [StageW-1:0]     first_stage_i,
-  input  logic                  second_we_i,
-  input  code_e                 second_code_i,
-  input  logic [UnitAddrW-1:0]  second_base_i,   // in units
+  input logic                   result_we_i,
+  input logic  [ResultIdxW-1:0] result_base_i,
+  input logic                   first_we_i,
+  input code_e                  first_code_i,
+  input logic  [ UnitAddrW-1:0] first_base_i,      // in units
+  input logic                   first_stage_we_i,
+  input logic  [    StageW-1:0] first_stage_i,
+  input logic                   second_we_i,
+  input code_e                  second_code_i,
+  input logic  [ UnitAddrW-1:0] second_base_i,     // in units
 
-  output logic [RowW-1:0]       node_o
+  output logic [RowW-1:0] node_o
 );
 
   logic [1:0] quarter;
@@ -41,11 +41,11 @@ module pys_lpm_upd_node_edit
   assign quarter = index_i[7:6];
 
   // FREE AND MATCHING LIST SLOTS
-  list_node_t                 list_in;
-  logic [ListEntries-1:0]     slot_free;
-  logic [ListEntries-1:0]     slot_prefix;
-  logic [ListEntries-1:0]     slot_child;
-  logic [ListEntries-1:0]     first_free;
+  list_node_t                   list_in;
+  logic       [ListEntries-1:0] slot_free;
+  logic       [ListEntries-1:0] slot_prefix;
+  logic       [ListEntries-1:0] slot_child;
+  logic       [ListEntries-1:0] first_free;
 
   assign list_in = list_node_t'(node_i[$bits(list_node_t)-1:0]);
 
@@ -84,8 +84,8 @@ module pys_lpm_upd_node_edit
 
     if (first_we_i) begin
       unique case (first_code_i)
-        CODE_LEAF:   list_out.leaf_base = first_base_i;
-        CODE_LIST:   list_out.list_base = first_base_i[UnitAddrW-1:2];
+        CODE_LEAF: list_out.leaf_base = first_base_i;
+        CODE_LIST: list_out.list_base = first_base_i[UnitAddrW-1:2];
         CODE_BITMAP: list_out.bitmap_base = first_base_i[UnitAddrW-1:4];
         default: ;
       endcase
@@ -100,8 +100,8 @@ module pys_lpm_upd_node_edit
 
     if (second_we_i) begin
       unique case (second_code_i)
-        CODE_LEAF:   list_out.leaf_base = second_base_i;
-        CODE_LIST:   list_out.list_base = second_base_i[UnitAddrW-1:2];
+        CODE_LEAF: list_out.leaf_base = second_base_i;
+        CODE_LIST: list_out.list_base = second_base_i[UnitAddrW-1:2];
         CODE_BITMAP: list_out.bitmap_base = second_base_i[UnitAddrW-1:4];
         default: ;
       endcase
@@ -135,8 +135,8 @@ module pys_lpm_upd_node_edit
 
     if (first_we_i) begin
       unique case (first_code_i)
-        CODE_LEAF:   bitmap_out.leaf_base[quarter] = first_base_i;
-        CODE_LIST:   bitmap_out.list_base[quarter] = first_base_i[UnitAddrW-1:2];
+        CODE_LEAF: bitmap_out.leaf_base[quarter] = first_base_i;
+        CODE_LIST: bitmap_out.list_base[quarter] = first_base_i[UnitAddrW-1:2];
         CODE_BITMAP: bitmap_out.bitmap_base[quarter] = first_base_i[UnitAddrW-1:4];
         default: ;
       endcase
@@ -151,8 +151,8 @@ module pys_lpm_upd_node_edit
 
     if (second_we_i) begin
       unique case (second_code_i)
-        CODE_LEAF:   bitmap_out.leaf_base[quarter] = second_base_i;
-        CODE_LIST:   bitmap_out.list_base[quarter] = second_base_i[UnitAddrW-1:2];
+        CODE_LEAF: bitmap_out.leaf_base[quarter] = second_base_i;
+        CODE_LIST: bitmap_out.list_base[quarter] = second_base_i[UnitAddrW-1:2];
         CODE_BITMAP: bitmap_out.bitmap_base[quarter] = second_base_i[UnitAddrW-1:4];
         default: ;
       endcase
@@ -165,15 +165,15 @@ module pys_lpm_upd_node_edit
   logic unused_low_bits;
   assign unused_low_bits = ^{first_base_i[1:0], second_base_i[1:0]};
 
-  `PYS_ASSERT(one_change_a,
-              $onehot0({set_prefix_i, clear_prefix_i, set_child_i, clear_child_i}), clk_i, rst_ni)
-  `PYS_ASSERT(list_room_a,
-              (!bitmap_i && (set_prefix_i || (set_child_i && (slot_child == '0))))
-              |-> (slot_free != '0),
+  `PYS_ASSERT(one_change_a, $onehot0({set_prefix_i, clear_prefix_i, set_child_i, clear_child_i}),
               clk_i, rst_ni)
-  `PYS_ASSERT(list_clear_hits_a,
-              (!bitmap_i && clear_child_i) |-> $onehot(slot_child), clk_i, rst_ni)
-  `PYS_ASSERT(list_prefix_hits_a,
-              (!bitmap_i && clear_prefix_i) |-> $onehot(slot_prefix), clk_i, rst_ni)
+  `PYS_ASSERT(
+      list_room_a,
+      (!bitmap_i && (set_prefix_i || (set_child_i && (slot_child == '0)))) |-> (slot_free != '0),
+      clk_i, rst_ni)
+  `PYS_ASSERT(list_clear_hits_a, (!bitmap_i && clear_child_i) |-> $onehot(slot_child), clk_i,
+              rst_ni)
+  `PYS_ASSERT(list_prefix_hits_a, (!bitmap_i && clear_prefix_i) |-> $onehot(slot_prefix), clk_i,
+              rst_ni)
 
 endmodule

@@ -3,13 +3,13 @@ package pys_lpm_upd_pkg;
 
   import pys_lpm_pkg::*;
 
-  localparam int unsigned CountW        = 9;   // elements of one array, up to 256
+  localparam int unsigned CountW = 9;  // elements of one array, up to 256
   localparam int unsigned AllocLogDepth = 20;  // a chain of 16 lists and four arrays
-  localparam int unsigned LogIdxW       = 5;
-  localparam int unsigned FixedFrees    = 3;
-  localparam int unsigned LeafW         = 256;
-  localparam int unsigned PairLeafW     = 2 * LeafW;
-  localparam int unsigned PairResultW   = 2 * NextHopW;
+  localparam int unsigned LogIdxW = 5;
+  localparam int unsigned FixedFrees = 3;
+  localparam int unsigned LeafW = 256;
+  localparam int unsigned PairLeafW = 2 * LeafW;
+  localparam int unsigned PairResultW = 2 * NextHopW;
   localparam logic [StageW-1:0] LastStage = StageW'(NumStages - 1);
 
   typedef enum logic [4:0] {
@@ -62,71 +62,71 @@ package pys_lpm_upd_pkg;
 
   // One array rebuilt with an element inserted or removed
   typedef struct packed {
-    logic                   need;
-    alloc_req_t             req;
-    logic [AllocAddrW-1:0]  src;
-    logic [CountW-1:0]      count;   // source elements
-    logic [CountW-1:0]      rank;
-    logic [4:0]             elem;    // units, or 1 for results
+    logic                  need;
+    alloc_req_t            req;
+    logic [AllocAddrW-1:0] src;
+    logic [CountW-1:0]     count;  // source elements
+    logic [CountW-1:0]     rank;
+    logic [4:0]            elem;   // units, or 1 for results
   } array_edit_t;
 
   typedef struct packed {
-    logic                           rem_slice;       // the shorter array stays in the old block
-    logic [AllocAddrW-1:0]          rem_base;        // and starts here
-    plan_e                          plan;
-    cpl_status_e                    status;
-    logic                           anchor_root;
-    logic                           conv_leaf;       // converted node gains a leaf, else a prefix
-    logic                           conv_from_prev;  // its leaf array follows the node just placed
-    array_edit_t                    ins;
-    array_edit_t                    conv;
-    array_edit_t                    rem;
-    logic [LogIdxW-1:0]             chain_count;
-    logic [FixedFrees-1:0]          fix_valid;
-    free_req_t [FixedFrees-1:0]     fix;
-    logic                           path_free;
-    logic [LevelW:0]                path_lo;
-    logic [LevelW-1:0]              path_hi;
+    logic                       rem_slice;       // the shorter array stays in the old block
+    logic [AllocAddrW-1:0]      rem_base;        // and starts here
+    plan_e                      plan;
+    cpl_status_e                status;
+    logic                       anchor_root;
+    logic                       conv_leaf;       // converted node gains a leaf, else a prefix
+    logic                       conv_from_prev;  // its leaf array follows the node just placed
+    array_edit_t                ins;
+    array_edit_t                conv;
+    array_edit_t                rem;
+    logic [LogIdxW-1:0]         chain_count;
+    logic [FixedFrees-1:0]      fix_valid;
+    free_req_t [FixedFrees-1:0] fix;
+    logic                       path_free;
+    logic [LevelW:0]            path_lo;
+    logic [LevelW-1:0]          path_hi;
   } plan_t;
 
   typedef struct packed {
-    logic                           empty_mode;  // rereading the anchor of an emptied path
-    logic [LevelW-1:0]              level;
-    node_ptr_t                      node_ptr;
-    node_ptr_t                      leaf_ptr;
-    logic                           leaf_root;   // leaf hangs from a root pointer
-    root_entry_t                    root;
+    logic              empty_mode;  // rereading the anchor of an emptied path
+    logic [LevelW-1:0] level;
+    node_ptr_t         node_ptr;
+    node_ptr_t         leaf_ptr;
+    logic              leaf_root;   // leaf hangs from a root pointer
+    root_entry_t       root;
   } walk_t;
 
   // Facts about one node around the prefix position and child index of a command
   typedef struct packed {
-    logic                           present;
-    logic [CountW-1:0]              prefix_rank;
-    logic [CountW-1:0]              prefix_count;
-    code_e                          code;
-    logic [3:0][CountW-1:0]         group_count;   // per code, in the array that holds the index
-    logic [3:0][CountW-1:0]         group_rank;    // per code, below the index in that array
-    logic [3:0][UnitAddrW-1:0]      group_base;    // per code, in units
-    logic [CountW-1:0]              leaf_quarter_count;
-    logic [CountW-1:0]              leaf_quarter_below;  // leaves of the array before the quarter
-    logic                           has_leaf;
-    logic                           has_internal;
-    logic                           full;
-    logic                           single;
-    logic [StageW-1:0]              leaf_stage;
-    logic [StageW-1:0]              int_stage;
-    logic [ResultIdxW-1:0]          result_base;
+    logic                      present;
+    logic [CountW-1:0]         prefix_rank;
+    logic [CountW-1:0]         prefix_count;
+    code_e                     code;
+    logic [3:0][CountW-1:0]    group_count;         // per code, in the array that holds the index
+    logic [3:0][CountW-1:0]    group_rank;          // per code, below the index in that array
+    logic [3:0][UnitAddrW-1:0] group_base;          // per code, in units
+    logic [CountW-1:0]         leaf_quarter_count;
+    logic [CountW-1:0]         leaf_quarter_below;  // leaves of the array before the quarter
+    logic                      has_leaf;
+    logic                      has_internal;
+    logic                      full;
+    logic                      single;
+    logic [StageW-1:0]         leaf_stage;
+    logic [StageW-1:0]         int_stage;
+    logic [ResultIdxW-1:0]     result_base;
   } node_facts_t;
 
   // Bottom node of a split chain
   typedef struct packed {
-    logic [LevelW-1:0]              start;
-    list_entry_t [1:0]              entry;
-    logic                           leaf_need;
-    logic [4:0]                     leaf_units;
-    logic                           result_need;
-    logic [1:0]                     result_count;
-    logic [PairResultW-1:0]         result;
+    logic [LevelW-1:0]      start;
+    list_entry_t [1:0]      entry;
+    logic                   leaf_need;
+    logic [4:0]             leaf_units;
+    logic                   result_need;
+    logic [1:0]             result_count;
+    logic [PairResultW-1:0] result;
   } bottom_t;
 
   // HELPERS
@@ -154,36 +154,55 @@ package pys_lpm_upd_pkg;
     endcase
   endfunction
 
-  function automatic alloc_req_t bank_req(input logic [StageW-1:0] stage_lo,
-                                          input logic [StageW-1:0] stage_hi,
-                                          input place_e policy,
-                                          input logic [AllocSizeW-1:0] size,
-                                          input logic reserve_ok);
-    return '{mem: MEM_BANK, stage_lo: stage_lo, stage_hi: stage_hi, policy: policy,
-             size: size, reserve_ok: reserve_ok};
+  function automatic alloc_req_t bank_req(
+      input logic [StageW-1:0] stage_lo, input logic [StageW-1:0] stage_hi, input place_e policy,
+      input logic [AllocSizeW-1:0] size, input logic reserve_ok);
+    return
+    '{
+        mem: MEM_BANK,
+        stage_lo: stage_lo,
+        stage_hi: stage_hi,
+        policy: policy,
+        size: size,
+        reserve_ok: reserve_ok
+    }
+    ;
   endfunction
 
   function automatic alloc_req_t result_req(input logic [AllocSizeW-1:0] size,
                                             input logic reserve_ok);
-    return '{mem: MEM_RESULT, stage_lo: '0, stage_hi: '0, policy: PLACE_EMPTY,
-             size: size, reserve_ok: reserve_ok};
+    return
+    '{
+        mem: MEM_RESULT,
+        stage_lo: '0,
+        stage_hi: '0,
+        policy: PLACE_EMPTY,
+        size: size,
+        reserve_ok: reserve_ok
+    }
+    ;
   endfunction
 
-  function automatic free_req_t block(input mem_e mem,
-                                      input logic [StageW-1:0] stage,
+  function automatic free_req_t block(input mem_e mem, input logic [StageW-1:0] stage,
                                       input logic [AllocAddrW-1:0] addr,
                                       input logic [AllocSizeW-1:0] size);
     return '{mem: mem, stage: stage, addr: addr, size: size, deferred: 1'b1};
   endfunction
 
   // Write of count units of a bank, count entries of the result memory, or one root entry
-  function automatic upd_req_t write_req(input mem_e mem,
-                                         input logic [StageW-1:0] stage,
-                                         input logic [AllocAddrW-1:0] addr,
-                                         input logic [4:0] count,
+  function automatic upd_req_t write_req(input mem_e mem, input logic [StageW-1:0] stage,
+                                         input logic [AllocAddrW-1:0] addr, input logic [4:0] count,
                                          input logic [RowW-1:0] data);
     upd_req_t req;
-    req = '{mem: mem, stage: stage, write: 1'b1, row: '0, mask: '0, wdata: '0, src: UpdSrcEngine};
+    req = '{
+        mem: mem,
+        stage: stage,
+        write: 1'b1,
+        row: '0,
+        mask: '0,
+        wdata: '0,
+        src: UpdSrcEngine
+    };
     unique case (mem)
       MEM_BANK: begin
         req.row   = UpdRowW'(addr[UnitAddrW-1:4]);
@@ -204,11 +223,11 @@ package pys_lpm_upd_pkg;
     return req;
   endfunction
 
-  function automatic upd_req_t read_req(input mem_e mem,
-                                        input logic [StageW-1:0] stage,
+  function automatic upd_req_t read_req(input mem_e mem, input logic [StageW-1:0] stage,
                                         input logic [UpdRowW-1:0] row);
-    return '{mem: mem, stage: stage, write: 1'b0, row: row, mask: '1, wdata: '0,
-             src: UpdSrcEngine};
+    return
+    '{mem: mem, stage: stage, write: 1'b0, row: row, mask: '1, wdata: '0, src: UpdSrcEngine}
+    ;
   endfunction
 
 endpackage

@@ -7,35 +7,35 @@ module pys_lpm_upd_plan
 (
   // Clock and reset serve only the assertions, which synthesis leaves out
   // verilator lint_off UNUSEDSIGNAL
-  input  logic                          clk_i,
-  input  logic                          rst_ni,
+  input  logic                        clk_i,
+  input  logic                        rst_ni,
   // verilator lint_on UNUSEDSIGNAL
-  input  upd_state_e                    state_i,
-  input  cmd_t                          cmd_i,
-  input  logic                          root_valid_i,   // root entry answered this cycle
-  input  root_entry_t                   root_i,
-  input  node_facts_t                   facts_i,        // node at the walk level
-  input  node_facts_t                   parent_i,       // its parent
-  input  logic                          same_i,         // stored leaf holds the prefix
-  input  logic [LevelW-1:0]             split_start_i,
-  input  logic [LevelW-1:0]             split_level_i,
-  input  node_ptr_t [MaxLevels-1:0]     path_ptr_i,
-  input  logic [MaxLevels-1:0]          path_single_i,
-  input  plan_t                         plan_i,
-  input  walk_t                         walk_i,
-  output logic                          capture_o,
-  output logic                          descend_o,
-  output upd_state_e                    state_o,
-  output plan_t                         plan_o,
-  output walk_t                         walk_o
+  input  upd_state_e                  state_i,
+  input  cmd_t                        cmd_i,
+  input  logic                        root_valid_i,   // root entry answered this cycle
+  input  root_entry_t                 root_i,
+  input  node_facts_t                 facts_i,        // node at the walk level
+  input  node_facts_t                 parent_i,       // its parent
+  input  logic                        same_i,         // stored leaf holds the prefix
+  input  logic        [   LevelW-1:0] split_start_i,
+  input  logic        [   LevelW-1:0] split_level_i,
+  input  node_ptr_t   [MaxLevels-1:0] path_ptr_i,
+  input  logic        [MaxLevels-1:0] path_single_i,
+  input  plan_t                       plan_i,
+  input  walk_t                       walk_i,
+  output logic                        capture_o,
+  output logic                        descend_o,
+  output upd_state_e                  state_o,
+  output plan_t                       plan_o,
+  output walk_t                       walk_o
 );
 
   // COMMAND VIEW
-  logic [KeyW-1:0]   key;
-  logic [LenW-1:0]   len;
-  logic              is_insert;
-  logic [4:0]        leaf_units;
-  logic              cur_internal;
+  logic [KeyW-1:0] key;
+  logic [LenW-1:0] len;
+  logic            is_insert;
+  logic [     4:0] leaf_units;
+  logic            cur_internal;
 
   assign key          = cmd_i.prefix;
   assign len          = cmd_i.len;
@@ -61,19 +61,19 @@ module pys_lpm_upd_plan
 
   // DECISION
   always_comb begin
-    logic              reserve;
-    node_ptr_t         root_ptr;
-    code_e             code;
-    logic [4:0]        elem;
-    logic [StageW-1:0] stage;
-    logic [CountW-1:0] count;
-    logic [CountW-1:0] rank;
-    logic [UnitAddrW-1:0] base;
-    logic [StageW-1:0] hi;
-    logic [CountW-1:0] below;
-    logic              first_end;
-    logic              last_end;
-    int unsigned       rem_slot;
+    logic                        reserve;
+    node_ptr_t                   root_ptr;
+    code_e                       code;
+    logic        [          4:0] elem;
+    logic        [   StageW-1:0] stage;
+    logic        [   CountW-1:0] count;
+    logic        [   CountW-1:0] rank;
+    logic        [UnitAddrW-1:0] base;
+    logic        [   StageW-1:0] hi;
+    logic        [   CountW-1:0] below;
+    logic                        first_end;
+    logic                        last_end;
+    int unsigned                 rem_slot;
 
     reserve   = !is_insert;
     first_end = 1'b0;
@@ -86,15 +86,15 @@ module pys_lpm_upd_plan
     plan_o    = plan_i;
     walk_o    = walk_i;
 
-    root_ptr = key[KeyW-1] ? walk_o.root.root1 : walk_o.root.root0;
-    code     = facts_i.code;
-    elem     = code_units(code, leaf_units);
-    stage    = '0;
-    count    = '0;
-    rank     = '0;
-    base     = '0;
-    hi       = '0;
-    below    = '0;
+    root_ptr  = key[KeyW-1] ? walk_o.root.root1 : walk_o.root.root0;
+    code      = facts_i.code;
+    elem      = code_units(code, leaf_units);
+    stage     = '0;
+    count     = '0;
+    rank      = '0;
+    base      = '0;
+    hi        = '0;
+    below     = '0;
 
     unique case (state_i)
       // ROOT ENTRY
@@ -105,10 +105,10 @@ module pys_lpm_upd_plan
           root_ptr    = key[KeyW-1] ? walk_o.root.root1 : walk_o.root.root0;
           if (len == '0) begin
             if (is_insert || walk_o.root.def_valid) begin
-              plan_o.plan   = PlanRootDefault;
+              plan_o.plan = PlanRootDefault;
               plan_o.status = !is_insert ? ST_DELETED
                             : (walk_o.root.def_valid ? ST_REPLACED : ST_INSERTED);
-              state_o       = StCommit;
+              state_o = StCommit;
             end else begin
               plan_o.status = ST_NOT_FOUND;
               state_o       = StFinish;
@@ -117,14 +117,14 @@ module pys_lpm_upd_plan
             unique case (root_ptr.code)
               CODE_NONE: begin
                 if (is_insert) begin
-                  plan_o.plan      = PlanRootLeaf;
-                  plan_o.status    = ST_INSERTED;
-                  plan_o.ins.need  = 1'b1;
-                  plan_o.ins.req   = bank_req('0, LastStage, PLACE_EMPTY, AllocSizeW'(leaf_units),
-                                              reserve);
+                  plan_o.plan = PlanRootLeaf;
+                  plan_o.status = ST_INSERTED;
+                  plan_o.ins.need = 1'b1;
+                  plan_o.ins.req =
+                      bank_req('0, LastStage, PLACE_EMPTY, AllocSizeW'(leaf_units), reserve);
                   plan_o.ins.count = '0;
-                  plan_o.ins.elem  = leaf_units;
-                  state_o          = StAlloc;
+                  plan_o.ins.elem = leaf_units;
+                  state_o = StAlloc;
                 end else begin
                   plan_o.status = ST_NOT_FOUND;
                   state_o       = StFinish;
@@ -150,20 +150,19 @@ module pys_lpm_upd_plan
         capture_o = 1'b1;
         if (walk_i.empty_mode) begin
           // Unlink the child on the path from the anchor of an emptied path
-          plan_o.plan         = PlanChildDel;
-          count               = facts_i.group_count[code];
-          stage               = (code == CODE_LEAF) ? facts_i.leaf_stage : facts_i.int_stage;
-          base                = facts_i.group_base[code];
-          plan_o.rem.need     = count > CountW'(1);
-          plan_o.rem.req      = bank_req(stage, stage, PLACE_EMPTY, scale(count - 1'b1, elem),
-                                         reserve);
-          plan_o.rem.src      = AllocAddrW'(base);
-          plan_o.rem.count    = count;
-          plan_o.rem.rank     = facts_i.group_rank[code];
-          plan_o.rem.elem     = elem;
+          plan_o.plan = PlanChildDel;
+          count = facts_i.group_count[code];
+          stage = (code == CODE_LEAF) ? facts_i.leaf_stage : facts_i.int_stage;
+          base = facts_i.group_base[code];
+          plan_o.rem.need = count > CountW'(1);
+          plan_o.rem.req = bank_req(stage, stage, PLACE_EMPTY, scale(count - 1'b1, elem), reserve);
+          plan_o.rem.src = AllocAddrW'(base);
+          plan_o.rem.count = count;
+          plan_o.rem.rank = facts_i.group_rank[code];
+          plan_o.rem.elem = elem;
           plan_o.fix_valid[0] = 1'b1;
-          plan_o.fix[0]       = block(MEM_BANK, stage, AllocAddrW'(base), scale(count, elem));
-          state_o             = StAlloc;
+          plan_o.fix[0] = block(MEM_BANK, stage, AllocAddrW'(base), scale(count, elem));
+          state_o = StAlloc;
         end else if (cur_internal) begin
           count = facts_i.prefix_count;
           rank  = facts_i.prefix_rank;
@@ -172,24 +171,23 @@ module pys_lpm_upd_plan
             plan_o.status = ST_REPLACED;
             state_o       = StCommit;
           end else if (facts_i.present && facts_i.single) begin
-            plan_o.status       = ST_DELETED;
+            plan_o.status = ST_DELETED;
             plan_o.fix_valid[1] = 1'b1;
-            plan_o.fix[1]       = block(MEM_RESULT, '0, AllocAddrW'(facts_i.result_base),
-                                        AllocSizeW'(1));
-            state_o             = StEmpty;
+            plan_o.fix[1] = block(MEM_RESULT, '0, AllocAddrW'(facts_i.result_base), AllocSizeW'(1));
+            state_o = StEmpty;
           end else if (facts_i.present) begin
-            plan_o.plan         = PlanPrefixDel;
-            plan_o.status       = ST_DELETED;
-            plan_o.rem.need     = count > CountW'(1);
-            plan_o.rem.req      = result_req(AllocSizeW'(count - 1'b1), reserve);
-            plan_o.rem.src      = AllocAddrW'(facts_i.result_base);
-            plan_o.rem.count    = count;
-            plan_o.rem.rank     = rank;
-            plan_o.rem.elem     = 5'd1;
+            plan_o.plan = PlanPrefixDel;
+            plan_o.status = ST_DELETED;
+            plan_o.rem.need = count > CountW'(1);
+            plan_o.rem.req = result_req(AllocSizeW'(count - 1'b1), reserve);
+            plan_o.rem.src = AllocAddrW'(facts_i.result_base);
+            plan_o.rem.count = count;
+            plan_o.rem.rank = rank;
+            plan_o.rem.elem = 5'd1;
             plan_o.fix_valid[0] = 1'b1;
-            plan_o.fix[0]       = block(MEM_RESULT, '0, AllocAddrW'(facts_i.result_base),
-                                        AllocSizeW'(count));
-            state_o             = StAlloc;
+            plan_o.fix[0] =
+                block(MEM_RESULT, '0, AllocAddrW'(facts_i.result_base), AllocSizeW'(count));
+            state_o = StAlloc;
           end else if (!is_insert) begin
             plan_o.status = ST_NOT_FOUND;
             state_o       = StFinish;
@@ -199,18 +197,18 @@ module pys_lpm_upd_plan
             plan_o.status    = ST_INSERTED;
             state_o          = StAlloc;
           end else begin
-            plan_o.plan         = PlanPrefixAdd;
-            plan_o.status       = ST_INSERTED;
-            plan_o.ins.need     = 1'b1;
-            plan_o.ins.req      = result_req(AllocSizeW'(count + 1'b1), reserve);
-            plan_o.ins.src      = AllocAddrW'(facts_i.result_base);
-            plan_o.ins.count    = count;
-            plan_o.ins.rank     = rank;
-            plan_o.ins.elem     = 5'd1;
+            plan_o.plan = PlanPrefixAdd;
+            plan_o.status = ST_INSERTED;
+            plan_o.ins.need = 1'b1;
+            plan_o.ins.req = result_req(AllocSizeW'(count + 1'b1), reserve);
+            plan_o.ins.src = AllocAddrW'(facts_i.result_base);
+            plan_o.ins.count = count;
+            plan_o.ins.rank = rank;
+            plan_o.ins.elem = 5'd1;
             plan_o.fix_valid[0] = count != '0;
-            plan_o.fix[0]       = block(MEM_RESULT, '0, AllocAddrW'(facts_i.result_base),
-                                        AllocSizeW'(count));
-            state_o             = StAlloc;
+            plan_o.fix[0] =
+                block(MEM_RESULT, '0, AllocAddrW'(facts_i.result_base), AllocSizeW'(count));
+            state_o = StAlloc;
           end
         end else begin
           unique case (code)
@@ -224,42 +222,54 @@ module pys_lpm_upd_plan
                 plan_o.status    = ST_INSERTED;
                 state_o          = StAlloc;
               end else begin
-                plan_o.plan         = PlanLeafAdd;
-                plan_o.status       = ST_INSERTED;
-                count               = facts_i.group_count[CODE_LEAF];
-                base                = facts_i.group_base[CODE_LEAF];
-                plan_o.ins.need     = 1'b1;
-                plan_o.ins.req      = facts_i.has_leaf
-                               ? bank_req(facts_i.leaf_stage, facts_i.leaf_stage, PLACE_EMPTY,
-                                          scale(count + 1'b1, leaf_units), reserve)
-                               : bank_req(walk_i.node_ptr.stage + 1'b1, LastStage, PLACE_EMPTY,
-                                          scale(count + 1'b1, leaf_units), reserve);
-                plan_o.ins.src      = AllocAddrW'(base);
-                plan_o.ins.count    = count;
-                plan_o.ins.rank     = facts_i.group_rank[CODE_LEAF];
-                plan_o.ins.elem     = leaf_units;
+                plan_o.plan = PlanLeafAdd;
+                plan_o.status = ST_INSERTED;
+                count = facts_i.group_count[CODE_LEAF];
+                base = facts_i.group_base[CODE_LEAF];
+                plan_o.ins.need = 1'b1;
+                plan_o.ins.req = facts_i.has_leaf ? bank_req(
+                  facts_i.leaf_stage,
+                  facts_i.leaf_stage,
+                  PLACE_EMPTY,
+                  scale(
+                    count + 1'b1, leaf_units
+                  ),
+                  reserve
+                ) : bank_req(
+                  walk_i.node_ptr.stage + 1'b1,
+                  LastStage,
+                  PLACE_EMPTY,
+                  scale(
+                    count + 1'b1, leaf_units
+                  ),
+                  reserve
+                );
+                plan_o.ins.src = AllocAddrW'(base);
+                plan_o.ins.count = count;
+                plan_o.ins.rank = facts_i.group_rank[CODE_LEAF];
+                plan_o.ins.elem = leaf_units;
                 plan_o.fix_valid[0] = count != '0;
-                plan_o.fix[0]       = block(MEM_BANK, facts_i.leaf_stage, AllocAddrW'(base),
-                                            scale(count, leaf_units));
-                state_o             = StAlloc;
+                plan_o.fix[0] = block(MEM_BANK, facts_i.leaf_stage, AllocAddrW'(base),
+                                      scale(count, leaf_units));
+                state_o = StAlloc;
               end
             end
             CODE_LEAF: begin
-              walk_o.leaf_ptr.code  = CODE_LEAF;
+              walk_o.leaf_ptr.code = CODE_LEAF;
               walk_o.leaf_ptr.stage = facts_i.leaf_stage;
-              walk_o.leaf_ptr.addr  = facts_i.group_base[CODE_LEAF]
-                               + UnitAddrW'(scale(facts_i.group_rank[CODE_LEAF], leaf_units));
-              walk_o.leaf_root      = 1'b0;
-              state_o               = StLeafRead;
+              walk_o.leaf_ptr.addr = facts_i.group_base[CODE_LEAF] +
+                  UnitAddrW'(scale(facts_i.group_rank[CODE_LEAF], leaf_units));
+              walk_o.leaf_root = 1'b0;
+              state_o = StLeafRead;
             end
             default: begin
-              descend_o             = 1'b1;
-              walk_o.node_ptr.code  = code;
+              descend_o = 1'b1;
+              walk_o.node_ptr.code = code;
               walk_o.node_ptr.stage = facts_i.int_stage;
-              walk_o.node_ptr.addr  = facts_i.group_base[code]
-                                    + UnitAddrW'(scale(facts_i.group_rank[code], elem));
-              walk_o.level          = walk_i.level + 1'b1;
-              state_o               = StNodeRead;
+              walk_o.node_ptr.addr = facts_i.group_base[code] +
+                  UnitAddrW'(scale(facts_i.group_rank[code], elem));
+              walk_o.level = walk_i.level + 1'b1;
+              state_o = StNodeRead;
             end
           endcase
         end
@@ -277,35 +287,60 @@ module pys_lpm_upd_plan
             if (facts_i.has_internal && (facts_i.int_stage - 1'b1 < hi)) begin
               hi = facts_i.int_stage - 1'b1;
             end
-            plan_o.ins.req      = bank_req('0, hi, PLACE_EARLY, AllocSizeW'(BitmapUnits), reserve);
-            plan_o.ins.count    = '0;
+            plan_o.ins.req = bank_req('0, hi, PLACE_EARLY, AllocSizeW'(BitmapUnits), reserve);
+            plan_o.ins.count = '0;
             plan_o.fix_valid[0] = 1'b1;
-            plan_o.fix[0]       = block(MEM_BANK, walk_i.node_ptr.stage,
-                                        AllocAddrW'(walk_i.node_ptr.addr),
-                                        AllocSizeW'(ListUnits));
+            plan_o.fix[0] = block(
+              MEM_BANK,
+              walk_i.node_ptr.stage,
+              AllocAddrW'(walk_i.node_ptr.addr),
+              AllocSizeW'(ListUnits)
+            );
           end else begin
-            count               = parent_i.group_count[CODE_BITMAP];
-            plan_o.ins.req      = bank_req(parent_i.int_stage, parent_i.int_stage, PLACE_EMPTY,
-                                           scale(count + 1'b1, 5'(BitmapUnits)), reserve);
-            plan_o.ins.src      = AllocAddrW'(parent_i.group_base[CODE_BITMAP]);
-            plan_o.ins.count    = count;
-            plan_o.ins.rank     = parent_i.group_rank[CODE_BITMAP];
+            count = parent_i.group_count[CODE_BITMAP];
+            plan_o.ins.req = bank_req(
+              parent_i.int_stage,
+              parent_i.int_stage,
+              PLACE_EMPTY,
+              scale(
+                count + 1'b1, 5'(BitmapUnits)
+              ),
+              reserve
+            );
+            plan_o.ins.src = AllocAddrW'(parent_i.group_base[CODE_BITMAP]);
+            plan_o.ins.count = count;
+            plan_o.ins.rank = parent_i.group_rank[CODE_BITMAP];
             plan_o.fix_valid[1] = count != '0;
-            plan_o.fix[1]       = block(MEM_BANK, parent_i.int_stage,
-                                        AllocAddrW'(parent_i.group_base[CODE_BITMAP]),
-                                        scale(count, 5'(BitmapUnits)));
-            count               = parent_i.group_count[CODE_LIST];
-            plan_o.rem.need     = count > CountW'(1);
-            plan_o.rem.req      = bank_req(parent_i.int_stage, parent_i.int_stage, PLACE_EMPTY,
-                                           scale(count - 1'b1, 5'(ListUnits)), reserve);
-            plan_o.rem.src      = AllocAddrW'(parent_i.group_base[CODE_LIST]);
-            plan_o.rem.count    = count;
-            plan_o.rem.rank     = parent_i.group_rank[CODE_LIST];
-            plan_o.rem.elem     = 5'(ListUnits);
+            plan_o.fix[1] = block(
+              MEM_BANK,
+              parent_i.int_stage,
+              AllocAddrW'(parent_i.group_base[CODE_BITMAP]),
+              scale(
+                count, 5'(BitmapUnits))
+            );
+            count = parent_i.group_count[CODE_LIST];
+            plan_o.rem.need = count > CountW'(1);
+            plan_o.rem.req = bank_req(
+              parent_i.int_stage,
+              parent_i.int_stage,
+              PLACE_EMPTY,
+              scale(
+                count - 1'b1, 5'(ListUnits)
+              ),
+              reserve
+            );
+            plan_o.rem.src = AllocAddrW'(parent_i.group_base[CODE_LIST]);
+            plan_o.rem.count = count;
+            plan_o.rem.rank = parent_i.group_rank[CODE_LIST];
+            plan_o.rem.elem = 5'(ListUnits);
             plan_o.fix_valid[0] = 1'b1;
-            plan_o.fix[0]       = block(MEM_BANK, parent_i.int_stage,
-                                        AllocAddrW'(parent_i.group_base[CODE_LIST]),
-                                        scale(count, 5'(ListUnits)));
+            plan_o.fix[0] = block(
+              MEM_BANK,
+              parent_i.int_stage,
+              AllocAddrW'(parent_i.group_base[CODE_LIST]),
+              scale(
+                count, 5'(ListUnits))
+            );
           end
 
           plan_o.conv.need      = 1'b1;
@@ -315,30 +350,44 @@ module pys_lpm_upd_plan
             below = facts_i.leaf_quarter_below;
             base  = facts_i.group_base[CODE_LEAF] + UnitAddrW'(scale(below, leaf_units));
             if (facts_i.has_leaf) begin
-              plan_o.conv.req = bank_req(facts_i.leaf_stage, facts_i.leaf_stage, PLACE_EMPTY,
-                                         scale(count + 1'b1, leaf_units), reserve);
+              plan_o.conv.req = bank_req(
+                facts_i.leaf_stage,
+                facts_i.leaf_stage,
+                PLACE_EMPTY,
+                scale(
+                  count + 1'b1, leaf_units
+                ),
+                reserve
+              );
             end else begin
-              plan_o.conv.req       = bank_req(parent_i.int_stage + 1'b1, LastStage, PLACE_EMPTY,
-                                               scale(count + 1'b1, leaf_units), reserve);
+              plan_o.conv.req = bank_req(
+                parent_i.int_stage + 1'b1,
+                LastStage,
+                PLACE_EMPTY,
+                scale(
+                  count + 1'b1, leaf_units
+                ),
+                reserve
+              );
               plan_o.conv_from_prev = (walk_i.level == '0);
             end
-            plan_o.conv.src     = AllocAddrW'(base);
-            plan_o.conv.count   = count;
-            plan_o.conv.rank    = facts_i.group_rank[CODE_LEAF] - below;
-            plan_o.conv.elem    = leaf_units;
+            plan_o.conv.src = AllocAddrW'(base);
+            plan_o.conv.count = count;
+            plan_o.conv.rank = facts_i.group_rank[CODE_LEAF] - below;
+            plan_o.conv.elem = leaf_units;
             plan_o.fix_valid[2] = count != '0;
-            plan_o.fix[2]       = block(MEM_BANK, facts_i.leaf_stage, AllocAddrW'(base),
-                                        scale(count, leaf_units));
+            plan_o.fix[2] =
+                block(MEM_BANK, facts_i.leaf_stage, AllocAddrW'(base), scale(count, leaf_units));
           end else begin
-            count               = facts_i.prefix_count;
-            plan_o.conv.req     = result_req(AllocSizeW'(count + 1'b1), reserve);
-            plan_o.conv.src     = AllocAddrW'(facts_i.result_base);
-            plan_o.conv.count   = count;
-            plan_o.conv.rank    = facts_i.prefix_rank;
-            plan_o.conv.elem    = 5'd1;
+            count = facts_i.prefix_count;
+            plan_o.conv.req = result_req(AllocSizeW'(count + 1'b1), reserve);
+            plan_o.conv.src = AllocAddrW'(facts_i.result_base);
+            plan_o.conv.count = count;
+            plan_o.conv.rank = facts_i.prefix_rank;
+            plan_o.conv.elem = 5'd1;
             plan_o.fix_valid[2] = count != '0;
-            plan_o.fix[2]       = block(MEM_RESULT, '0, AllocAddrW'(facts_i.result_base),
-                                        AllocSizeW'(count));
+            plan_o.fix[2] =
+                block(MEM_RESULT, '0, AllocAddrW'(facts_i.result_base), AllocSizeW'(count));
           end
         end
       end
@@ -351,36 +400,49 @@ module pys_lpm_upd_plan
           plan_o.status = ST_REPLACED;
           state_o       = StCommit;
         end else if (same_i && walk_i.leaf_root) begin
-          plan_o.plan         = PlanRootClear;
-          plan_o.status       = ST_DELETED;
+          plan_o.plan = PlanRootClear;
+          plan_o.status = ST_DELETED;
           plan_o.fix_valid[0] = 1'b1;
-          plan_o.fix[0]       = block(MEM_BANK, walk_i.leaf_ptr.stage,
-                                      AllocAddrW'(walk_i.leaf_ptr.addr),
-                                      AllocSizeW'(leaf_units));
-          state_o             = StCommit;
+          plan_o.fix[0] = block(
+            MEM_BANK,
+            walk_i.leaf_ptr.stage,
+            AllocAddrW'(walk_i.leaf_ptr.addr),
+            AllocSizeW'(leaf_units)
+          );
+          state_o = StCommit;
         end else if (same_i && facts_i.single) begin
-          plan_o.status       = ST_DELETED;
+          plan_o.status = ST_DELETED;
           plan_o.fix_valid[1] = 1'b1;
-          plan_o.fix[1]       = block(MEM_BANK, walk_i.leaf_ptr.stage,
-                                      AllocAddrW'(walk_i.leaf_ptr.addr),
-                                      AllocSizeW'(leaf_units));
-          state_o             = StEmpty;
+          plan_o.fix[1] = block(
+            MEM_BANK,
+            walk_i.leaf_ptr.stage,
+            AllocAddrW'(walk_i.leaf_ptr.addr),
+            AllocSizeW'(leaf_units)
+          );
+          state_o = StEmpty;
         end else if (same_i) begin
-          plan_o.plan         = PlanChildDel;
-          plan_o.status       = ST_DELETED;
-          count               = facts_i.group_count[CODE_LEAF];
-          base                = facts_i.group_base[CODE_LEAF];
-          plan_o.rem.need     = count > CountW'(1);
-          plan_o.rem.req      = bank_req(facts_i.leaf_stage, facts_i.leaf_stage, PLACE_EMPTY,
-                                         scale(count - 1'b1, leaf_units), reserve);
-          plan_o.rem.src      = AllocAddrW'(base);
-          plan_o.rem.count    = count;
-          plan_o.rem.rank     = facts_i.group_rank[CODE_LEAF];
-          plan_o.rem.elem     = leaf_units;
+          plan_o.plan = PlanChildDel;
+          plan_o.status = ST_DELETED;
+          count = facts_i.group_count[CODE_LEAF];
+          base = facts_i.group_base[CODE_LEAF];
+          plan_o.rem.need = count > CountW'(1);
+          plan_o.rem.req = bank_req(
+            facts_i.leaf_stage,
+            facts_i.leaf_stage,
+            PLACE_EMPTY,
+            scale(
+              count - 1'b1, leaf_units
+            ),
+            reserve
+          );
+          plan_o.rem.src = AllocAddrW'(base);
+          plan_o.rem.count = count;
+          plan_o.rem.rank = facts_i.group_rank[CODE_LEAF];
+          plan_o.rem.elem = leaf_units;
           plan_o.fix_valid[0] = 1'b1;
-          plan_o.fix[0]       = block(MEM_BANK, facts_i.leaf_stage, AllocAddrW'(base),
-                                      scale(count, leaf_units));
-          state_o             = StAlloc;
+          plan_o.fix[0] =
+              block(MEM_BANK, facts_i.leaf_stage, AllocAddrW'(base), scale(count, leaf_units));
+          state_o = StAlloc;
         end else if (!is_insert) begin
           plan_o.status = ST_NOT_FOUND;
           state_o       = StFinish;
@@ -392,40 +454,63 @@ module pys_lpm_upd_plan
           plan_o.ins.need    = 1'b1;
           plan_o.ins.elem    = 5'(ListUnits);
           if (walk_i.leaf_root) begin
-            plan_o.ins.req      = bank_req('0, stage_limit(cmd_i.family, '0), PLACE_EARLY,
-                                           AllocSizeW'(ListUnits), reserve);
-            plan_o.ins.count    = '0;
+            plan_o.ins.req = bank_req('0, stage_limit(cmd_i.family, '0), PLACE_EARLY,
+                                      AllocSizeW'(ListUnits), reserve);
+            plan_o.ins.count = '0;
             plan_o.fix_valid[0] = 1'b1;
-            plan_o.fix[0]       = block(MEM_BANK, walk_i.leaf_ptr.stage,
-                                        AllocAddrW'(walk_i.leaf_ptr.addr),
-                                        AllocSizeW'(leaf_units));
+            plan_o.fix[0] = block(
+              MEM_BANK,
+              walk_i.leaf_ptr.stage,
+              AllocAddrW'(walk_i.leaf_ptr.addr),
+              AllocSizeW'(leaf_units)
+            );
           end else begin
-            count               = facts_i.group_count[CODE_LIST];
-            base                = facts_i.group_base[CODE_LIST];
-            plan_o.ins.req      = facts_i.has_internal
-                           ? bank_req(facts_i.int_stage, facts_i.int_stage, PLACE_EARLY,
-                                      scale(count + 1'b1, 5'(ListUnits)), reserve)
-                           : bank_req(walk_i.node_ptr.stage + 1'b1, stage_limit(cmd_i.family,
-                                                                                split_start_i),
-                                      PLACE_EARLY, scale(count + 1'b1, 5'(ListUnits)), reserve);
-            plan_o.ins.src      = AllocAddrW'(base);
-            plan_o.ins.count    = count;
-            plan_o.ins.rank     = facts_i.group_rank[CODE_LIST];
+            count = facts_i.group_count[CODE_LIST];
+            base = facts_i.group_base[CODE_LIST];
+            plan_o.ins.req = facts_i.has_internal ? bank_req(
+              facts_i.int_stage,
+              facts_i.int_stage,
+              PLACE_EARLY,
+              scale(
+                count + 1'b1, 5'(ListUnits)
+              ),
+              reserve
+            ) : bank_req(
+              walk_i.node_ptr.stage + 1'b1,
+              stage_limit(
+                cmd_i.family, split_start_i
+              ),
+              PLACE_EARLY,
+              scale(
+                count + 1'b1, 5'(ListUnits)
+              ),
+              reserve
+            );
+            plan_o.ins.src = AllocAddrW'(base);
+            plan_o.ins.count = count;
+            plan_o.ins.rank = facts_i.group_rank[CODE_LIST];
             plan_o.fix_valid[0] = count != '0;
-            plan_o.fix[0]       = block(MEM_BANK, facts_i.int_stage, AllocAddrW'(base),
-                                        scale(count, 5'(ListUnits)));
-            count               = facts_i.group_count[CODE_LEAF];
-            base                = facts_i.group_base[CODE_LEAF];
-            plan_o.rem.need     = count > CountW'(1);
-            plan_o.rem.req      = bank_req(facts_i.leaf_stage, facts_i.leaf_stage, PLACE_EMPTY,
-                                           scale(count - 1'b1, leaf_units), reserve);
-            plan_o.rem.src      = AllocAddrW'(base);
-            plan_o.rem.count    = count;
-            plan_o.rem.rank     = facts_i.group_rank[CODE_LEAF];
-            plan_o.rem.elem     = leaf_units;
+            plan_o.fix[0] =
+                block(MEM_BANK, facts_i.int_stage, AllocAddrW'(base), scale(count, 5'(ListUnits)));
+            count = facts_i.group_count[CODE_LEAF];
+            base = facts_i.group_base[CODE_LEAF];
+            plan_o.rem.need = count > CountW'(1);
+            plan_o.rem.req = bank_req(
+              facts_i.leaf_stage,
+              facts_i.leaf_stage,
+              PLACE_EMPTY,
+              scale(
+                count - 1'b1, leaf_units
+              ),
+              reserve
+            );
+            plan_o.rem.src = AllocAddrW'(base);
+            plan_o.rem.count = count;
+            plan_o.rem.rank = facts_i.group_rank[CODE_LEAF];
+            plan_o.rem.elem = leaf_units;
             plan_o.fix_valid[1] = 1'b1;
-            plan_o.fix[1]       = block(MEM_BANK, facts_i.leaf_stage, AllocAddrW'(base),
-                                        scale(count, leaf_units));
+            plan_o.fix[1] =
+                block(MEM_BANK, facts_i.leaf_stage, AllocAddrW'(base), scale(count, leaf_units));
           end
           state_o = StAlloc;
         end
@@ -447,9 +532,9 @@ module pys_lpm_upd_plan
           plan_o.path_lo    = {1'b0, empty_anchor} + 5'd2;
           plan_o.path_hi    = walk_i.level;
           plan_o.path_free  = ({1'b0, empty_anchor} + 5'd2) <= {1'b0, walk_i.level};
-          walk_o.level    = empty_anchor;
-          walk_o.node_ptr = path_ptr_i[empty_anchor];
-          state_o         = StNodeRead;
+          walk_o.level      = empty_anchor;
+          walk_o.node_ptr   = path_ptr_i[empty_anchor];
+          state_o           = StNodeRead;
         end
       end
 
@@ -473,20 +558,20 @@ module pys_lpm_upd_plan
         end
       end
       if ((plan_o.rem.req.mem == MEM_BANK) && (first_end || last_end)) begin
-        plan_o.rem.need           = 1'b0;
-        plan_o.rem_slice          = 1'b1;
+        plan_o.rem.need = 1'b0;
+        plan_o.rem_slice = 1'b1;
         plan_o.rem_base           = first_end ? plan_o.rem.src + AllocAddrW'(plan_o.rem.elem)
                                               : plan_o.rem.src;
-        plan_o.fix[rem_slot].addr = plan_o.rem.src
-                                  + AllocAddrW'(scale(plan_o.rem.rank, plan_o.rem.elem));
+        plan_o.fix[rem_slot].addr = plan_o.rem.src +
+            AllocAddrW'(scale(plan_o.rem.rank, plan_o.rem.elem));
         plan_o.fix[rem_slot].size = AllocSizeW'(plan_o.rem.elem);
       end else if ((plan_o.rem.req.mem == MEM_RESULT) && last_end) begin
-        plan_o.rem.need                = 1'b0;
-        plan_o.rem_slice               = 1'b1;
-        plan_o.rem_base                = plan_o.rem.src;
-        plan_o.fix_valid[rem_slot]     = plan_o.rem.count[0];
-        plan_o.fix[rem_slot].addr      = plan_o.rem.src + AllocAddrW'(plan_o.rem.rank);
-        plan_o.fix[rem_slot].size      = AllocSizeW'(1);
+        plan_o.rem.need            = 1'b0;
+        plan_o.rem_slice           = 1'b1;
+        plan_o.rem_base            = plan_o.rem.src;
+        plan_o.fix_valid[rem_slot] = plan_o.rem.count[0];
+        plan_o.fix[rem_slot].addr  = plan_o.rem.src + AllocAddrW'(plan_o.rem.rank);
+        plan_o.fix[rem_slot].size  = AllocSizeW'(1);
       end
     end
   end
@@ -498,13 +583,14 @@ module pys_lpm_upd_plan
                         parent_i.has_internal, parent_i.full, parent_i.single, parent_i.leaf_stage,
                         parent_i.result_base};
 
-  `PYS_ASSERT(convert_full_list_a,
-              (capture_o && (state_i == StDecode) && (plan_o.plan == PlanConvert))
-              |-> (walk_i.node_ptr.code == CODE_LIST), clk_i, rst_ni)
+  `PYS_ASSERT(
+      convert_full_list_a,
+      (capture_o && (state_i == StDecode) && (plan_o.plan == PlanConvert)) |-> (walk_i.node_ptr.code == CODE_LIST),
+      clk_i, rst_ni)
   `PYS_ASSERT(split_below_node_a,
               (capture_o && (plan_o.plan == PlanSplit)) |-> (split_level_i >= split_start_i),
               clk_i, rst_ni)
-  `PYS_ASSERT(descend_in_range_a, descend_o |-> (walk_i.level != LevelW'(MaxLevels - 1)),
-              clk_i, rst_ni)
+  `PYS_ASSERT(descend_in_range_a, descend_o |-> (walk_i.level != LevelW'(MaxLevels - 1)), clk_i,
+              rst_ni)
 
 endmodule

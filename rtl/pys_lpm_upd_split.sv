@@ -7,29 +7,29 @@ module pys_lpm_upd_split
 (
   // Clock, reset and check_i serve only the assertions, which synthesis leaves out
   // verilator lint_off UNUSEDSIGNAL
-  input  logic                  clk_i,
-  input  logic                  rst_ni,
-  input  logic                  check_i,        // bottom layout is in use
+  input  logic                    clk_i,
+  input  logic                    rst_ni,
+  input  logic                    check_i,        // bottom layout is in use
   // verilator lint_on UNUSEDSIGNAL
-  input  logic [LeafW-1:0]      leaf_i,
-  input  cmd_t                  cmd_i,
-  input  logic                  leaf_root_i,
-  input  logic [LevelW-1:0]     level_i,        // level of the node that holds the leaf
-  input  logic [LevelW-1:0]     split_level_i,  // registered split_level_o
-  output logic                  same_o,
-  output logic [RowW-1:0]       new_hop_o,      // stored leaf with the new next hop
-  output logic [RowW-1:0]       new_leaf_o,     // leaf of the new prefix
-  output logic [LevelW-1:0]     split_level_o,
-  output bottom_t               bottom_o,
-  output logic [PairLeafW-1:0]  bottom_leaf_o
+  input  logic    [    LeafW-1:0] leaf_i,
+  input  cmd_t                    cmd_i,
+  input  logic                    leaf_root_i,
+  input  logic    [   LevelW-1:0] level_i,        // level of the node that holds the leaf
+  input  logic    [   LevelW-1:0] split_level_i,  // registered split_level_o
+  output logic                    same_o,
+  output logic    [     RowW-1:0] new_hop_o,      // stored leaf with the new next hop
+  output logic    [     RowW-1:0] new_leaf_o,     // leaf of the new prefix
+  output logic    [   LevelW-1:0] split_level_o,
+  output bottom_t                 bottom_o,
+  output logic    [PairLeafW-1:0] bottom_leaf_o
 );
 
-  logic [4:0]           leaf_units;
-  logic [KeyW-1:0]      leaf_key;
-  logic [LenW-1:0]      leaf_len;
-  logic [NextHopW-1:0]  leaf_nh;
-  logic [KeyW-1:0]      key;
-  logic [LenW-1:0]      len;
+  logic [         4:0] leaf_units;
+  logic [    KeyW-1:0] leaf_key;
+  logic [    LenW-1:0] leaf_len;
+  logic [NextHopW-1:0] leaf_nh;
+  logic [    KeyW-1:0] key;
+  logic [    LenW-1:0] len;
 
   assign key        = cmd_i.prefix;
   assign len        = cmd_i.len;
@@ -43,7 +43,7 @@ module pys_lpm_upd_split
     leaf6_t fresh6;
     stored4 = leaf4_t'(leaf_i[$bits(leaf4_t)-1:0]);
     stored6 = leaf6_t'(leaf_i);
-    fresh4  = '{prefix: key[KeyW-1 -: 32], len: len[5:0], spare: '0, nh: cmd_i.nh};
+    fresh4  = '{prefix: key[KeyW-1-:32], len: len[5:0], spare: '0, nh: cmd_i.nh};
     fresh6  = '{prefix: key, len: len, spare: '0, nh: cmd_i.nh};
     if (cmd_i.family == FAM_IPV6) begin
       leaf_key   = stored6.prefix;
@@ -67,8 +67,8 @@ module pys_lpm_upd_split
   // Both share every key byte above the first level at which either ends or
   // they differ, so one list node is placed per shared level.
   always_comb begin
-    logic [KeyW-1:0]   diff;
-    logic [7:0]        shared;
+    logic [  KeyW-1:0] diff;
+    logic [       7:0] shared;
     logic [LevelW-1:0] level;
     diff   = leaf_key ^ key;
     shared = 8'(KeyW);
@@ -90,32 +90,36 @@ module pys_lpm_upd_split
 
   // BOTTOM NODE
   always_comb begin
-    logic [8:0]       row_end;
+    logic [      8:0] row_end;
     logic             old_internal;
     logic             new_internal;
-    logic [7:0]       old_byte;
-    logic [7:0]       new_byte;
-    logic [7:0]       old_pos;
-    logic [7:0]       new_pos;
+    logic [      7:0] old_byte;
+    logic [      7:0] new_byte;
+    logic [      7:0] old_pos;
+    logic [      7:0] new_pos;
     logic [LeafW-1:0] old_leaf;
     logic [LeafW-1:0] add_leaf;
 
-    row_end      = {1'b0, split_level_i, 3'b000} + 9'd8;
+    row_end = {1'b0, split_level_i, 3'b000} + 9'd8;
     old_internal = {1'b0, leaf_len} <= row_end;
     new_internal = {1'b0, len} <= row_end;
-    old_byte     = key_byte(leaf_key, split_level_i);
-    new_byte     = key_byte(key, split_level_i);
-    old_pos      = prefix_pos(old_byte, 3'(leaf_len - row_end[7:0] + 8'd7));
-    new_pos      = prefix_pos(new_byte, 3'(len - row_end[7:0] + 8'd7));
+    old_byte = key_byte(leaf_key, split_level_i);
+    new_byte = key_byte(key, split_level_i);
+    old_pos = prefix_pos(old_byte, 3'(leaf_len - row_end[7:0] + 8'd7));
+    new_pos = prefix_pos(new_byte, 3'(len - row_end[7:0] + 8'd7));
 
-    bottom_o.entry[0] = old_internal ? '{is_child: 1'b0, code: CODE_NONE, value: old_pos}
-                                     : '{is_child: 1'b1, code: CODE_LEAF, value: old_byte};
-    bottom_o.entry[1] = new_internal ? '{is_child: 1'b0, code: CODE_NONE, value: new_pos}
-                                     : '{is_child: 1'b1, code: CODE_LEAF, value: new_byte};
+    bottom_o.entry[0] = old_internal ?
+    '{is_child: 1'b0, code: CODE_NONE, value: old_pos}
+    :
+    '{is_child: 1'b1, code: CODE_LEAF, value: old_byte};
+    bottom_o.entry[1] = new_internal ?
+    '{is_child: 1'b0, code: CODE_NONE, value: new_pos}
+    :
+    '{is_child: 1'b1, code: CODE_LEAF, value: new_byte};
 
     // Results
     bottom_o.result_count = 2'(old_internal) + 2'(new_internal);
-    bottom_o.result_need  = old_internal || new_internal;
+    bottom_o.result_need = old_internal || new_internal;
     if (old_internal && new_internal) begin
       bottom_o.result = (old_pos < new_pos) ? {cmd_i.nh, leaf_nh} : {leaf_nh, cmd_i.nh};
     end else if (old_internal) begin
@@ -125,8 +129,8 @@ module pys_lpm_upd_split
     end
 
     // Leaves in index order
-    old_leaf = (cmd_i.family == FAM_IPV6) ? leaf_i : LeafW'(leaf_i[UnitW-1:0]);
-    add_leaf = new_leaf_o[LeafW-1:0];
+    old_leaf            = (cmd_i.family == FAM_IPV6) ? leaf_i : LeafW'(leaf_i[UnitW-1:0]);
+    add_leaf            = new_leaf_o[LeafW-1:0];
     bottom_o.leaf_need  = !old_internal || !new_internal;
     bottom_o.leaf_units = (!old_internal && !new_internal) ? {leaf_units[3:0], 1'b0} : leaf_units;
     if (!old_internal && !new_internal) begin
@@ -148,10 +152,11 @@ module pys_lpm_upd_split
   assign unused_cmd = ^{cmd_i.malformed, cmd_i.op, cmd_i.vrf, cmd_i.tag, new_leaf_o[RowW-1:LeafW],
                         new_hop_o[RowW-1:LeafW]};
 
-  `PYS_ASSERT(parted_a,
-              (check_i && !same_o && bottom_o.entry[0].is_child && bottom_o.entry[1].is_child)
-              |-> (bottom_o.entry[0].value != bottom_o.entry[1].value), clk_i, rst_ni)
-  `PYS_ASSERT(distinct_a, (check_i && !same_o) |-> (bottom_o.entry[0] != bottom_o.entry[1]),
-              clk_i, rst_ni)
+  `PYS_ASSERT(
+      parted_a,
+      (check_i && !same_o && bottom_o.entry[0].is_child && bottom_o.entry[1].is_child) |-> (bottom_o.entry[0].value != bottom_o.entry[1].value),
+      clk_i, rst_ni)
+  `PYS_ASSERT(distinct_a, (check_i && !same_o) |-> (bottom_o.entry[0] != bottom_o.entry[1]), clk_i,
+              rst_ni)
 
 endmodule
