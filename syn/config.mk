@@ -1,0 +1,36 @@
+SYN_DIR := $(dir $(abspath $(lastword $(MAKEFILE_LIST))))
+RTL_DIR := $(abspath $(SYN_DIR)/../rtl)
+
+# DESIGN
+export PLATFORM = asap7
+export DESIGN_NAME ?= pys_lpm_top
+export DESIGN_NICKNAME ?= $(DESIGN_NAME)
+FILE_LIST ?= $(RTL_DIR)/pys_lpm.f
+export VERILOG_FILES ?= $(addprefix $(RTL_DIR)/,$(filter %.sv %.v,$(shell cat $(FILE_LIST))))
+export VERILOG_INCLUDE_DIRS = $(RTL_DIR)
+export VERILOG_DEFINES = -DPYS_LPM_ASAP7_MACROS
+export SDC_FILE = $(SYN_DIR)constraints.sdc
+
+# SYNTHESIS
+# Modules above SYNTH_MINIMUM_KEEP_SIZE gate equivalents keep their
+# hierarchy, so the statistics give the area of every unit.
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export SYNTH_HIERARCHICAL ?= 1
+export SYNTH_MINIMUM_KEEP_SIZE ?= 2000
+export ADDER_MAP_FILE =
+
+# MACROS
+export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_2048x39.lef
+export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_2048x39.lib
+export GDS_ALLOW_EMPTY = fake.*
+
+# CORNERS
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# FLOORPLAN
+export CORE_UTILIZATION ?= 40
+export MACRO_PLACE_HALO = 2 2
