@@ -7,7 +7,7 @@ YOSYS ?= yosys
 
 UNIT_TESTS := lookup copy alloc cmd engine
 
-.PHONY: all lint test test-unit test-top elab formal model synth clean
+.PHONY: all lint test test-unit test-top elab formal mutants model synth clean
 
 all: lint elab test
 
@@ -39,6 +39,9 @@ elab:
 
 formal:
 	$(MAKE) -C formal BUILD=$(BUILD)/formal run
+
+mutants:
+	BUILD=$(BUILD)/mutants sh dv/mutants/run.sh
 
 model:
 	$(MAKE) -C model BUILD=$(BUILD)/model run
