@@ -8,61 +8,50 @@ root=$(cd "$(dirname "$0")/../.." && pwd)
 table=$root/dv/mutants/mutants.tsv
 build=${BUILD:-$root/build/mutants}
 units=${MUTANT_UNITS:-cmd copy alloc lookup engine}
-timeout_seconds=${MUTANT_TIMEOUT:-900}
-only=${MUTANT_IDS:-}
+jobs=${MUTANT_JOBS:-$(nproc)}
+export MUTANT_TIMEOUT=${MUTANT_TIMEOUT:-1200}
 
 if [ ! -r "$table" ]; then
   echo "FAIL mutant table missing"
   exit 1
 fi
-
 mkdir -p "$build"
 results=$build/results.txt
-: > "$results"
-tail -n +2 "$table" | while IFS="$(printf '\t')" read -r id unit file line kind old new test waiver; do
-  case " $units " in *" $unit "*) ;; *) continue ;; esac
-  if [ -n "$only" ]; then
-    case " $only " in *" $id "*) ;; *) continue ;; esac
-  fi
 
+# One mutant: copy, apply, run its unit test, print the verdict
+if [ "${1:-}" = "--one" ]; then
+  id=$2 unit=$3 file=$4 line=$5 old=$6 new=$7 test=$8 waiver=${9:-}
   work=$build/$id
   rm -rf "$work"
   mkdir -p "$work"
   cp -r "$root/rtl" "$root/dv" "$work/"
-  log=$work/test.log
-
-  # Apply to the copy, checking the line still holds the old text
-  if ! python3 - "$work/rtl/$file" "$line" "$old" "$new" <<'PY'
-import sys
-path, number, old, new = sys.argv[1], int(sys.argv[2]), sys.argv[3], sys.argv[4]
-lines = open(path).read().split("\n")
-if lines[number - 1].strip() != old:
-    sys.exit(1)
-indent = lines[number - 1][: len(lines[number - 1]) - len(lines[number - 1].lstrip())]
-lines[number - 1] = indent + new
-open(path, "w").write("\n".join(lines))
-PY
-  then
-    echo "$id $unit $file:$line LINE-GONE" | tee -a "$results"
-    continue
+  if ! python3 "$root/dv/mutants/apply.py" "$work/rtl/$file" "$line" "$old" "$new"; then
+    echo "$id $unit $file:$line LINE-GONE"
+    exit 0
   fi
-
-  timeout "$timeout_seconds" make -C "$work/dv/unit/$test" BUILD="$work/build" run > "$log" 2>&1
+  timeout "$MUTANT_TIMEOUT" make -C "$work/dv/unit/$test" BUILD="$work/build" JOBS=1 run > "$work/test.log" 2>&1
   status=$?
-  if grep -q "^%Error" "$log"; then
+  # Verilator or the C++ compiler stopped before any test ran
+  if grep -q "^%Error: Exiting due to\|: error: " "$work/test.log"; then
     verdict="BUILD-ERROR"
   elif [ "$status" -eq 124 ]; then
     verdict="TIMEOUT"
   elif [ "$status" -ne 0 ]; then
     verdict="KILLED"
+  elif [ -n "$waiver" ]; then
+    verdict="WAIVED"
   else
     verdict="SURVIVED"
   fi
-  if [ "$verdict" = "SURVIVED" ] && [ -n "$waiver" ]; then
-    verdict="WAIVED"
-  fi
-  echo "$id $unit $file:$line $verdict" | tee -a "$results"
-done
+  echo "$id $unit $file:$line $verdict"
+  exit 0
+fi
+
+: > "$results"
+tail -n +2 "$table" | while IFS="$(printf '\t')" read -r id unit file line kind old new test waiver; do
+  case " $units " in *" $unit "*) ;; *) continue ;; esac
+  printf '%s\0%s\0%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$unit" "$file" "$line" "$old" "$new" "$test" "${waiver:-}"
+done | xargs -0 -n 8 -P "$jobs" sh "$0" --one | tee "$results"
 
 if [ ! -s "$results" ]; then
   echo "FAIL no mutant was run"

@@ -62,6 +62,35 @@ Verilator 5.052, slang, Yosys with `read_slang` and g++ are needed. `.ci/run` ch
 
 ## Measured results
 
-Figures are filled in only from runs of the named make target.
+Each figure names the make target that measured it.
+
+| Figure | Target | Measured | Target |
+| --- | --- | --- | --- |
+| Lookups accepted | `make test` (`measure_latency`) | 20,000 lookups in 20,000 cycles | one per cycle |
+| Lookup latency, IPv4 and IPv6 | `make test` (`measure_latency`) | 46 cycles, minimum and maximum | identical, at most 48 |
+| Update rate, 2,000 updates, lookups in 72 percent of cycles | `make test` (`measure_updates`) | 136.8 cycles per update, 2.92 million per second | at least 1 million per second |
+| Update engine alone, root table and result memory busy 74.4 percent | `make test` (engine unit test, `cost`) | 53.8 cycles per command on average, 98 at worst | |
+| Worst setup slack at the slow corner, before placement | `make synth` | -5,856 ps (update engine), -1,979 ps (result memory) | 0 ps or more |
+| Standard cells and macros | `make synth` | 624,707 cells, 75,898 um2, 856 macros | |
+
+The update-rate run loads a random table of its own, not the BGP-like table of the requirement, so it is not yet the requirement's measurement. The density, capacity and placed-and-routed figures have not been measured.
 
 ## Known issues
+
+Each line is a missing feature, a missed or unmeasured target, a failing test or a weakness found by a probe or by reasoning.
+
+- The register block is a stub: every APB4 access completes with PSLVERR and `irq_o` stays low. Status, counters and error reporting are not reachable by software yet.
+- Synthesis at 400 MHz fails setup at the slow corner before placement: -5,856 ps in the update engine's node decode (running sums in `pys_lpm_upd_node_info`) and -1,979 ps from the update bus into the 192 result memory macros. Measured once by `make synth`.
+- The density target (16 bytes per prefix on a 16K BGP-like IPv4 table) is not measured, and no BGP-like table generator exists yet.
+- The update-rate target is not measured under its own conditions (a loaded BGP-like table at 297.6 Mpps).
+- Capacity runs (256K IPv4, the IPv6 profiles, 64K IPv6 /128 routes) are not built. The fill test held 18,885 IPv6 /48 pairs before no-memory, with banks 10 to 19 empty, because a copied array stays in its bank even when that bank is full and other legal banks are free.
+- IPv6 internal nodes have no path compression. 32,768 /64 regions holding two /128 hosts each need a list node per level from 8 to 15, about 8 MiB against 3 MiB of banks those levels may use.
+- Regions of two prefixes cost a 32-byte list and two results, 18.5 bytes per prefix, above the density target. A 2-unit list for up to four entries is not built.
+- The update engine does not collapse a list with one prefix and no children back into a leaf, and does not shrink a bitmap node back into a list. Deleting every route still returns every block.
+- Completion and freeing do not overlap the walk of the next command.
+- The reserve is one block per memory. A delete that needs two large arrays in the same full memory can still get no-memory, and a delete that used the reserve does not restore it.
+- An allocation can be refused while the tail of an earlier allocation is still on its way back to the free lists. The engine retries once after the allocator is idle, so only a second such refusal in the retry would complete a command with a false no-memory.
+- `pys_lpm_alloc_buddy.sv` holds about 940 lines of logic, above the house limit of about 600.
+- The reclamation queue proof is bounded to depth 64.
+- Line and branch coverage is not collected.
+- Placement and routing (`make pnr`) and the gate-level simulation of the netlist are not run.
