@@ -51,9 +51,11 @@ def candidates(rtl):
                 in_assert = False
                 checks_depth = 0
                 for number, text in enumerate(path.read_text().splitlines(), 1):
-                    # Assertion helpers under `ifndef SYNTHESIS are not design logic
+                    # Assertion helpers and the testbench backdoor are not design logic
                     stripped = text.strip()
-                    if stripped.startswith("`ifndef SYNTHESIS") or (checks_depth and stripped.startswith("`if")):
+                    if stripped.startswith(("`ifndef SYNTHESIS", "`ifdef PYS_LPM_BACKDOOR")) or (
+                        checks_depth and stripped.startswith("`if")
+                    ):
                         checks_depth += 1
                         continue
                     if checks_depth:

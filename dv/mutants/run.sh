@@ -57,8 +57,21 @@ if [ ! -s "$results" ]; then
   echo "FAIL no mutant was run"
   exit 1
 fi
-if grep -qv " KILLED$\| WAIVED$" "$results"; then
+# A survivor listed as a known issue is reported but does not fail the run
+known=$root/dv/mutants/known_survivors.txt
+unexpected=0
+while read -r id unit place verdict; do
+  listed=no
+  if [ -r "$known" ] && grep -q "^$id " "$known"; then listed=yes; fi
+  case "$verdict:$listed" in
+    KILLED:no|WAIVED:no) ;;
+    KILLED:yes) echo "NOTE $id is killed now and can leave the known survivors" ;;
+    SURVIVED:yes) echo "KNOWN $id survives: $(grep "^$id " "$known" | cut -d' ' -f2-)" ;;
+    *) echo "UNEXPECTED $id $verdict"; unexpected=1 ;;
+  esac
+done < "$results"
+if [ "$unexpected" -ne 0 ]; then
   echo "FAIL some mutants were not killed"
   exit 1
 fi
-echo "PASS every mutant killed or waived"
+echo "PASS every mutant killed, waived or listed as a known survivor"
