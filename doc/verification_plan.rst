@@ -36,71 +36,75 @@ Tests
    * - Lookup pipeline
      - Unit
      - Walk stages, root table and result stage on tables written through the backdoor in every node kind. Random keys against the model, latency of exactly 46 cycles for both families, prefixes at every relative length of every level.
-     - In progress
+     - Passes, three seeds
    * - Array copier and memories
      - Unit
      - Copies with an element inserted, removed or neither, in node banks and the result memory. Update port taken only in idle cycles, all columns of a granted write in one cycle, live neighbours in the same result rows left untouched.
-     - In progress
+     - Passes, four seeds
    * - Allocator
      - Unit
      - Buddy allocation with tail trimming, merge only of free heads of matching order, ready blocks, the reserve, and frees held for at least the pipeline latency. Includes the allocate A, B, C and free B, A sequence of the design review.
-     - In progress
+     - Passes, three seeds (reserve and ready blocks included)
    * - Command path
      - Unit
      - Framing, decode and host-bit clearing against an independent decoder, every malformed kind, both queues full, random backpressure, reset in mid-command and a command in the first cycle after reset, TREADY held low until the sweep is done, APB4 stub response.
      - Passes, eight seeds
+   * - Update engine
+     - Unit
+     - The engine alone with modelled memories, allocator and copier. After every command the whole memory image is decoded and compared with a reference prefix set, with random lookups against a brute-force longest match. Publication rules (fence, single commit write, spacing, deferred frees), refusal at every allocation of multi-allocation inserts, long bus stalls, every node-kind transition, 255 prefixes and 256 children in one node, and cycles per command.
+     - Passes, 17 tests
    * - Walk-through
      - Top
      - The table 0.0.0.0/0, 192.168.0.0/16, 192.168.1.0/24 and 192.168.1.128/25 of the Step-by-Step Example in "Understanding Routing Table Lookup Algorithm: Network Algorithm", loaded through the command port. Lookups of 192.168.1.200, 192.168.1.10 and 8.8.8.8 must return the /25, the /24 and the default route.
-     - Planned
+     - Passes (``walkthrough``)
    * - Default route
      - Top
      - Insert and delete of /0 in IPv4 and IPv6 tables, with and without other routes, and lookups that fall back to it.
-     - Planned
+     - Passes (``default_route``)
    * - Host routes and stride edges
      - Top
      - /32 and /128 routes, and prefixes one bit short of a stride boundary and one bit past it (/7, /9, /15, /17, /23, /25, /31 and the IPv6 equivalents).
-     - Planned
+     - Passes (``host_routes``, ``stride_edges``)
    * - Replace and absent delete
      - Top
      - A duplicate insert that replaces a next hop completes as replaced, and a delete of an absent prefix completes as not-found with the version unchanged.
-     - Planned
+     - Passes (``replace_absent``)
    * - Memory exhausted
      - Top
      - Fill the banks until an insert fails in mid-update. It completes as no-memory, the version does not advance, the table and the audit are unchanged, and every route can then be deleted without a failure.
-     - Planned
+     - Passes (``memory_exhausted``, about eight minutes)
    * - Root replacement
      - Top
      - Lookups to a VRF in every cycle while its root pointer is replaced (leaf to node, node to leaf, first route, last route).
-     - Planned
+     - Passes (``root_replacement``)
    * - Design review cases
      - Top and unit
      - One test per row of the table in ``design_review.rst``, as named in its covering column. This includes both load orders of the placement case with banks pre-filled, commits to wide anchors while lookups hit other nodes of the same stage, two small result arrays sharing a row, and the fill-and-drain case of the reserve.
-     - Planned
+     - See ``design_review.rst``
    * - Random differential
      - Top
      - Random inserts, deletes and lookups over many VRFs in both families, with command gaps, completion backpressure, malformed commands and resets in mid-traffic. Tables are shaped random, evenly spread and in bursts.
-     - Planned
+     - Passes (``random_ipv4``, ``random_ipv6``, ``random_mixed``)
    * - Reset
      - Top
      - Reset in mid-traffic and during a commit, then a lookup, a command beat and an APB4 access in the first cycle after reset. Lookups return miss and TREADY rises within 4,096 cycles.
-     - Planned
+     - Passes (``reset_under_traffic``, ``first_cycle``)
    * - Latency and throughput
      - Top
      - A lookup in every cycle for the whole run, and every result exactly 46 cycles after its lookup.
-     - Planned
+     - Passes (``measure_latency``)
    * - Update rate
      - Top
      - 2,000 single-prefix updates with lookups at 297.6 Mpps (74.4 percent of cycles at 400 MHz). The average must stay within 400 cycles per update.
-     - Planned
+     - Measured by ``measure_updates`` on a random table, not yet on the BGP-like table
    * - Density
      - Top
      - The team-generated 16K BGP-like IPv4 table loaded through the update path, counting every allocated block in the node banks and the result memory. The target is at most 16 bytes per prefix. The evenly spread table is reported beside it.
-     - Planned
+     - Not built
    * - Capacity
      - Top
      - 256K BGP-like IPv4 routes, both IPv6 profiles of the design review and 64K random /128 routes, loaded through the update path.
-     - Planned
+     - Not built
 
 Cover points
 ------------
@@ -178,7 +182,9 @@ Cover points are either ``PYS_COVER`` properties in the RTL or counters in a tes
      - A hit at every IPv6 level from 0 to 15, and a leaf compare over 127 skipped bits
      - Planned
 
-Later runs
-----------
+Proofs and mutants
+------------------
 
-Once every unit runs at the top level, we add line and branch coverage with a target of 90 percent, SymbiYosys proofs of ordering and ownership at small sizes (each property also run as concurrent SVA in Verilator), and the table of 30 drawn RTL mutants with the test that kills each. These runs are planned and not yet part of CI.
+``make formal`` proves ordering, exclusive grants and nothing lost or duplicated for the FIFO, the bus arbiter, the reclamation queue, the command intake and the memory ports, as ``formal.rst`` describes, and every property is also a concurrent assertion in simulation. ``make mutants`` applies the 30 drawn one-line faults of ``dv/mutants/mutants.tsv`` to copies of the RTL and runs each against its unit test. Survivors are listed in ``dv/mutants/known_survivors.txt`` with their reasons.
+
+Line and branch coverage with a target of 90 percent is planned and not collected yet.
