@@ -176,7 +176,7 @@ We chose a stride of 8 for every level because it keeps IPv4 to four levels and 
 The arithmetic behind the targets:
 
 - Density at 16K IPv4 routes spread evenly over the address space: about 14K lone prefixes as 8-byte leaves, the rest in lists, and the level-0 and level-1 nodes above them. With exact-size arrays this comes to about 12.6 bytes per prefix, below the 16-byte target. Regions holding exactly two prefixes are the expensive case at 18.5 bytes per prefix (a 32-byte list and two results), so a BGP-like table meets the target only while such pairs stay a minority.
-- Capacity at 256K IPv4 routes: 40 Mbit of node memory is 20 bytes per route, and 393,216 result entries leave about 137K entries for copy-on-write headroom and the reserve, enough for a table whose prefixes sit mostly in arrays.
+- Capacity at 256K IPv4 routes: 40 Mbit of node memory is 20 bytes per route, and 393,216 result entries leave 131,072 entries beyond one per route for copy-on-write headroom and the reserve, enough for a table whose prefixes sit mostly in arrays.
 - Capacity at 64K IPv6 routes: node memory gives 80 bytes per route. A lone prefix costs a 32-byte leaf, and a level of internal nodes may use five banks (1.25 MiB).
 
 These are estimates. The measured figures are in the README, and the ones still missing are in its known-issues list.
