@@ -272,6 +272,7 @@ class Walker {
       bank_marks_[stage][unit] = 1;
     }
     report_.bank_units[stage] += count;
+    report_.reachable.push_back({stage, addr, count});
     return true;
   }
 
@@ -291,6 +292,7 @@ class Walker {
       result_marks_[entry] = 1;
     }
     report_.result_entries += span;
+    report_.reachable.push_back({kResultMemory, base, span});
   }
 
   NodeBits read(uint32_t stage, uint32_t addr, uint32_t units) {
@@ -514,6 +516,68 @@ void compare_routes(const std::vector<Route>& found, const std::vector<Route>& e
 }
 
 }  // namespace
+
+std::vector<Block> reachable_blocks(const MemoryView& memory) {
+  AuditReport report;
+  Walker walker(memory, report);
+  for (uint32_t index = 0; index < kRootEntries; ++index)
+    if (memory.root_valid(index)) walker.walk_root(index);
+  return report.reachable;
+}
+
+std::vector<Block> free_blocks(const MemoryView& memory, std::string& problem) {
+  std::vector<Block> blocks;
+  for (uint32_t target = 0; target <= kResultMemory; ++target) {
+    bool result = target == kResultMemory;
+    for (uint32_t order = 0; order <= 15; ++order) {
+      uint32_t addr = 0;
+      if (!memory.free_head(target, order, addr)) continue;
+      uint32_t block = 1u << order;
+      uint32_t limit = (result ? kResultEntries / 2 : kBankUnits) / block;
+      for (uint32_t count = 0;; ++count) {
+        if (count > limit || addr % block || addr >= limit * block) {
+          problem = std::string(result ? "result memory" : "bank " + std::to_string(target)) + " free list of order " +
+                    std::to_string(order) + " has a bad link to " + std::to_string(addr);
+          break;
+        }
+        bool next_valid;
+        uint32_t next;
+        if (result) {
+          blocks.push_back({target, 2 * addr, 2 * block});
+          uint64_t value = memory.result_entry(2 * addr) | (uint64_t(memory.result_entry(2 * addr + 1)) << 20);
+          next = static_cast<uint32_t>(value) & 0x3ffff;
+          next_valid = next != 0x3ffff;
+        } else {
+          blocks.push_back({target, addr, block});
+          uint64_t value = memory.bank_unit(target, addr);
+          next_valid = (value >> 15) & 1;
+          next = static_cast<uint32_t>(value) & 0x7fff;
+        }
+        if (!next_valid) break;
+        addr = next;
+      }
+    }
+  }
+  return blocks;
+}
+
+bool reclaim_conflict(const std::vector<Block>& free, const std::vector<const std::vector<Block>*>& live,
+                      std::string& text) {
+  for (const Block& block : free) {
+    for (const std::vector<Block>* reachable : live) {
+      for (const Block& used : *reachable) {
+        if (used.memory != block.memory || used.first >= block.first + block.count ||
+            block.first >= used.first + used.count)
+          continue;
+        std::string memory = block.memory == kResultMemory ? "result memory" : "bank " + std::to_string(block.memory);
+        text = memory + " free block " + std::to_string(block.first) + " of " + std::to_string(block.count) +
+               " overlaps live block " + std::to_string(used.first) + " of " + std::to_string(used.count);
+        return true;
+      }
+    }
+  }
+  return false;
+}
 
 AuditReport audit_tables(const RouteModel& model, uint32_t design_version, bool check_accounting) {
   const Backdoor& backdoor = Backdoor::instance();

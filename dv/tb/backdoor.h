@@ -58,6 +58,13 @@ class Backdoor : public MemoryView {
   std::vector<std::string> errors_;
 };
 
+// A run of units in one bank, or of entries in the result memory
+struct Block {
+  uint32_t memory = 0;
+  uint32_t first = 0;
+  uint32_t count = 0;
+};
+
 // Walks the tables held in memory and checks them against the model
 struct AuditReport {
   std::vector<std::string> errors;
@@ -67,9 +74,19 @@ struct AuditReport {
   uint32_t bank_units[kStages] = {};
   uint32_t result_entries = 0;
   uint32_t free_blocks = 0;
+  std::vector<Block> reachable;
 };
 
 AuditReport audit_tables(const RouteModel& model, uint32_t design_version, bool check_accounting);
+// Blocks that a lookup can reach from the root table, and blocks on the free lists. The free list walk stops
+// at the first bad link and reports it in problem.
+std::vector<Block> reachable_blocks(const MemoryView& memory);
+std::vector<Block> free_blocks(const MemoryView& memory, std::string& problem);
+
+// First free block that overlaps a block of any of the live sets, described in text
+bool reclaim_conflict(const std::vector<Block>& free, const std::vector<const std::vector<Block>*>& live,
+                      std::string& text);
+
 AuditReport audit_memory(const MemoryView& memory, const RouteModel& model, uint32_t design_version,
                          bool check_accounting);
 

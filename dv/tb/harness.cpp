@@ -92,6 +92,15 @@ void Harness::tick() {
     audit(false, pending_audit_reason_);
   }
 
+  if (commit_observed_) {
+    commit_observed_ = false;
+    if (audit_each_commit && reclaim_check) {
+      snapshot_reachable();
+      reclaim_until_ = cycle_ + reclaim_window;
+    }
+  }
+  if (cycle_ <= reclaim_until_ && !in_reset_ && audit_each_commit && reclaim_check) check_reclaim();
+
   bool pending = command_valid_ || !beats_.empty() || !expected_.empty();
   bool held = cycle_ < completion_hold_until_ || completion_ready_rate_ <= 0;
   if (pending && !held && !in_reset_) {
@@ -136,6 +145,10 @@ void Harness::set_reset(bool asserted) {
   expected_.clear();
   framer_.reset();
   model.reset();
+  reachable_.clear();
+  unlinked_units_.clear();
+  reclaim_until_ = 0;
+  commit_observed_ = false;
   version_floor_ = 0;
   last_version_ = 0;
   version_seen_change_ = false;
@@ -321,6 +334,7 @@ void Harness::observe_outputs() {
       error("table_version_o " + std::to_string(version) + " is ahead of the commands sent (model version " +
             std::to_string(model.version()) + ")");
     version_seen_change_ = true;
+    commit_observed_ = true;
     last_version_change_ = cycle_;
     last_version_ = version;
   }
@@ -358,6 +372,7 @@ void Harness::observe_outputs() {
       if (latency != kLatency)
         error("result for tag " + std::to_string(tag) + " after " + std::to_string(latency) + " cycles");
       check_result(lookup, got, version);
+      if (on_result) on_result(lookup.key, got, lookup.issue_cycle);
     }
   }
   while (!in_flight_.empty() && cycle_ > in_flight_.front().issue_cycle + kLatency) {
@@ -423,8 +438,9 @@ void Harness::check_result(const InFlight& lookup, const LookupResult& got, uint
   std::string what = "lookup " + key_string(lookup.key.family, lookup.key.address) + " vrf " +
                      std::to_string(lookup.key.vrf) + " tag " + std::to_string(lookup.tag) + " presented in cycle " +
                      std::to_string(lookup.issue_cycle);
-  if (high < low || high - low > 2) {
-    error(what + ": versions " + std::to_string(low) + " to " + std::to_string(high) + " span more than one commit");
+  if (high < low || high - low > max_window_commits) {
+    error(what + ": versions " + std::to_string(low) + " to " + std::to_string(high) + " span more than " +
+          std::to_string(max_window_commits) + (max_window_commits == 1 ? " commit" : " commits"));
     high = low + 2;
   }
 
@@ -530,6 +546,70 @@ bool Harness::audit(bool accounting, const std::string& when) {
   for (int code = 0; code < 4; ++code) stats.most_nodes[code] = std::max(stats.most_nodes[code], report.kinds[code]);
   for (const std::string& problem : report.errors) error("audit " + when + ": " + problem);
   return report.errors.empty();
+}
+
+// RECLAMATION CHECK
+void Harness::snapshot_reachable() {
+  const Backdoor& backdoor = Backdoor::instance();
+  std::string missing = backdoor.missing(true);
+  if (!missing.empty()) {
+    error("reclamation check cannot run, backdoor incomplete: " + missing);
+    reclaim_check = false;
+    return;
+  }
+  uint32_t version = last_version_;
+  std::vector<Block> now = reachable_blocks(backdoor);
+
+  // Units the commit unlinked, and units unlinked earlier that are in use again
+  std::set<std::pair<uint32_t, uint32_t>> before, after;
+  auto previous = reachable_.find(version - 1);
+  if (previous != reachable_.end())
+    for (const Block& block : previous->second)
+      for (uint32_t unit = block.first; unit < block.first + block.count; ++unit) before.insert({block.memory, unit});
+  for (const Block& block : now) {
+    bool reused = false;
+    for (uint32_t unit = block.first; unit < block.first + block.count; ++unit) {
+      after.insert({block.memory, unit});
+      if (!before.count({block.memory, unit}) && unlinked_units_.erase({block.memory, unit})) reused = true;
+    }
+    stats.reused_blocks += reused;
+  }
+  bool unlinked = false;
+  for (const auto& unit : before)
+    if (!after.count(unit)) {
+      unlinked_units_.insert(unit);
+      unlinked = true;
+    }
+  stats.unlinked_blocks += unlinked;
+  reachable_[version] = std::move(now);
+}
+
+void Harness::check_reclaim() {
+  uint32_t oldest = last_version_;
+  for (const InFlight& lookup : in_flight_) oldest = std::min(oldest, lookup.issue_version);
+  // The snapshot before the oldest stays for the unlink count of the next commit
+  while (!reachable_.empty() && reachable_.begin()->first + 1 < oldest) reachable_.erase(reachable_.begin());
+
+  // Version 0 holds nothing. A missing snapshot means the check was switched on in mid-test.
+  std::vector<const std::vector<Block>*> versions;
+  for (uint32_t version = std::max(oldest, 1u); version <= last_version_; ++version) {
+    auto found = reachable_.find(version);
+    if (found == reachable_.end()) {
+      error("reclamation check cannot run, no snapshot of version " + std::to_string(version));
+      reclaim_check = false;
+      return;
+    }
+    versions.push_back(&found->second);
+  }
+
+  std::string problem;
+  std::vector<Block> free = free_blocks(Backdoor::instance(), problem);
+  if (!problem.empty()) error("reclamation check: " + problem);
+  ++stats.reclaim_checks;
+  std::string conflict;
+  if (reclaim_conflict(free, versions, conflict))
+    error("reclamation check: " + conflict + ", which a lookup in flight since version " + std::to_string(oldest) +
+          " can reach");
 }
 
 }  // namespace pys

@@ -3,6 +3,8 @@
 #include <cstdint>
 #include <deque>
 #include <functional>
+#include <map>
+#include <set>
 #include <memory>
 #include <random>
 #include <string>
@@ -52,6 +54,9 @@ struct Stats {
   uint64_t ready_after_reset = 0;
   uint64_t apb_accesses = 0;
   uint32_t most_nodes[4] = {};  // largest count of each node kind in one audit
+  uint64_t reclaim_checks = 0;
+  uint64_t unlinked_blocks = 0;  // commits that took blocks out of the reachable set
+  uint64_t reused_blocks = 0;    // blocks built over units that an earlier commit unlinked
 };
 
 class Harness {
@@ -103,6 +108,7 @@ class Harness {
   [[noreturn]] void fatal(const std::string& text);
   uint64_t errors() const { return errors_; }
   bool audit(bool accounting, const std::string& when);
+  void check_reclaim();
   bool wait_allocator_quiet(uint64_t limit);
   uint32_t design_version() const;
 
@@ -115,6 +121,12 @@ class Harness {
   // with later commands already queued. Lookups cannot be checked in this mode.
   bool apply_at_completion = false;
   bool audit_each_commit = true;
+  // Every free block is compared with the blocks reachable in the versions that in-flight lookups may see,
+  // in the cycles after each commit. Runs only with audit_each_commit.
+  bool reclaim_check = true;
+  uint32_t reclaim_window = kLatency + 4;
+  uint32_t max_window_commits = 2;  // commits one lookup may overlap
+  std::function<void(const LookupKey&, const LookupResult&, uint64_t)> on_result;
   uint64_t watchdog_limit = 40000;
   uint64_t cycle_limit = 20000000;
   std::function<void(const Command&, const Completion&)> on_completion;
@@ -195,6 +207,13 @@ class Harness {
   uint32_t apb_wait_ = 0;
   bool apb_check_stub_ = false;
   bool irq_reported_ = false;
+
+  // Reclamation check
+  std::map<uint32_t, std::vector<Block>> reachable_;  // by version
+  std::set<std::pair<uint32_t, uint32_t>> unlinked_units_;
+  uint64_t reclaim_until_ = 0;
+  bool commit_observed_ = false;
+  void snapshot_reachable();
 
   // Versions and watchdog
   uint32_t last_version_ = 0;

@@ -45,7 +45,12 @@ class ImageMemory : public MemoryView {
   uint32_t free_units(uint32_t memory) const override { return free[memory]; }
   uint32_t held_units(uint32_t) const override { return 0; }
   bool has_free_lists() const override { return false; }
-  bool free_head(uint32_t, uint32_t, uint32_t&) const override { return false; }
+  bool free_head(uint32_t memory, uint32_t order, uint32_t& addr) const override {
+    addr = head;
+    return memory == 6 && order == 0 && head != kNoHead;
+  }
+  static constexpr uint32_t kNoHead = ~0u;
+  uint32_t head = kNoHead;  // one free list, bank 6 order 0
 };
 
 u128 pointer(uint32_t code, uint32_t stage, uint32_t addr) { return (u128(code) << 20) | (u128(stage) << 15) | addr; }
@@ -186,6 +191,24 @@ uint64_t audit_selftest() {
   late.roots[5] = (pointer(2, 17, 8) << 43) | (pointer(1, 3, 5) << 21) | (u128(77) << 1) | 1;
   late.place(17, 8, NodeImage(), 4);
   errors += expect(audit_memory(late, model, model.version(), false), false, "placed later", "late level-0 node");
+
+  // A free block over a leaf that is still reachable, and one over unused units
+  std::vector<Block> live = reachable_blocks(good);
+  ImageMemory lists;
+  lists.bank[{6, 70}] = 0;
+  lists.bank[{6, 200}] = 0;
+  std::string conflict, problem;
+  std::vector<const std::vector<Block>*> versions = {&live};
+  for (uint32_t unit : {200u, 70u}) {
+    lists.head = unit;
+    std::vector<Block> free = free_blocks(lists, problem);
+    bool expected = unit == 70;
+    if (free.size() != 1 || !problem.empty() || reclaim_conflict(free, versions, conflict) != expected) {
+      printf("ERROR audit self-check: free block at bank 6 unit %u, %zu blocks, conflict '%s' %s\n", unit, free.size(),
+             conflict.c_str(), problem.c_str());
+      ++errors;
+    }
+  }
 
   printf("audit self-check: %llu errors\n", static_cast<unsigned long long>(errors));
   return errors;

@@ -12,17 +12,25 @@ if [ ! -x "$sim" ] || [ ! -r "$list" ] || [ ! -r "$known" ]; then
   exit 1
 fi
 
+# Seed names hash to 1 to 2**31-1 because Verilator takes a nonzero int seed
+seed_number() {
+  hash=$(printf %s "$1" | cksum | cut -d ' ' -f 1)
+  echo $((hash % 2147483647 + 1))
+}
+
 # RUN
 run_one() {
   name=$1
-  seed=$2
+  seed_name=$2
   log=$logs/$name.log
   begin=$(date +%s)
-  if [ -z "$seed" ]; then
-    echo "no seed given in the test list" > "$log"
+  if [ -z "$seed_name" ]; then
+    echo "no seed name given in the test list" > "$log"
   else
+    seed=$(seed_number "$seed_name")
+    echo "seed $seed_name $seed" > "$log"
     timeout "$timeout_seconds" "$sim" +test="$name" +seed="$seed" +verilator+seed+"$seed" \
-      +verilator+rand+reset+2 +cases="$cases" > "$log" 2>&1 < /dev/null
+      +verilator+rand+reset+2 +cases="$cases" >> "$log" 2>&1 < /dev/null
     echo "exit status $?" >> "$log"
   fi
   echo "seconds $(( $(date +%s) - begin ))" >> "$log"
@@ -30,9 +38,9 @@ run_one() {
 
 rm -f "$logs"/*.log
 grep -v '^[[:space:]]*\(#\|$\)' "$list" | {
-  while read -r name seed rest; do
+  while read -r name seed_name rest; do
     while [ "$(jobs -p | wc -l)" -ge "$jobs" ]; do sleep 1; done
-    run_one "$name" "$seed" &
+    run_one "$name" "$seed_name" &
   done
   wait
 }
@@ -40,7 +48,7 @@ grep -v '^[[:space:]]*\(#\|$\)' "$list" | {
 # SUMMARY
 unexpected=0
 total=0
-while read -r name seed rest; do
+while read -r name seed_name rest; do
   case "$name" in ''|'#'*) continue ;; esac
   total=$((total + 1))
   log=$logs/$name.log
@@ -59,7 +67,7 @@ while read -r name seed rest; do
   esac
   seconds=$(sed -n 's/^seconds //p' "$log" 2>/dev/null)
   detail=$(grep -m1 "^ERROR\|^ABORT" "$log" 2>/dev/null | cut -c1-100)
-  printf '%-26s seed %-6s %4ss  %s  %s\n' "$name" "$seed" "${seconds:-?}" "$verdict" "$detail"
+  printf '%-26s %-28s %4ss  %s  %s\n' "$name" "$seed_name" "${seconds:-?}" "$verdict" "$detail"
 done < "$list"
 
 echo "$total tests, $unexpected unexpected failures"

@@ -873,6 +873,289 @@ void test_apb_stub(Harness& harness, TestContext&) {
     harness.error("only " + std::to_string(harness.stats.apb_accesses) + " of 64 APB accesses completed");
 }
 
+// PUBLICATION CASES
+// A lookup in every cycle through the root table would hold every command off, so these loads leave one
+// cycle in four idle for the update ports
+constexpr double kNearFull = 0.75;
+
+u128 v4(uint32_t a, uint32_t b, uint32_t c, uint32_t d) {
+  return static_cast<u128>((a << 24) | (b << 16) | (c << 8) | d) << 96;
+}
+
+void start_publication(Harness& harness) {
+  start(harness);
+  harness.max_window_commits = 1;
+  harness.set_completion_ready(1.0);
+}
+
+void cycle_keys(Harness& harness, double rate, const std::vector<LookupKey>& keys) {
+  size_t next = 0;
+  harness.set_load(rate, LoadShape::kEven, [keys, next](std::mt19937_64&) mutable { return keys[next++ % keys.size()]; });
+}
+
+void cover_publication(Harness& harness) {
+  cover(harness, harness.stats.newer_version_results > 0, "a lookup that reflects a commit made during its flight");
+  cover(harness, harness.stats.reclaim_checks > 0, "a reclamation check");
+}
+
+// Pointer under a root entry, from the backdoor. Used only to steer placement.
+uint32_t root_pointer(Harness& harness, uint32_t family, uint32_t vrf, uint32_t bit) {
+  const Backdoor& backdoor = Backdoor::instance();
+  if (!backdoor.missing(false).empty()) harness.fatal("backdoor incomplete: " + backdoor.missing(false));
+  u128 entry = backdoor.root_entry((family << 12) | vrf);
+  return static_cast<uint32_t>(entry >> (bit ? 43 : 21)) & 0x3fffff;
+}
+
+uint32_t pointer_code(uint32_t pointer) { return pointer >> 20; }
+uint32_t pointer_stage(uint32_t pointer) { return (pointer >> 15) & 31; }
+
+// Lone IPv4 leaves go to the emptiest bank, so one leaf per VRF is added until one lands in the stage
+uint32_t leaf_in_stage(Harness& harness, uint32_t stage, uint32_t first_vrf, u128 prefix) {
+  for (uint32_t vrf = first_vrf; vrf < first_vrf + 640; vrf += 8) {
+    for (uint32_t i = 0; i < 8; ++i) harness.insert(kIpv4, vrf + i, prefix, 16, vrf + i);
+    drain(harness);
+    for (uint32_t i = 0; i < 8; ++i) {
+      uint32_t pointer = root_pointer(harness, kIpv4, vrf + i, key_bit(prefix, 0));
+      if (pointer_code(pointer) == 1 && pointer_stage(pointer) == stage) {
+        printf("INFO leaf of vrf %u placed in stage %u\n", vrf + i, stage);
+        return vrf + i;
+      }
+    }
+  }
+  harness.fatal("no lone leaf was placed in stage " + std::to_string(stage));
+}
+
+void test_publication_torn_anchor(Harness& harness, TestContext&) {
+  start_publication(harness);
+
+  // Level-0 bitmap node of VRF 1
+  for (uint32_t i = 0; i < 17; ++i) harness.insert(kIpv4, 1, v4(10 + i, 0, 0, 0), 8, 100 + i);
+  drain(harness);
+  uint32_t anchor = root_pointer(harness, kIpv4, 1, 0);
+  if (pointer_code(anchor) != 3) harness.fatal("level-0 node of vrf 1 is not a bitmap node");
+  uint32_t stage = pointer_stage(anchor);
+
+  // Other nodes of the same stage: a level-0 list of VRF 2 when it shares the stage, and a lone leaf
+  harness.insert(kIpv4, 2, v4(30, 1, 0, 0), 16, 31);
+  harness.insert(kIpv4, 2, v4(30, 2, 0, 0), 16, 32);
+  drain(harness);
+  std::vector<LookupKey> others;
+  uint32_t list = root_pointer(harness, kIpv4, 2, 0);
+  if (pointer_stage(list) == stage) others.push_back({kIpv4, 2, v4(30, 2, 7, 7)});
+  uint32_t leaf_vrf = leaf_in_stage(harness, stage, 3, v4(40, 0, 0, 0));
+  others.push_back({kIpv4, leaf_vrf, v4(40, 0, 9, 9)});
+  printf("INFO bitmap node in stage %u, level-0 list of vrf 2 in stage %u\n", stage, pointer_stage(list));
+
+  // Other-node lookup, then the VRF 1 lookup, around each change of the bitmap node
+  std::vector<LookupKey> keys;
+  for (const LookupKey& other : others) {
+    keys.push_back(other);
+    keys.push_back({kIpv4, 1, v4(10, 1, 2, 3)});
+  }
+  cycle_keys(harness, kNearFull, keys);
+  harness.run(200);
+  uint64_t newer = harness.stats.newer_version_results;
+  harness.insert(kIpv4, 1, v4(10, 1, 0, 0), 16, 201);
+  harness.remove(kIpv4, 1, v4(10, 1, 0, 0), 16);
+  harness.insert(kIpv4, 1, v4(10, 1, 0, 0), 16, 202);
+  harness.insert(kIpv4, 1, v4(10, 2, 0, 0), 16, 203);
+  harness.remove(kIpv4, 1, v4(10, 1, 0, 0), 16);
+  drain(harness);
+  harness.run(200);
+  harness.stop_load();
+  flush_lookups(harness);
+  cover(harness, harness.stats.newer_version_results > newer, "a VRF 1 lookup that spans a bitmap node commit");
+  cover_publication(harness);
+  settle(harness, "after bitmap anchor commits");
+}
+
+void test_publication_shallow_deep(Harness& harness, TestContext&) {
+  start_publication(harness);
+  harness.insert(kIpv4, 3, v4(10, 0, 0, 0), 8, 1);
+  harness.insert(kIpv4, 3, v4(10, 1, 2, 0), 24, 2);
+  harness.insert(kIpv4, 3, v4(10, 1, 3, 0), 24, 3);
+  harness.insert(kIpv4, 3, v4(10, 1, 4, 0), 24, 4);
+  drain(harness);
+
+  // Results may only go from the /24 to a miss
+  std::vector<LookupResult> seen;
+  harness.on_result = [&](const LookupKey&, const LookupResult& got, uint64_t) {
+    if (seen.empty() || !(seen.back() == got)) seen.push_back(got);
+  };
+  cycle_keys(harness, kNearFull, {{kIpv4, 3, v4(10, 1, 2, 5)}});
+  harness.run(100);
+  harness.set_command_gaps(0, 0);
+  harness.remove(kIpv4, 3, v4(10, 0, 0, 0), 8);
+  harness.remove(kIpv4, 3, v4(10, 1, 2, 0), 24);
+  drain(harness);
+  harness.run(100);
+  harness.stop_load();
+  flush_lookups(harness);
+  harness.on_result = nullptr;
+
+  std::string sequence;
+  for (const LookupResult& result : seen) sequence += " " + result.str();
+  printf("INFO results of 10.1.2.5:%s\n", sequence.c_str());
+  bool expected = seen.size() == 2 && seen[0].status == kHit && seen[0].length == 24 && seen[0].next_hop == 2 &&
+                  seen[1].status == kMiss;
+  if (!expected) harness.error("10.1.2.5 should go from the /24 with next hop 2 to a miss, observed" + sequence);
+  cover_publication(harness);
+  settle(harness, "after shallow then deep deletes");
+}
+
+void test_publication_next_hops(Harness& harness, TestContext&) {
+  start_publication(harness);
+
+  // VRF 4 holds the /24 as a lone leaf, VRF 5 as a prefix of a level-2 list
+  harness.insert(kIpv4, 5, v4(10, 1, 3, 0), 24, 9);
+  drain(harness);
+  uint32_t last[2] = {0, 0};
+  uint32_t changes[2] = {0, 0};
+  harness.on_result = [&](const LookupKey& key, const LookupResult& got, uint64_t) {
+    uint32_t table = key.vrf - 4;
+    if (got.next_hop < last[table])
+      harness.error("vrf " + std::to_string(key.vrf) + " next hop stepped back from " + std::to_string(last[table]) +
+                    " to " + std::to_string(got.next_hop));
+    if (got.next_hop != last[table]) ++changes[table];
+    last[table] = got.next_hop;
+  };
+  cycle_keys(harness, kNearFull, {{kIpv4, 4, v4(10, 1, 2, 5)}, {kIpv4, 5, v4(10, 1, 2, 5)}});
+  harness.run(100);
+  harness.set_command_gaps(0, 0);
+  for (uint32_t next_hop = 1; next_hop <= 3; ++next_hop) {
+    harness.insert(kIpv4, 4, v4(10, 1, 2, 0), 24, next_hop);
+    harness.insert(kIpv4, 5, v4(10, 1, 2, 0), 24, next_hop);
+  }
+  drain(harness);
+  harness.run(100);
+  harness.stop_load();
+  flush_lookups(harness);
+  harness.on_result = nullptr;
+  for (uint32_t table = 0; table < 2; ++table)
+    cover(harness, changes[table] == 3 && last[table] == 3,
+          "vrf " + std::to_string(4 + table) + " next hops 1, 2 and 3 each seen in turn");
+  cover_statuses(harness, {kInserted, kReplaced});
+  cover_publication(harness);
+  settle(harness, "after back-to-back next-hop changes");
+}
+
+void test_publication_freed_block(Harness& harness, TestContext&) {
+  start_publication(harness);
+
+  // Eight level-1 nodes with three prefixes each, so every result array takes two pairs
+  std::vector<LookupKey> keys;
+  for (uint32_t region = 0; region < 8; ++region) {
+    for (uint32_t second : {1u, 2u, 4u}) {
+      harness.insert(kIpv4, 6, v4(30 + region, second, 0, 0), 16, 10 * region + second);
+      keys.push_back({kIpv4, 6, v4(30 + region, second, 5, 5)});
+    }
+    keys.push_back({kIpv4, 6, v4(30 + region, 3, 5, 5)});
+  }
+  drain(harness);
+
+  // Inserting and then deleting the middle prefix copies a two-pair array each time and frees the old one,
+  // which a later command of the same size can take
+  cycle_keys(harness, kNearFull, keys);
+  harness.set_command_gaps(0, 0);
+  for (uint32_t round = 0; round < 3; ++round) {
+    for (uint32_t region = 0; region < 8; ++region) {
+      harness.insert(kIpv4, 6, v4(30 + region, 3, 0, 0), 16, 500 + 10 * round + region);
+      harness.remove(kIpv4, 6, v4(30 + region, 3, 0, 0), 16);
+    }
+    drain(harness);
+  }
+  harness.run(200);
+  harness.stop_load();
+  flush_lookups(harness);
+  printf("INFO %llu commits unlinked blocks, %llu blocks built over unlinked units, %llu reclamation checks\n",
+         static_cast<unsigned long long>(harness.stats.unlinked_blocks),
+         static_cast<unsigned long long>(harness.stats.reused_blocks),
+         static_cast<unsigned long long>(harness.stats.reclaim_checks));
+  cover(harness, harness.stats.reused_blocks > 0, "a freed block taken again by a later command");
+  cover_publication(harness);
+  settle(harness, "after result arrays were freed and reused");
+}
+
+void test_publication_busy_stage(Harness& harness, TestContext&) {
+  start_publication(harness);
+
+  // Level-0 node of VRF 7 with a leaf array, and a lone leaf of another VRF in the leaf array's stage
+  harness.insert(kIpv4, 7, v4(10, 1, 0, 0), 16, 71);
+  harness.insert(kIpv4, 7, v4(12, 1, 0, 0), 16, 72);
+  drain(harness);
+  uint32_t node = root_pointer(harness, kIpv4, 7, 0);
+  if (pointer_code(node) != 2) harness.fatal("level-0 node of vrf 7 is not a list node");
+  const Backdoor& backdoor = Backdoor::instance();
+  uint32_t node_addr = node & 0x7fff;
+  uint64_t low = backdoor.bank_unit(pointer_stage(node), node_addr);
+  uint32_t leaf_stage = static_cast<uint32_t>(low >> 24) & 31;
+  uint32_t anchor_stage = pointer_stage(node);
+  printf("INFO anchor in stage %u, leaf array in stage %u\n", anchor_stage, leaf_stage);
+  if (leaf_stage <= anchor_stage) harness.fatal("leaf array stage is not after the node");
+  uint32_t busy_vrf = leaf_in_stage(harness, leaf_stage, 300, v4(40, 0, 0, 0));
+  LookupKey busy{kIpv4, busy_vrf, v4(40, 0, 1, 1)};
+
+  // The command goes in with no lookups, then lookups in every cycle hold the leaf stage (and the root table)
+  // for a while. The start of that load moves through the walk, build and commit of the command.
+  uint32_t held = 0;
+  for (uint32_t delay = 0; delay < 64; delay += 3) {
+    harness.stop_load();
+    flush_lookups(harness);
+    bool insert = delay % 2 == 0;
+    if (insert)
+      harness.insert(kIpv4, 7, v4(11, 1, 0, 0), 16, 700 + delay);
+    else
+      harness.remove(kIpv4, 7, v4(11, 1, 0, 0), 16);
+    harness.run_until([&harness] { return harness.beats_queued() == 0; }, 1000, "command beats");
+    harness.run(delay);
+    uint32_t before = harness.design_version();
+    bool done_before = harness.commands_outstanding() == 0;
+    cycle_keys(harness, 1.0, {busy});
+    harness.run(400);
+    if (!done_before && harness.design_version() == before) ++held;
+    cycle_keys(harness, 0.5, {busy, {kIpv4, 7, v4(11, 1, 2, 3)}, {kIpv4, 7, v4(10, 1, 2, 3)}});
+    drain(harness);
+    harness.run(150);
+  }
+  harness.stop_load();
+  flush_lookups(harness);
+  printf("INFO %u of 22 commands were held through 400 cycles of lookups\n", held);
+  cover(harness, held > 0, "a command held while lookups kept its stages busy");
+  cover_publication(harness);
+  settle(harness, "after commits with a busy child stage");
+}
+
+void test_publication_lookup_order(Harness& harness, TestContext&) {
+  start_publication(harness);
+  harness.insert(kIpv4, 8, v4(10, 1, 2, 0), 24, 5);
+  harness.insert(kIpv4, 8, v4(10, 1, 3, 0), 24, 6);
+  harness.insert(kIpv4, 9, v4(10, 1, 2, 0), 24, 5);
+  drain(harness);
+
+  uint32_t last[2] = {5, 5};
+  uint32_t changes[2] = {0, 0};
+  harness.on_result = [&](const LookupKey& key, const LookupResult& got, uint64_t) {
+    uint32_t table = key.vrf - 8;
+    if (got.next_hop != last[table]) ++changes[table];
+    last[table] = got.next_hop;
+  };
+  cycle_keys(harness, kNearFull, {{kIpv4, 8, v4(10, 1, 2, 5)}, {kIpv4, 9, v4(10, 1, 2, 5)}});
+  harness.run(100);
+  harness.insert(kIpv4, 8, v4(10, 1, 2, 0), 24, 7);
+  harness.insert(kIpv4, 9, v4(10, 1, 2, 0), 24, 7);
+  drain(harness);
+  harness.run(100);
+  harness.stop_load();
+  flush_lookups(harness);
+  harness.on_result = nullptr;
+  for (uint32_t table = 0; table < 2; ++table)
+    if (changes[table] != 1 || last[table] != 7)
+      harness.error("vrf " + std::to_string(8 + table) + " next hop changed " + std::to_string(changes[table]) +
+                    " times and ended at " + std::to_string(last[table]) + ", expected one change from 5 to 7");
+  cover_publication(harness);
+  settle(harness, "after next-hop changes under lookups");
+}
+
 uint64_t run_model_selftest(TestContext& context) { return model_selftest(context.seed); }
 uint64_t run_audit_selftest(TestContext&) { return audit_selftest(); }
 
@@ -901,6 +1184,12 @@ const TestEntry kTests[] = {
     {"measure_updates", true, test_measure_updates, nullptr},
     {"reset_under_traffic", true, test_reset_under_traffic, nullptr},
     {"apb_stub", true, test_apb_stub, nullptr},
+    {"publication_torn_anchor", true, test_publication_torn_anchor, nullptr},
+    {"publication_shallow_deep", true, test_publication_shallow_deep, nullptr},
+    {"publication_next_hops", true, test_publication_next_hops, nullptr},
+    {"publication_freed_block", true, test_publication_freed_block, nullptr},
+    {"publication_busy_stage", true, test_publication_busy_stage, nullptr},
+    {"publication_lookup_order", true, test_publication_lookup_order, nullptr},
 };
 
 }  // namespace
