@@ -90,6 +90,7 @@ Each line is a missing feature, a missed or unmeasured target, a failing test or
 - Completion and freeing do not overlap the walk of the next command.
 - The reserve is one block per memory. A delete that needs two large arrays in the same full memory can still get no-memory, and a delete that used the reserve does not restore it.
 - An allocation can be refused while the tail of an earlier allocation is still on its way back to the free lists. The engine retries once after the allocator is idle, so only a second such refusal in the retry would complete a command with a false no-memory.
+- Blocks unlinked by a commit reached the free lists only about 5,600 cycles after the commit in the `publication_freed_block` test, and the allocator once held 33,191 bank units while it returned the tail of a split block. The allocator does its background work one step at a time, so a command that needs that memory waits. The minimum hold of one pipeline latency is met.
 - `pys_lpm_alloc_buddy.sv` holds about 940 lines of logic, above the house limit of about 600.
 - The reclamation queue proof is bounded to depth 64.
 - Line and branch coverage is not collected.
