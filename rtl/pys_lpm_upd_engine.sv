@@ -76,6 +76,9 @@ module pys_lpm_upd_engine
   logic        [         RowW-1:0] conv_q;
   logic        [        LeafW-1:0] leaf_q;
   logic        [    PairLeafW-1:0] bottom_leaf_q;
+  logic        [              7:0] cur_pos_q;
+  logic        [              7:0] cur_byte_q;
+  logic        [              7:0] parent_byte_q;
 
   // Allocation results
   alloc_rsp_t                      ins_ptr_q;
@@ -152,8 +155,8 @@ module pys_lpm_upd_engine
     .rst_ni  (rst_ni),
     .node_i  (node_q),
     .bitmap_i(walk_q.node_ptr.code == CODE_BITMAP),
-    .pos_i   (cur_pos),
-    .index_i (cur_byte),
+    .pos_i   (cur_pos_q),
+    .index_i (cur_byte_q),
     .facts_o (node_facts)
   );
 
@@ -163,7 +166,7 @@ module pys_lpm_upd_engine
     .node_i  (parent_q),
     .bitmap_i(parent_ptr_q.code == CODE_BITMAP),
     .pos_i   (8'd1),
-    .index_i (parent_byte),
+    .index_i (parent_byte_q),
     .facts_o (parent_facts)
   );
 
@@ -497,6 +500,9 @@ module pys_lpm_upd_engine
       leaf_same_q         <= 1'b0;
       path_ptr_q          <= '0;
       path_single_q       <= '0;
+      cur_pos_q           <= 8'd1;
+      cur_byte_q          <= '0;
+      parent_byte_q       <= '0;
       ins_ptr_q           <= '0;
       conv_ptr_q          <= '0;
       rem_ptr_q           <= '0;
@@ -623,6 +629,10 @@ module pys_lpm_upd_engine
         end
 
         StNodeWait: begin
+          // The walk level is settled here, so the node decode starts from registers
+          cur_pos_q     <= cur_pos;
+          cur_byte_q    <= cur_byte;
+          parent_byte_q <= parent_byte;
           if (rsp_read) begin
             state_q <= StInfo;
           end

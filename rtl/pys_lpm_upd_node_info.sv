@@ -4,6 +4,7 @@
 module pys_lpm_upd_node_info
   import pys_lpm_pkg::*;
   import pys_lpm_upd_pkg::*;
+  import pys_lpm_walk_pkg::count_ones;
 (
   // Clock and reset serve only the assertions, which synthesis leaves out
   // verilator lint_off UNUSEDSIGNAL
@@ -17,110 +18,152 @@ module pys_lpm_upd_node_info
   output node_facts_t            facts_o
 );
 
-  list_node_t         list;
-  bitmap_node_t       bitmap;
-  logic         [1:0] quarter;
+  localparam int unsigned Positions = 256;
+  localparam int unsigned NumCodes = 4;
+  localparam int unsigned Quarters = 4;
+  localparam int unsigned QuarterW = 2;
+  localparam int unsigned QuarterIndexW = 6;
+  localparam int unsigned QuarterSize = pys_lpm_walk_pkg::CountBits;
+  localparam int unsigned TreeLevels = 9;  // log2 of twice Positions
+
+  // Popcount of all positions from four balanced trees of a quarter each
+  function automatic logic [CountW-1:0] count_positions(input logic [Positions-1:0] bits);
+    logic [Quarters-1:0][CountW-1:0] part;
+    for (int q = 0; q < Quarters; q++) begin
+      part[q] = CountW'(count_ones(bits[q*QuarterSize+:QuarterSize]));
+    end
+    return (part[0] + part[1]) + (part[2] + part[3]);
+  endfunction
+
+  function automatic logic [CountW-1:0] count_quarter(input logic [QuarterSize-1:0] bits);
+    return CountW'(count_ones(bits));
+  endfunction
+
+  // Exactly one bit set, as a tree of any and many flags
+  function automatic logic exactly_one(input logic [2*Positions-1:0] bits);
+    logic any [2*Positions];
+    logic many[2*Positions];
+    for (int i = 0; i < 2 * Positions; i++) begin
+      any[i]  = bits[i];
+      many[i] = 1'b0;
+    end
+    for (int level = 0; level < TreeLevels; level++) begin
+      for (int i = 0; i < ((2 * Positions) >> (level + 1)); i++) begin
+        many[i] = many[2*i] || many[2*i+1] || (any[2*i] && any[2*i+1]);
+        any[i]  = any[2*i] || any[2*i+1];
+      end
+    end
+    return any[0] && !many[0];
+  endfunction
+
+  list_node_t                  list;
+  bitmap_node_t                bitmap;
+  logic         [QuarterW-1:0] quarter;
 
   assign list    = list_node_t'(node_i[$bits(list_node_t)-1:0]);
   assign bitmap  = bitmap_node_t'(node_i[$bits(bitmap_node_t)-1:0]);
-  assign quarter = index_i[7:6];
+  assign quarter = index_i[7-:QuarterW];
 
   // LIST NODE
-  logic                           list_present;
-  logic  [CountW-1:0]             list_rank;
-  logic  [CountW-1:0]             list_prefixes;
-  logic  [CountW-1:0]             list_used;
-  code_e                          list_code;
-  logic  [       3:0][CountW-1:0] list_count;
-  logic  [       3:0][CountW-1:0] list_below_index;
-  logic  [CountW-1:0]             list_in_quarter;
-  logic  [CountW-1:0]             list_below_quarter;
+  logic  [ListEntries-1:0]                  list_prefix;
+  logic  [ListEntries-1:0]                  list_child;
+  logic  [ListEntries-1:0]                  list_hit;
+  logic  [ListEntries-1:0]                  list_prefix_below;
+  logic  [ListEntries-1:0]                  list_leaf_in_quarter;
+  logic  [ListEntries-1:0]                  list_leaf_below_quarter;
+  logic  [   NumCodes-1:0][ListEntries-1:0] list_of_code;
+  logic  [   NumCodes-1:0][ListEntries-1:0] list_code_below;
+  logic                                     list_present;
+  code_e                                    list_code;
+  logic  [     CountW-1:0]                  list_rank;
+  logic  [     CountW-1:0]                  list_prefixes;
+  logic  [   NumCodes-1:0][     CountW-1:0] list_count;
+  logic  [   NumCodes-1:0][     CountW-1:0] list_below_index;
+  logic  [     CountW-1:0]                  list_in_quarter;
+  logic  [     CountW-1:0]                  list_below_quarter;
+  logic                                     list_full;
+  logic                                     list_single;
 
   always_comb begin
-    list_present       = 1'b0;
-    list_rank          = '0;
-    list_prefixes      = '0;
-    list_used          = '0;
-    list_code          = CODE_NONE;
-    list_count         = '0;
-    list_below_index   = '0;
-    list_in_quarter    = '0;
-    list_below_quarter = '0;
+    list_present = 1'b0;
+    list_code    = CODE_NONE;
     for (int k = 0; k < ListEntries; k++) begin
-      if (!list.entry[k].is_child && (list.entry[k].value != '0)) begin
-        list_prefixes = list_prefixes + 1'b1;
-        list_used     = list_used + 1'b1;
-        if (list.entry[k].value == pos_i) begin
-          list_present = 1'b1;
-        end
-        if (list.entry[k].value < pos_i) begin
-          list_rank = list_rank + 1'b1;
-        end
+      list_prefix[k] = !list.entry[k].is_child && (list.entry[k].value != '0);
+      list_child[k] = list.entry[k].is_child;
+      list_hit[k] = list_child[k] && (list.entry[k].value == index_i);
+      list_prefix_below[k] = list_prefix[k] && (list.entry[k].value < pos_i);
+      list_leaf_in_quarter[k] = list_child[k] && (list.entry[k].code == CODE_LEAF) &&
+                                (list.entry[k].value[7-:QuarterW] == quarter);
+      list_leaf_below_quarter[k] = list_child[k] && (list.entry[k].code == CODE_LEAF) &&
+                                   (list.entry[k].value[7-:QuarterW] < quarter);
+      for (int c = 0; c < NumCodes; c++) begin
+        list_of_code[c][k]    = list_child[k] && (list.entry[k].code == code_e'(c));
+        list_code_below[c][k] = list_of_code[c][k] && (list.entry[k].value < index_i);
       end
-      if (list.entry[k].is_child) begin
-        list_used                      = list_used + 1'b1;
-        list_count[list.entry[k].code] = list_count[list.entry[k].code] + 1'b1;
-        if (list.entry[k].value == index_i) begin
-          list_code = list.entry[k].code;
-        end
-        if (list.entry[k].value < index_i) begin
-          list_below_index[list.entry[k].code] = list_below_index[list.entry[k].code] + 1'b1;
-        end
-        if ((list.entry[k].code == CODE_LEAF) && (list.entry[k].value[7:6] == quarter)) begin
-          list_in_quarter = list_in_quarter + 1'b1;
-        end
-        if ((list.entry[k].code == CODE_LEAF) && (list.entry[k].value[7:6] < quarter)) begin
-          list_below_quarter = list_below_quarter + 1'b1;
-        end
-      end
+      list_present |= list_prefix[k] && (list.entry[k].value == pos_i);
+      // Child indices of a list are unique, so at most one entry hits
+      list_code = code_e'(list_code | (list_hit[k] ? list.entry[k].code : CODE_NONE));
     end
   end
+
+  assign list_rank          = count_quarter(QuarterSize'(list_prefix_below));
+  assign list_prefixes      = count_quarter(QuarterSize'(list_prefix));
+  assign list_in_quarter    = count_quarter(QuarterSize'(list_leaf_in_quarter));
+  assign list_below_quarter = count_quarter(QuarterSize'(list_leaf_below_quarter));
+
+  for (genvar c = 0; c < NumCodes; c++) begin : g_list_code
+    assign list_count[c]       = count_quarter(QuarterSize'(list_of_code[c]));
+    assign list_below_index[c] = count_quarter(QuarterSize'(list_code_below[c]));
+  end
+
+  assign list_full   = &(list_prefix | list_child);
+  assign list_single = exactly_one((2 * Positions)'(list_prefix | list_child));
 
   // BITMAP NODE
-  logic [CountW-1:0]             bitmap_rank;
-  logic [CountW-1:0]             bitmap_prefixes;
-  logic [CountW-1:0]             bitmap_children;
-  logic [       3:0][CountW-1:0] bitmap_in_quarter;
-  logic [       3:0][CountW-1:0] bitmap_below_index;
-  logic                          bitmap_has_leaf;
-  logic                          bitmap_has_internal;
+  logic  [  Positions-1:0]                  bitmap_prefix;
+  logic  [  Positions-1:0]                  bitmap_prefix_below;
+  logic  [  Positions-1:0]                  bitmap_child;
+  code_e [QuarterSize-1:0]                  quarter_code;
+  logic  [   NumCodes-1:0][QuarterSize-1:0] quarter_of_code;
+  logic  [   NumCodes-1:0][QuarterSize-1:0] quarter_code_below;
+  logic  [     CountW-1:0]                  bitmap_rank;
+  logic  [     CountW-1:0]                  bitmap_prefixes;
+  logic  [   NumCodes-1:0][     CountW-1:0] bitmap_in_quarter;
+  logic  [   NumCodes-1:0][     CountW-1:0] bitmap_below_index;
+  logic                                     bitmap_has_leaf;
+  logic                                     bitmap_has_internal;
+  logic                                     bitmap_single;
 
   always_comb begin
-    bitmap_rank         = '0;
-    bitmap_prefixes     = '0;
-    bitmap_children     = '0;
-    bitmap_in_quarter   = '0;
-    bitmap_below_index  = '0;
     bitmap_has_leaf     = 1'b0;
     bitmap_has_internal = 1'b0;
-    for (int p = 1; p < 256; p++) begin
-      bitmap_prefixes = bitmap_prefixes + CountW'(bitmap.int_bitmap[p]);
-      if (p < 32'(pos_i)) begin
-        bitmap_rank = bitmap_rank + CountW'(bitmap.int_bitmap[p]);
-      end
+    for (int p = 0; p < Positions; p++) begin
+      // Position 0 is unused by format
+      bitmap_prefix[p]       = (p != 0) && bitmap.int_bitmap[p];
+      bitmap_prefix_below[p] = bitmap_prefix[p] && (p < 32'(pos_i));
+      bitmap_child[p]        = bitmap.child_code[p] != CODE_NONE;
+      bitmap_has_leaf |= bitmap.child_code[p] == CODE_LEAF;
+      bitmap_has_internal |= (bitmap.child_code[p] == CODE_LIST) ||
+                             (bitmap.child_code[p] == CODE_BITMAP);
     end
-    for (int i = 0; i < 256; i++) begin
-      if (bitmap.child_code[i] != CODE_NONE) begin
-        bitmap_children = bitmap_children + 1'b1;
-      end
-      if (bitmap.child_code[i] == CODE_LEAF) begin
-        bitmap_has_leaf = 1'b1;
-      end
-      if ((bitmap.child_code[i] == CODE_LIST) || (bitmap.child_code[i] == CODE_BITMAP)) begin
-        bitmap_has_internal = 1'b1;
-      end
-    end
-    for (int j = 0; j < 64; j++) begin
-      bitmap_in_quarter[bitmap.child_code[{
-        quarter, 6'(j)
-      }]] = bitmap_in_quarter[bitmap.child_code[{quarter, 6'(j)}]] + 1'b1;
-      if (j < 32'(index_i[5:0])) begin
-        bitmap_below_index[bitmap.child_code[{
-          quarter, 6'(j)
-        }]] = bitmap_below_index[bitmap.child_code[{quarter, 6'(j)}]] + 1'b1;
+    for (int j = 0; j < QuarterSize; j++) begin
+      quarter_code[j] = bitmap.child_code[{quarter, QuarterIndexW'(j)}];
+      for (int c = 0; c < NumCodes; c++) begin
+        quarter_of_code[c][j]    = quarter_code[j] == code_e'(c);
+        quarter_code_below[c][j] = quarter_of_code[c][j] && (j < 32'(index_i[QuarterIndexW-1:0]));
       end
     end
   end
+
+  assign bitmap_rank     = count_positions(bitmap_prefix_below);
+  assign bitmap_prefixes = count_positions(bitmap_prefix);
+
+  for (genvar c = 0; c < NumCodes; c++) begin : g_bitmap_code
+    assign bitmap_in_quarter[c]  = count_quarter(quarter_of_code[c]);
+    assign bitmap_below_index[c] = count_quarter(quarter_code_below[c]);
+  end
+
+  assign bitmap_single = exactly_one({bitmap_prefix, bitmap_child});
 
   // SELECT BY KIND
   always_comb begin
@@ -140,30 +183,30 @@ module pys_lpm_upd_node_info
       facts_o.has_leaf                = bitmap_has_leaf;
       facts_o.has_internal            = bitmap_has_internal;
       facts_o.full                    = 1'b0;
-      facts_o.single                  = (bitmap_prefixes + bitmap_children) == CountW'(1);
+      facts_o.single                  = bitmap_single;
       facts_o.leaf_stage              = bitmap.leaf_stage;
       facts_o.int_stage               = bitmap.int_stage;
       facts_o.result_base             = bitmap.result_base;
     end else begin
-      facts_o.present = list_present;
-      facts_o.prefix_rank = list_rank;
-      facts_o.prefix_count = list_prefixes;
-      facts_o.code = list_code;
-      facts_o.group_count = list_count;
-      facts_o.group_rank = list_below_index;
-      facts_o.leaf_quarter_count = list_in_quarter;
-      facts_o.leaf_quarter_below = list_below_quarter;
-      facts_o.group_base[CODE_NONE] = '0;
-      facts_o.group_base[CODE_LEAF] = list.leaf_base;
-      facts_o.group_base[CODE_LIST] = UnitAddrW'({list.list_base, 2'b00});
+      facts_o.present                 = list_present;
+      facts_o.prefix_rank             = list_rank;
+      facts_o.prefix_count            = list_prefixes;
+      facts_o.code                    = list_code;
+      facts_o.group_count             = list_count;
+      facts_o.group_rank              = list_below_index;
+      facts_o.leaf_quarter_count      = list_in_quarter;
+      facts_o.leaf_quarter_below      = list_below_quarter;
+      facts_o.group_base[CODE_NONE]   = '0;
+      facts_o.group_base[CODE_LEAF]   = list.leaf_base;
+      facts_o.group_base[CODE_LIST]   = UnitAddrW'({list.list_base, 2'b00});
       facts_o.group_base[CODE_BITMAP] = UnitAddrW'({list.bitmap_base, 4'b0000});
-      facts_o.has_leaf = list_count[CODE_LEAF] != '0;
-      facts_o.has_internal = (list_count[CODE_LIST] != '0) || (list_count[CODE_BITMAP] != '0);
-      facts_o.full = list_used == CountW'(ListEntries);
-      facts_o.single = list_used == CountW'(1);
-      facts_o.leaf_stage = list.leaf_stage;
-      facts_o.int_stage = list.int_stage;
-      facts_o.result_base = list.result_base;
+      facts_o.has_leaf                = |list_of_code[CODE_LEAF];
+      facts_o.has_internal            = |{list_of_code[CODE_LIST], list_of_code[CODE_BITMAP]};
+      facts_o.full                    = list_full;
+      facts_o.single                  = list_single;
+      facts_o.leaf_stage              = list.leaf_stage;
+      facts_o.int_stage               = list.int_stage;
+      facts_o.result_base             = list.result_base;
     end
   end
 
@@ -171,7 +214,8 @@ module pys_lpm_upd_node_info
   logic unused_spare;
   assign unused_spare = ^{list.spare, bitmap.spare};
 
-  `PYS_ASSERT(list_count_bound_a, !bitmap_i |-> (list_used <= CountW'(ListEntries)), clk_i, rst_ni)
+  `PYS_ASSERT(list_count_bound_a, !bitmap_i |-> (list_prefixes <= CountW'(ListEntries)), clk_i,
+              rst_ni)
   `PYS_ASSERT(position_nonzero_a, pos_i != '0, clk_i, rst_ni)
 
 endmodule
