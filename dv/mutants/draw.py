@@ -100,19 +100,26 @@ def main():
     parser.add_argument("--table", default="dv/mutants/mutants.tsv")
     parser.add_argument("--seed", required=True)
     parser.add_argument("--count", type=int, default=30)
+    parser.add_argument("--units", help="draw only from these units, comma separated")
+    parser.add_argument("--kind", choices=("control", "data"), help="draw only lines of this kind")
     args = parser.parse_args()
 
     table = pathlib.Path(args.table)
     existing = table.read_text().splitlines() if table.exists() else ["id\tunit\tfile\tline\tkind\told\tnew\ttest"]
     taken = {(r.split("\t")[2], r.split("\t")[3]) for r in existing[1:]}
-    next_id = len(existing)
+    next_id = 1 + max((int(r.split("\t")[0][1:]) for r in existing[1:]), default=0)
 
     pool = [r for r in candidates(pathlib.Path(args.rtl)) if (r[1], str(r[2])) not in taken]
+    if args.units:
+        pool = [r for r in pool if r[0] in args.units.split(",")]
+    if args.kind:
+        pool = [r for r in pool if r[3] == args.kind]
 
     # Every unit gets a share in proportion to its candidate lines, at least two,
     # split evenly between control and data lines
     sizes = {unit: sum(1 for r in pool if r[0] == unit) for unit in UNITS}
-    shares = {unit: max(2, round(args.count * size / len(pool))) for unit, size in sizes.items() if size}
+    floor = 2 if args.count >= 2 * len([s for s in sizes.values() if s]) else 0
+    shares = {unit: max(floor, round(args.count * size / len(pool))) for unit, size in sizes.items() if size}
     while sum(shares.values()) > args.count:
         shares[max(shares, key=shares.get)] -= 1
     while sum(shares.values()) < args.count:
@@ -124,6 +131,8 @@ def main():
         extra_to_control ^= bool(share % 2)
         for kind in ("control", "data"):
             want = control if kind == "control" else share - control
+            if args.kind:
+                want = share if kind == args.kind else 0
             lines = [r for r in pool if r[0] == unit and r[3] == kind]
             picked += shuffled(lines, f"{args.seed}:{unit}:{kind}")[:want]
 
