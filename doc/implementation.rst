@@ -325,6 +325,8 @@ The update engine fails by 5.9 ns. Its node decode (``pys_lpm_upd_node_info``, t
 - Register ``cur_pos`` and ``cur_byte`` with the walk state, so the position no longer waits for the subtract and shift of ``prefix_pos``.
 - If the decode still does not fit, register the masks and count in the next cycle. The engine reads a node in a handful of cycles against a budget of about 400 cycles per update, so one more cycle per node costs little.
 
+The first two steps were taken, and the engine alone, synthesized from the same configuration with ``make -C syn BUILD=<dir> DESIGN_NAME=pys_lpm_upd_engine synth``, went from -5,603 ps to +167 ps of worst slack at the slow corner. Its worst path is now the list-to-bitmap conversion, 47 gates from ``node_q`` to ``conv_q``. The engine still takes the same cycles per command. The full design has not been synthesized again since, so the tables above still show the engine as it was.
+
 The result memory fails by 2.0 ns at the address and write-enable pins of its 192 macros and at its row-select registers. The logic ahead of the net is 1,334 ps deep, running from the copier through the update bus arbiter into the lane address multiplexer, and the last gate then drives all 192 macro address pins (960 fF) with no buffer, which costs 3.1 ns. Buffering after placement will remove most of that, but the remaining 1.1 ns for a buffer tree across 0.64 mm\ :sup:`2` of macros is tight. We propose a register on the update side of the result memory (address, write data and lane enables) so that the macros are driven from a flop. The update port then performs a request one cycle after it is taken, and its answer moves one cycle later. The same applies with more margin to the root table, whose 8,192-way valid-flop read passes with 410 ps behind the same arbiter path.
 
 

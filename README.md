@@ -70,7 +70,8 @@ Each figure names the make target that measured it.
 | Lookup latency, IPv4 and IPv6 | `make test` (`measure_latency`) | 46 cycles, minimum and maximum | identical, at most 48 |
 | Update rate, 2,000 updates, lookups in 72 percent of cycles | `make test` (`measure_updates`) | 136.8 cycles per update, 2.92 million per second | at least 1 million per second |
 | Update engine alone, root table and result memory busy 74.4 percent | `make test` (engine unit test, `cost`) | 53.8 cycles per command on average, 98 at worst | |
-| Worst setup slack at the slow corner, before placement | `make synth` | -5,856 ps (update engine), -1,979 ps (result memory) | 0 ps or more |
+| Worst setup slack at the slow corner, before placement, full design | `make synth` | -5,856 ps (update engine), -1,979 ps (result memory) | 0 ps or more |
+| Same, update engine alone after its decode was rebuilt | `make -C syn synth DESIGN_NAME=pys_lpm_upd_engine` | +167 ps | 0 ps or more |
 | Standard cells and macros | `make synth` | 624,707 cells, 75,898 um2, 856 macros | |
 
 The update-rate run loads a random table of its own, not the BGP-like table of the requirement, so it is not yet the requirement's measurement. The density, capacity and placed-and-routed figures have not been measured.
@@ -80,7 +81,7 @@ The update-rate run loads a random table of its own, not the BGP-like table of t
 Each line is a missing feature, a missed or unmeasured target, a failing test or a weakness found by a probe or by reasoning.
 
 - The register block is a stub: every APB4 access completes with PSLVERR and `irq_o` stays low. Status, counters and error reporting are not reachable by software yet.
-- Synthesis at 400 MHz fails setup at the slow corner before placement: -5,856 ps in the update engine's node decode (running sums in `pys_lpm_upd_node_info`) and -1,979 ps from the update bus into the 192 result memory macros. Measured once by `make synth`.
+- Synthesis of the full design at 400 MHz fails setup at the slow corner before placement by -1,979 ps from the update bus into the 192 result memory macros, where one gate drives every macro address pin. A register on the update side of the result memory is proposed and not built. The full design was synthesized once, before the update engine's decode was rebuilt, when the engine also failed by -5,856 ps. The engine alone now passes with +167 ps.
 - The density target (16 bytes per prefix on a 16K BGP-like IPv4 table) is not measured, and no BGP-like table generator exists yet.
 - The update-rate target is not measured under its own conditions (a loaded BGP-like table at 297.6 Mpps).
 - Capacity runs (256K IPv4, the IPv6 profiles, 64K IPv6 /128 routes) are not built. The fill test held 18,885 IPv6 /48 pairs before no-memory, with banks 10 to 19 empty, because a copied array stays in its bank even when that bank is full and other legal banks are free.
