@@ -46,7 +46,7 @@ Paysandu-LPM is a longest-prefix-match route lookup block for IPv4 and IPv6 unic
 The test command is:
 
 ```
-make lint elab test formal
+make lint elab test formal mutants
 ```
 
 | Target | What it runs |
@@ -55,6 +55,7 @@ make lint elab test formal
 | `make elab` | Yosys reads the whole design and checks for latches, loops, undriven and multiply driven nets |
 | `make test` | unit testbenches, then the top-level tests of `dv/tests/test_list.txt` |
 | `make formal` | SymbiYosys proofs of the FIFO, bus arbiter, reclamation queue, command intake and memory ports |
+| `make mutants` | the 30 drawn one-line RTL faults of `dv/mutants/mutants.tsv`, each applied to a copy and run against its unit test; listed survivors are in `dv/mutants/known_survivors.txt` |
 | `make model` | Murphi models with rumur (outside CI, needs the Debian package `rumur`) |
 | `make synth` | ASAP7 synthesis and timing through the OpenROAD flow (outside CI, needs `FLOW_HOME`) |
 
@@ -93,6 +94,7 @@ Each line is a missing feature, a missed or unmeasured target, a failing test or
 - An allocation can be refused while the tail of an earlier allocation is still on its way back to the free lists. The engine retries once after the allocator is idle, so only a second such refusal in the retry would complete a command with a false no-memory.
 - Blocks unlinked by a commit reached the free lists only about 5,600 cycles after the commit in the `publication_freed_block` test, and the allocator once held 33,191 bank units while it returned the tail of a split block. The allocator does its background work one step at a time, so a command that needs that memory waits. The minimum hold of one pipeline latency is met.
 - `pys_lpm_alloc_buddy.sv` holds about 940 lines of logic, above the house limit of about 600.
+- Five drawn mutants survive their unit tests (`dv/mutants/known_survivors.txt`): four reset or default values that no test can observe and whose equivalence is not yet proved, and one in the allocator's testbench backdoor that the draw should have skipped.
 - The reclamation queue proof is bounded to depth 64.
 - Line and branch coverage is not collected.
 - Placement and routing (`make pnr`) and the gate-level simulation of the netlist are not run.
