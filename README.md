@@ -39,6 +39,7 @@ Paysandu-LPM is a longest-prefix-match route lookup block for IPv4 and IPv6 unic
 - `doc/interface.rst`: ports, formats, statuses, timing, ordering and reset as seen at the boundary.
 - `doc/specification.rst`: trie geometry, node formats, memory arithmetic, placement and unit interfaces, with a section per unit (`doc/lookup_pipeline.rst`, `doc/memories.rst`, `doc/allocator.rst`, `doc/update_engine.rst`, `doc/command_path.rst`).
 - `doc/publication_model.rst`: the Murphi models of update publication.
+- `doc/formal.rst`: the SymbiYosys proofs and their matching assertions.
 - `doc/design_review.rst`, `doc/verification_plan.rst`, `doc/implementation.rst`.
 
 ## Building and testing
@@ -59,7 +60,7 @@ make lint elab test formal mutants
 | `make model` | Murphi models with rumur (outside CI, needs the Debian package `rumur`) |
 | `make synth` | ASAP7 synthesis and timing through the OpenROAD flow (outside CI, needs `FLOW_HOME`) |
 
-Verilator 5.052, slang, Yosys with `read_slang` and g++ are needed. `.ci/run` checks for them and runs the test command.
+Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys, g++ and Python 3 are needed. `.ci/run` checks for them and runs the test command.
 
 ## Measured results
 
