@@ -97,5 +97,6 @@ Each line is a missing feature, a missed or unmeasured target, a failing test or
 - `pys_lpm_alloc_buddy.sv` holds about 940 lines of logic, above the house limit of about 600.
 - Five drawn mutants survive their unit tests (`dv/mutants/known_survivors.txt`): four reset or default values that no test can observe and whose equivalence is not yet proved, and one in the allocator's testbench backdoor that the draw should have skipped.
 - The reclamation queue proof is bounded to depth 64.
+- The unit testbenches still take numbered seeds. Only the top-level tests use named seeds.
 - Line and branch coverage is not collected.
 - Placement and routing (`make pnr`) and the gate-level simulation of the netlist are not run.
