@@ -70,7 +70,7 @@ Each figure names the make target that measured it.
 | --- | --- | --- | --- |
 | Lookups accepted | `make test` (`measure_latency`) | 20,000 lookups in 20,000 cycles | one per cycle |
 | Lookup latency, IPv4 and IPv6 | `make test` (`measure_latency`) | 46 cycles, minimum and maximum | identical, at most 48 |
-| Update rate, 2,000 updates, lookups in 72 percent of cycles | `make test` (`measure_updates`) | 136.8 cycles per update, 2.92 million per second | at least 1 million per second |
+| Update rate, 2,000 updates, lookups in about 72 percent of cycles | `make test` (`measure_updates`) | 137.0 cycles per update, 2.92 million per second | at least 1 million per second |
 | Update engine alone, root table and result memory busy 74.4 percent | `make test` (engine unit test, `cost`) | 53.8 cycles per command on average, 98 at worst | |
 | Worst setup slack at the slow corner, before placement, full design | `make synth` | -5,856 ps (update engine), -1,979 ps (result memory) | 0 ps or more |
 | Same, update engine alone after its decode was rebuilt | `make -C syn synth DESIGN_NAME=pys_lpm_upd_engine` | +167 ps | 0 ps or more |
