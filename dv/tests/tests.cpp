@@ -8,192 +8,11 @@
 
 #include "audit_selftest.h"
 #include "model_selftest.h"
+#include "test_util.h"
 
 namespace pys {
 
 namespace {
-
-// HELPERS
-u128 address(Harness& harness, uint32_t family, const std::string& text) {
-  u128 value = 0;
-  if (!parse_key(text, family, value)) harness.fatal("cannot parse address " + text);
-  return value;
-}
-
-void start(Harness& harness) {
-  harness.reset(8);
-  if (!harness.wait_command_ready()) harness.fatal("command port never became ready after reset");
-}
-
-void drain(Harness& harness) {
-  if (!harness.drain()) harness.fatal("commands or lookups did not drain");
-}
-
-// Lets the reclamation queue empty, then checks memory ownership and accounting
-void settle(Harness& harness, const std::string& when) {
-  drain(harness);
-  harness.run(4 * kLatency);
-  harness.wait_allocator_quiet(50000);
-  harness.audit(true, when);
-}
-
-u128 random_bits(std::mt19937_64& rng) { return (static_cast<u128>(rng()) << 64) | rng(); }
-
-// Lookups at the prefix, at its last address, inside it and just outside it
-void probe(Harness& harness, uint32_t family, uint32_t vrf, u128 prefix, uint32_t length) {
-  u128 mask = prefix_mask(length);
-  u128 inside = family == kIpv4 ? prefix_mask(32) : ~u128(0);
-  harness.lookup(family, vrf, prefix);
-  harness.lookup(family, vrf, (prefix | ~mask) & inside);
-  harness.lookup(family, vrf, (prefix | (random_bits(harness.rng) & ~mask)) & inside);
-  if (length > 0) harness.lookup(family, vrf, prefix ^ (static_cast<u128>(1) << (128 - length)));
-}
-
-// A test fails when an event it exists to reach never happened
-void cover(Harness& harness, bool reached, const std::string& what) {
-  if (!reached) harness.error("not reached: " + what);
-}
-
-void cover_statuses(Harness& harness, std::initializer_list<uint32_t> statuses) {
-  for (uint32_t status : statuses)
-    cover(harness, harness.stats.status_count[status] > 0, std::string("a completion with status ") + cpl_status_name(status));
-}
-
-void cover_results(Harness& harness, std::initializer_list<uint32_t> statuses) {
-  for (uint32_t status : statuses)
-    cover(harness, harness.stats.result_count[status] > 0, std::string("a lookup result ") + lookup_status_name(status));
-}
-
-void flush_lookups(Harness& harness) {
-  harness.run_until([&harness] { return harness.lookups_idle(); }, 100000, "directed lookups");
-}
-
-// Route tables in text: "route FAMILY VRF PREFIX/LENGTH NEXT_HOP", "delete FAMILY VRF PREFIX/LENGTH",
-// "lookup FAMILY VRF ADDRESS"
-void run_case(Harness& harness, const TestContext& context, const std::string& file) {
-  std::string path = context.cases + "/" + file;
-  std::ifstream input(path);
-  if (context.cases.empty() || !input) harness.fatal("cannot open case file " + file);
-
-  std::string line;
-  int number = 0;
-  bool lookups_pending = false;
-  while (std::getline(input, line)) {
-    ++number;
-    if (line.empty() || line[0] == '#') continue;
-    std::istringstream fields(line);
-    std::string verb, family_text, target;
-    uint32_t vrf = 0, next_hop = 0;
-    fields >> verb >> family_text >> vrf >> target;
-    if (verb == "route") fields >> next_hop;
-    uint32_t family = family_text == "ipv6" ? kIpv6 : kIpv4;
-    std::string rest;
-    bool bad = fields.fail() || (fields >> rest) || (family_text != "ipv4" && family_text != "ipv6") || vrf > 4095;
-    if (bad) harness.fatal(file + " line " + std::to_string(number) + " not understood: " + line);
-
-    if (verb == "lookup") {
-      harness.lookup(family, vrf, address(harness, family, target));
-      lookups_pending = true;
-      continue;
-    }
-    size_t slash = target.find('/');
-    if (slash == std::string::npos || (verb != "route" && verb != "delete"))
-      harness.fatal(file + " line " + std::to_string(number) + " not understood: " + line);
-    u128 prefix = address(harness, family, target.substr(0, slash));
-    uint32_t length = std::stoul(target.substr(slash + 1));
-    if (lookups_pending) flush_lookups(harness);
-    lookups_pending = false;
-    if (verb == "route")
-      harness.insert(family, vrf, prefix, length, next_hop);
-    else
-      harness.remove(family, vrf, prefix, length);
-    drain(harness);
-  }
-  flush_lookups(harness);
-}
-
-// Random lookups near known prefixes, in their tables and in others
-struct KeyPool {
-  std::vector<Route> prefixes;
-  std::vector<std::pair<uint32_t, uint32_t>> tables;
-
-  void add(uint32_t family, uint32_t vrf, u128 prefix, uint32_t length) {
-    prefixes.push_back({family, vrf, prefix, length, 0});
-    auto table = std::make_pair(family, vrf);
-    if (std::find(tables.begin(), tables.end(), table) == tables.end()) tables.push_back(table);
-  }
-
-  LookupKey pick(std::mt19937_64& rng) const {
-    LookupKey key;
-    if (prefixes.empty() || rng() % 16 == 0) {
-      key.family = rng() & 1;
-      key.vrf = tables.empty() || rng() % 2 ? rng() & 0xfff : tables[rng() % tables.size()].second;
-      key.address = random_bits(rng);
-    } else {
-      const Route& route = prefixes[rng() % prefixes.size()];
-      key.family = route.family;
-      key.vrf = route.vrf;
-      u128 host = random_bits(rng);
-      uint32_t choice = rng() % 8;
-      if (choice == 0) host = 0;
-      if (choice == 1) host = ~u128(0);
-      key.address = (route.prefix & prefix_mask(route.length)) | (host & ~prefix_mask(route.length));
-      if (choice == 2 && route.length > 0) key.address ^= static_cast<u128>(1) << (128 - route.length);
-      if (rng() % 32 == 0) key.vrf = (key.vrf + 1) & 0xfff;
-    }
-    if (key.family == kIpv4) key.address &= prefix_mask(32);
-    return key;
-  }
-};
-
-// Clustered prefixes, so that lists, bitmaps and chains appear
-struct PrefixMaker {
-  std::vector<u128> bases[2];
-
-  explicit PrefixMaker(std::mt19937_64& rng) {
-    for (uint32_t family = 0; family < 2; ++family)
-      for (int i = 0; i < 6; ++i) bases[family].push_back(random_bits(rng) & prefix_mask(family ? 128 : 32));
-  }
-
-  uint32_t length(std::mt19937_64& rng, uint32_t family) const {
-    static const uint32_t v4[] = {8, 12, 15, 16, 17, 20, 22, 23, 24, 24, 24, 25, 26, 28, 31, 32, 32};
-    static const uint32_t v6[] = {16, 24, 32, 40, 47, 48, 48, 56, 63, 64, 64, 72, 96, 120, 127, 128, 128};
-    if (rng() % 8 == 0) return static_cast<uint32_t>(1 + rng() % family_width(family));
-    return family == kIpv4 ? v4[rng() % 17] : v6[rng() % 17];
-  }
-
-  // Prefixes in the region of one of two fixed nodes, which fill until they turn into bitmap nodes
-  void dense(std::mt19937_64& rng, uint32_t family, u128& prefix, uint32_t& length) const {
-    uint32_t which = rng() & 1;
-    uint32_t level = family == kIpv4 ? 1 + which : 1 + 2 * which;
-    uint32_t depth = 8 * level + 1;
-    uint32_t extra = static_cast<uint32_t>(rng() % 10);
-    length = extra < 8 ? depth + extra : depth + 8 + static_cast<uint32_t>(rng() % 8);
-    prefix = ((bases[family][which] & prefix_mask(depth)) | (random_bits(rng) & ~prefix_mask(depth))) &
-             prefix_mask(length) & prefix_mask(family_width(family));
-  }
-
-  u128 prefix(std::mt19937_64& rng, uint32_t family, uint32_t length) const {
-    u128 base = bases[family][rng() % bases[family].size()];
-    uint32_t shared = static_cast<uint32_t>(rng() % (family_width(family) + 1));
-    u128 value = (base & prefix_mask(shared)) | (random_bits(rng) & ~prefix_mask(shared));
-    return value & prefix_mask(length) & prefix_mask(family_width(family));
-  }
-};
-
-// IPv6 pair that differs only in the last bits, so the second insert builds a chain of lists down to level 15
-u128 chain_base(uint32_t index) { return static_cast<u128>(index & 511) << 119 | static_cast<u128>(0xabcd) << 64; }
-
-void add_chain(Harness& harness, uint32_t vrf, uint32_t index, uint32_t next_hop) {
-  harness.insert(kIpv6, vrf, chain_base(index) | 1, 128, next_hop);
-  harness.insert(kIpv6, vrf, chain_base(index) | 2, 128, next_hop + 1);
-}
-
-// Internal nodes land in early banks, which pushes the emptiest bank, and so leaves, late
-void prefill_early_banks(Harness& harness, uint32_t vrf) {
-  for (uint32_t index = 0; index < 6; ++index) add_chain(harness, vrf, index, 500 + 2 * index);
-  drain(harness);
-}
 
 // TESTS
 void test_walkthrough(Harness& harness, TestContext& context) {
@@ -1192,11 +1011,22 @@ const TestEntry kTests[] = {
     {"publication_lookup_order", true, test_publication_lookup_order, nullptr},
 };
 
+std::vector<const TestEntry*>& registry() {
+  static std::vector<const TestEntry*> entries;
+  return entries;
+}
+
 }  // namespace
+
+void register_tests(const TestEntry* entries, size_t count) {
+  for (size_t index = 0; index < count; ++index) registry().push_back(&entries[index]);
+}
 
 const TestEntry* find_test(const std::string& name) {
   for (const TestEntry& test : kTests)
     if (name == test.name) return &test;
+  for (const TestEntry* test : registry())
+    if (name == test->name) return test;
   return nullptr;
 }
 

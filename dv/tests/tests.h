@@ -1,5 +1,6 @@
 #pragma once
 
+#include <cstddef>
 #include <cstdint>
 #include <string>
 
@@ -22,5 +23,15 @@ struct TestEntry {
 };
 
 const TestEntry* find_test(const std::string& name);
+
+// Test files other than tests.cpp add their tables with a static TestRegistration
+void register_tests(const TestEntry* entries, size_t count);
+
+struct TestRegistration {
+  template <size_t N>
+  explicit TestRegistration(const TestEntry (&entries)[N]) {
+    register_tests(entries, N);
+  }
+};
 
 }  // namespace pys
