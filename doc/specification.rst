@@ -29,11 +29,11 @@ Memory is counted in 64-bit units. A bank row holds 16 units and unit address a 
    * - Bitmap
      - 16
      - ``bitmap_node_t``
-     - nodes with more than 16 entries
+     - nodes with 17 entries or more, and nodes that fell to 13 to 16 entries by deletes
    * - List
      - 4
      - ``list_node_t``
-     - nodes with up to 16 entries
+     - nodes with 2 to 16 entries, or one list or bitmap child
    * - IPv4 leaf
      - 1
      - ``leaf4_t``
@@ -42,6 +42,8 @@ Memory is counted in 64-bit units. A bank row holds 16 units and unit address a 
      - 4
      - ``leaf6_t``
      - one IPv6 prefix below a branch
+
+The entries of a node are its prefixes and children together. A list grows into a bitmap node when an insert would give it a 17th entry, and a bitmap node is rebuilt as a list when a delete leaves it 12 entries or fewer. A node left with a single prefix or leaf child collapses into a leaf, together with the single-entry nodes above it. The update engine section gives the cases and the memory bound that the gap between the two thresholds allows.
 
 A node pointer (``node_ptr_t``, 22 bits) holds a child code in [21:20], a stage in [19:15] and a unit address in [14:0]. The child codes are 0 none, 1 leaf, 2 list and 3 bitmap.
 
@@ -188,10 +190,11 @@ A node must sit in a later stage than its parent. A node at level L that can sti
 
 - A node's first leaf array goes to the emptiest bank after the node's own stage.
 - A node's first list or bitmap array goes to the earliest legal bank that has at least 4,096 free units, or to the emptiest legal bank if none has.
-- A copied array stays in its bank. While a node has children of a group, that group keeps its stage.
+- A copied array stays in its bank while that bank has room for it. While a node has children of a group, every array of that group shares one stage.
+- When the copy of an array is refused in its bank, the whole group moves. A leaf group may move to any bank after the node. An internal group may move only to a bank after the node and before its old bank, because the nodes in it have children placed after the old bank. The other arrays of the group are copied unchanged, and the commit writes the node's new stage and bases.
 - A standalone leaf under a root pointer goes to the emptiest bank, and a standalone level-0 node to the earliest bank with at least 4,096 free units.
 
-Placing internal nodes early keeps deep levels free for the nodes below them, so one small early table cannot push a large later one into the last few banks.
+Placing internal nodes early keeps deep levels free for the nodes below them, so one small early table cannot push a large later one into the last few banks. An internal group whose bank fills and that already sits in the bank after its node cannot move, and its inserts then get no-memory while later banks may be free.
 
 Unit interfaces
 ---------------

@@ -184,6 +184,14 @@ A node has room when it is a bitmap node or a list with fewer than 16 entries.
      - The child on the path is removed from the deepest node above it that keeps other entries. When every node on the path empties, the root pointer is set to none.
      - That node, or root entry
      - deleted
+   * - Node keeps one prefix or one leaf child
+     - The node and the single-entry nodes above it become one leaf (collapse, below)
+     - Deepest node above with more than one entry, or root entry
+     - deleted
+   * - Bitmap node keeps 12 entries or fewer
+     - The node is rebuilt as a list (shrink, below)
+     - Parent, or root entry at level 0
+     - deleted
    * - Prefix absent
      - Nothing
      - None
@@ -204,6 +212,63 @@ Split of a leaf
 ~~~~~~~~~~~~~~~
 
 Let Q be the stored leaf and P the new prefix, and let m be the smallest of the two lengths and the index of the first bit in which they differ. The chain runs from the level below the node (level 0 under a root pointer) to the split level ``max(start, (m-1) >> 3)``. Every node above the split level holds one list child at the shared key byte. At the split level each of Q and P is an internal prefix when its length is at most 8l+8 and a leaf child at its key byte otherwise. The two never collide there. Internal prefixes get a result array of one or two entries in position order, and leaf children a leaf array of one or two leaves in index order. Both arrays are written by one bus write each, because an allocation of two entries or of up to eight units never straddles a row.
+
+Shrink on delete
+----------------
+
+Deletes undo what inserts built, so that a table reached through any mix of inserts and deletes has the node kinds of the same table loaded fresh. The entries of a node are its prefixes and its children together.
+
+.. list-table:: Node kind thresholds
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Event
+     - Result
+   * - Insert into a list holding 16 entries
+     - The list becomes a bitmap node (conversion, above)
+   * - Delete leaves a node with one entry, a prefix or a leaf child
+     - Collapse into a leaf
+   * - Delete leaves a bitmap node with 2 to 12 entries, or with one list or bitmap child
+     - The bitmap node becomes a list
+   * - Delete leaves a bitmap node with 13 to 16 entries
+     - It stays a bitmap node
+
+The gap between 17 (grow) and 12 (shrink) means a route inserted and deleted again at the boundary never rebuilds a node. A bitmap node is rebuilt as a list only after five deletes from it.
+
+Collapse into a leaf
+~~~~~~~~~~~~~~~~~~~~
+
+Let N be the node that lost the entry and R its one remaining route. Every route that a node can hold fits a leaf of its family, so R always collapses. Let A be the deepest node above N that holds more than one entry, found from the single-entry flags of the path buffer as in the emptied case. The nodes from A's child on the key's path down to N each hold exactly one entry, which is the next node of that chain. They are all replaced by one leaf holding R.
+
+- R is an internal prefix of N: the leaf holds the prefix bits taken from the command's key, R's length and its next hop, which the engine reads from N's result array.
+- R is a leaf child of N: the engine reads that leaf and copies it unchanged.
+- Under A, the leaf is inserted in A's leaf array for the key byte of A's level, and the top of the chain leaves A's list or bitmap array. The child code of A at that index changes to leaf. A's leaf array is placed like any other (first leaf array of A, or A's leaf stage). Anchor A.
+- When no such A exists, the root pointer is set to a standalone leaf holding R, placed like any standalone leaf. Anchor the root entry.
+
+After the commit the engine frees every node of the chain, N's result array or leaf array, and A's old arrays, deferred. The extra read costs one bus access on the command.
+
+Bitmap node back to a list
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The list L takes the bitmap node's remaining prefixes and children, its result base after the delete and its two child stages. Each per-code child array of L is the concatenation, in index order, of that code's quarter arrays of the bitmap node, without the deleted child. It is built in one new block per code in the stage of its group by one copy per quarter with no edit, and one copy with a removal for the quarter that lost the child. The result array is the one the plain delete would build.
+
+L replaces the bitmap node in the parent's arrays: L is inserted in the parent's list array and the bitmap node leaves the parent's bitmap array, both copied in the parent's internal stage, with the parent as anchor. At level 0 L is a standalone block placed with ``PLACE_EARLY`` in stages 0 to the level-0 limit and before its child stages, and the root entry is the anchor. After the commit the engine frees the bitmap node, its quarter arrays, the old result array and the parent's old arrays, deferred.
+
+Memory for a shrink
+~~~~~~~~~~~~~~~~~~~
+
+A collapse or a shrink is part of its delete: one command, one commit, fenced and spaced like any other. Its blocks are requested with ``reserve_ok`` clear, so a shrink never uses the reserve. When any of them is refused, the engine frees what it took for the command (not deferred), walks the command again from the root entry with shrinks turned off, and performs the plain delete, which follows the normal allocation and retry rules. A shrink is therefore never the reason for a no-memory status. A node left unshrunk in this way is shrunk by the next delete that reaches it under the thresholds above.
+
+Churned tables
+~~~~~~~~~~~~~~
+
+Take a table reached through any sequence of commands in which no shrink was left out for lack of memory, and the same routes loaded fresh by inserts alone. The two tables have the same nodes, leaves and result entries (counted in pairs). The only difference allowed is a node holding 13 to 16 entries that is a bitmap node in the churned table and a list in the fresh one. With H such nodes in the churned table:
+
+- leaves and result pairs are equal;
+- bitmap nodes are H more and list nodes H fewer;
+- node memory is 12 H units (96 H bytes) more.
+
+A fresh load is not affected by the gap, because it only grows nodes.
 
 Placement
 ---------
@@ -240,7 +305,19 @@ Placement
      - result memory
      - none
 
-The limit of level l is 16 + l for IPv4 and l + 4 for IPv6, capped at 19. A leaf array and the list and bitmap arrays of a node use two stages, kept while the group has children. Deletes set ``reserve_ok`` in their requests.
+The limit of level l is 16 + l for IPv4 and l + 4 for IPv6, capped at 19. A leaf array and the list and bitmap arrays of a node use two stages, kept while the group has children. Deletes set ``reserve_ok`` in their requests, except for the blocks of a collapse or a shrink.
+
+Moving a copied array
+~~~~~~~~~~~~~~~~~~~~~
+
+The arrays of a node form two groups that each share one stage: the leaf group (the leaf array of a list node, or the four quarter leaf arrays of a bitmap node) and the internal group (the list and bitmap arrays, or their quarter arrays). A copy of an array of an existing group first asks for the group's stage exactly. When that is refused, the whole group moves to another bank:
+
+- a leaf group may move to any bank from the node's stage + 1 to 19, chosen with ``PLACE_EMPTY``;
+- an internal group may move only to a bank from the node's stage + 1 to the group's old stage - 1, chosen with ``PLACE_EARLY``. The nodes of the group have children of their own in later stages, and those must stay after their parents.
+
+The edited array is placed first, by that ranged request. Every other array of the group is then copied unchanged into a block of the same size, requested exactly in the new stage. The anchor's commit writes the new stage and every new base in one write, and the old arrays of the group are freed after the commit, deferred. If the ranged request or any of the other requests is refused, the engine frees everything it took for the command and follows the no-memory rule below. An internal group that already sits in the stage after its node cannot move.
+
+A move to a later bank for an internal group would need the stages of every grandchild, which the engine does not read, so it is not made.
 
 Publication rules
 -----------------
@@ -285,6 +362,22 @@ No memory
 
 Allocation happens before the first build write, so nothing has been written when an allocation fails. The engine then frees every block it took for the command, with ``deferred`` clear, waits for ``alloc_idle_i`` and walks the command once more from the root entry. If an allocation fails again, it frees what it took and completes with no-memory at the current version. The table is unchanged in both cases.
 
+Restoring the reserve
+---------------------
+
+A delete that removes an element from the middle of an array in a full memory gets its new array from the reserve, and the old, larger array is then freed elsewhere. Without a repair, the next large delete would find no block of the reserve's size. The allocator therefore marks every block that it could grant only because ``reserve_ok`` was set (``from_reserve`` in ``alloc_rsp_t``). A delete takes at most one such block, because only its array removal uses the reserve.
+
+When the block of a delete came from the reserve, the engine puts the array back after the commit:
+
+#. The old array that the copy replaced is kept, not freed. The other frees of the command go out as usual.
+#. The engine waits until the commit spacing has run out, so no lookup still reads the old array.
+#. It copies the new array from the reserve block to the start of the old block, with no edit, and fences.
+#. It rewrites the anchor with the base of the old block. This restore write is spaced and fenced like a commit, but the table's routes do not change, so it publishes no new version and does not pulse ``commit_o``.
+#. It frees the reserve block and the part of the old block beyond the new array, deferred. For a result array the tail is the last pair, present when the old array held an odd number of entries.
+#. It pushes the completion. The next command is taken only after this, so the reserve is whole again before any later delete needs it.
+
+No allocation is needed for the restore, so it cannot fail. It costs one copy, one write and at least 46 cycles on the deletes that used the reserve.
+
 Cost
 ----
 
@@ -295,8 +388,6 @@ Not built
 
 These parts of the plan are not in the engine yet:
 
-- A list node with one prefix and no children is not collapsed back into a leaf.
-- A bitmap node is not shrunk back into a list node when it falls to 16 entries or fewer. It stays a bitmap node until it empties.
-- There is no delete reserve in the engine beyond setting ``reserve_ok`` on delete requests. A delete that removes an element from the middle of an array needs a new block, so it can get no-memory when memory is full.
+- Collapse into a leaf, the shrink of a bitmap node back to a list, moving a copied array and restoring the reserve are specified above and not built yet.
 - The engine does not keep ready blocks of its own. Every block is requested from the allocator during the command.
 - Completion and freeing do not overlap the walk of the next command.
