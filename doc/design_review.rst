@@ -64,14 +64,14 @@ The plan was reviewed before design work by reviewers who had no part in it and 
      - Open, in the known-issues list
    * - An early small table puts a level-0 node in the emptiest bank (16), which confines a later large IPv4 table's levels 1 to 3 to banks 17 to 19 and fails at about 32K routes.
      - IPv4 capacity missed
-     - Internal nodes take the earliest legal bank with at least 4,096 free units, and only leaves take the emptiest bank. Copies still stay in their bank.
-     - Capacity run after an early small table
-     - Placement fixed, capacity run not built yet. A bank that fills still refuses its own arrays while later banks are free.
+     - Internal nodes take the earliest legal bank with at least 4,096 free units, and only leaves take the emptiest bank. A copy refused in its full bank moves the node's whole group: a leaf group to any bank after the node, an internal group to a bank between the node and its old bank.
+     - Engine unit test ``copy_move`` (both groups), capacity run after an early small table
+     - Placement fixed. Moving is specified and not built, so ``copy_move`` fails and is listed as a known failure. The capacity run is not built yet.
    * - With memory full apart from the reserve, a small delete takes one pair from the reserve and the old pairs are freed elsewhere, so the next large delete finds no block of the reserve's size and fails.
      - Control-plane lockup
-     - A delete that used the reserve must copy its array back into the freed old block with a second commit and restore the reserve before the next command.
-     - Directed test of the sequence
-     - Reserve built in the allocator, restoring it is not built yet
+     - The allocator flags a block granted only through the reserve. After such a delete the engine keeps the old block, waits out the commit spacing, copies the new array back into it, rewrites the anchor without a new version and frees the reserve block, all before the next command.
+     - Directed test of the sequence with the result memory full apart from the reserve
+     - Specified, not built. The test needs the allocator flag and is not written yet.
    * - 8,192 /17 regions holding two /24s each cost a 32-byte list and two results per pair, 18.5 bytes per prefix against a target of 16.
      - Density missed for clustered pairs
      - None yet. A 2-unit list for up to four entries would bring such pairs to about 10.5 bytes per prefix.

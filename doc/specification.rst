@@ -191,10 +191,10 @@ A node must sit in a later stage than its parent. A node at level L that can sti
 - A node's first leaf array goes to the emptiest bank after the node's own stage.
 - A node's first list or bitmap array goes to the earliest legal bank that has at least 4,096 free units, or to the emptiest legal bank if none has.
 - A copied array stays in its bank while that bank has room for it. While a node has children of a group, every array of that group shares one stage.
-- When the copy of an array is refused in its bank, the whole group moves. A leaf group may move to any bank after the node. An internal group may move only to a bank after the node and before its old bank, because the nodes in it have children placed after the old bank. The other arrays of the group are copied unchanged, and the commit writes the node's new stage and bases.
+- When the copy of an array for an insert is refused in its bank, the whole group moves. A leaf group may move to any bank after the node. An internal group may move to any bank after the node, within the limit of its level and before the smallest child stage of the nodes in it, which the engine reads. Every array of the group is copied with its own edit, and the commit writes the node's new stage and bases.
 - A standalone leaf under a root pointer goes to the emptiest bank, and a standalone level-0 node to the earliest bank with at least 4,096 free units.
 
-Placing internal nodes early keeps deep levels free for the nodes below them, so one small early table cannot push a large later one into the last few banks. An internal group whose bank fills and that already sits in the bank after its node cannot move, and its inserts then get no-memory while later banks may be free.
+Placing internal nodes early keeps deep levels free for the nodes below them, so one small early table cannot push a large later one into the last few banks.
 
 Unit interfaces
 ---------------

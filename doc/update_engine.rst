@@ -240,29 +240,35 @@ Collapse into a leaf
 
 Let N be the node that lost the entry and R its one remaining route. Every route that a node can hold fits a leaf of its family, so R always collapses. Let A be the deepest node above N that holds more than one entry, found from the single-entry flags of the path buffer as in the emptied case. The nodes from A's child on the key's path down to N each hold exactly one entry, which is the next node of that chain. They are all replaced by one leaf holding R.
 
-- R is an internal prefix of N: the leaf holds the prefix bits taken from the command's key, R's length and its next hop, which the engine reads from N's result array.
+- R is an internal prefix of N at bitmap position p, with r the relative length (2^r <= p < 2^(r+1)): the leaf takes key bits 0 to 8L from the command's key, which every route in N shares, followed by the r bits of p - 2^r, with every later bit zero. Its length is 8L+1+r and its next hop is read from N's result array. The deleted route's own bits below bit 8L are never used.
 - R is a leaf child of N: the engine reads that leaf and copies it unchanged.
 - Under A, the leaf is inserted in A's leaf array for the key byte of A's level, and the top of the chain leaves A's list or bitmap array. The child code of A at that index changes to leaf. A's leaf array is placed like any other (first leaf array of A, or A's leaf stage). Anchor A.
 - When no such A exists, the root pointer is set to a standalone leaf holding R, placed like any standalone leaf. Anchor the root entry.
 
-After the commit the engine frees every node of the chain, N's result array or leaf array, and A's old arrays, deferred. The extra read costs one bus access on the command.
+The frees after the commit, all deferred, are listed under Freeing. The extra read costs one bus access on the command, and reading A again costs another.
+
+A collapse that was left out for lack of memory leaves N with one entry. A later delete of that entry empties N, and the emptied case applies as written, with its own frees. Its anchor is not collapsed or shrunk in the same command.
+
+Only list nodes collapse today (``pys_lpm_upd_collapse`` builds the leaf). A list N with exactly two entries before the delete is recognised from its facts, which carry the two entries of such a list. The engine then reads R (state ``StCollapseRead``), finds A, reads A again in the mode of an emptied path and plans ``PlanCollapse``: A's leaf array gains the leaf at the rank of the key byte and its list or bitmap array loses the chain, with the same end-slice rule as any removal. When every node above N holds one entry, the root pointer gets a standalone leaf. A refused collapse block sends the engine through ``StFailFree`` and ``StFailIdle`` once with the collapse still allowed (``shrink_retried_q``), and then through a walk with ``no_shrink_q`` set.
 
 Bitmap node back to a list
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The list L takes the bitmap node's remaining prefixes and children, its result base after the delete and its two child stages. Each per-code child array of L is the concatenation, in index order, of that code's quarter arrays of the bitmap node, without the deleted child. It is built in one new block per code in the stage of its group by one copy per quarter with no edit, and one copy with a removal for the quarter that lost the child. The result array is the one the plain delete would build.
 
-L replaces the bitmap node in the parent's arrays: L is inserted in the parent's list array and the bitmap node leaves the parent's bitmap array, both copied in the parent's internal stage, with the parent as anchor. At level 0 L is a standalone block placed with ``PLACE_EARLY`` in stages 0 to the level-0 limit and before its child stages, and the root entry is the anchor. After the commit the engine frees the bitmap node, its quarter arrays, the old result array and the parent's old arrays, deferred.
+L replaces the bitmap node in the parent's arrays: L is inserted in the parent's list array and the bitmap node leaves the parent's bitmap array, both copied in the parent's internal stage, with the parent as anchor. At level 0 L is a standalone block placed with ``PLACE_EARLY`` in stages 0 to the level-0 limit and before the stage of each of its groups that still holds children, and the root entry is the anchor. The frees are listed under Freeing.
 
 Memory for a shrink
 ~~~~~~~~~~~~~~~~~~~
 
-A collapse or a shrink is part of its delete: one command, one commit, fenced and spaced like any other. Its blocks are requested with ``reserve_ok`` clear, so a shrink never uses the reserve. When any of them is refused, the engine frees what it took for the command (not deferred), walks the command again from the root entry with shrinks turned off, and performs the plain delete, which follows the normal allocation and retry rules. A shrink is therefore never the reason for a no-memory status. A node left unshrunk in this way is shrunk by the next delete that reaches it under the thresholds above.
+A collapse or a shrink is part of its delete: one command, one commit, fenced and spaced like any other. Its blocks are requested with ``reserve_ok`` clear, so a shrink never uses the reserve, and a refused request never moves a group. When one of them is refused, the engine frees what it took for the command (not deferred), waits for ``alloc_idle_i`` and walks the command once more from the root entry with the shrink still allowed. When a request is refused again, the engine frees what it took, walks the command again with shrinks turned off and performs the plain delete, which follows the normal allocation and retry rules. A shrink is therefore never the reason for a no-memory status, and it is left out only when memory was short with the allocator idle.
+
+A node left as it was keeps its kind until a later delete removes one of its own entries, which applies the thresholds again. Deletes below it and inserts into it do not shrink it.
 
 Churned tables
 ~~~~~~~~~~~~~~
 
-Take a table reached through any sequence of commands in which no shrink was left out for lack of memory, and the same routes loaded fresh by inserts alone. The two tables have the same nodes, leaves and result entries (counted in pairs). The only difference allowed is a node holding 13 to 16 entries that is a bitmap node in the churned table and a list in the fresh one. With H such nodes in the churned table:
+Take a table reached through any sequence of commands in which no shrink was left out for lack of memory and no command got no-memory, and the same routes loaded fresh by inserts alone. The two tables have the same nodes, leaves and result entries (counted in pairs). The only difference allowed is a node holding 13 to 16 entries that is a bitmap node in the churned table and a list in the fresh one. With H such nodes in the churned table:
 
 - leaves and result pairs are equal;
 - bitmap nodes are H more and list nodes H fewer;
@@ -313,11 +319,13 @@ Moving a copied array
 The arrays of a node form two groups that each share one stage: the leaf group (the leaf array of a list node, or the four quarter leaf arrays of a bitmap node) and the internal group (the list and bitmap arrays, or their quarter arrays). A copy of an array of an existing group first asks for the group's stage exactly. When that is refused, the whole group moves to another bank:
 
 - a leaf group may move to any bank from the node's stage + 1 to 19, chosen with ``PLACE_EMPTY``;
-- an internal group may move only to a bank from the node's stage + 1 to the group's old stage - 1, chosen with ``PLACE_EARLY``. The nodes of the group have children of their own in later stages, and those must stay after their parents.
+- an internal group may move to any bank from the node's stage + 1 to the lower of limit(child level) and the smallest child stage of the group's nodes minus 1, other than its old bank, chosen with ``PLACE_EARLY``. The engine finds that smallest stage by reading every node of the group (at most 16 for a list node, at most 256 for a bitmap node) and taking the leaf and internal stage of each node that has children of that group. Moves are rare, so the reads are not on the path of ordinary commands.
 
-The edited array is placed first, by that ranged request. Every other array of the group is then copied unchanged into a block of the same size, requested exactly in the new stage. The anchor's commit writes the new stage and every new base in one write, and the old arrays of the group are freed after the commit, deferred. If the ranged request or any of the other requests is refused, the engine frees everything it took for the command and follows the no-memory rule below. An internal group that already sits in the stage after its node cannot move.
+The array that needed the larger block is placed first, by that ranged request. Every other array of the group is then requested exactly in the new stage at its new size and copied with its own edit: an insert for an array that gains an element, a removal for one that loses one (a conversion edits two arrays of the parent's internal group this way), and no edit for the rest. An array that moves is always copied, so the end-slice rule does not apply to it. The anchor's commit writes the new stage and every new base in one write, and the old arrays of the group are freed after the commit, deferred. If the ranged request or any of the other requests is refused, the engine frees everything it took for the command and follows the no-memory rule below.
 
-A move to a later bank for an internal group would need the stages of every grandchild, which the engine does not read, so it is not made.
+Only inserts move groups. A delete copies in its group's own bank and uses the reserve there, and the blocks of a collapse or a shrink fall back as described under Memory for a shrink. The restore below therefore always stays in one bank.
+
+A move copies between two banks, so the copier must take a source stage besides the destination stage (``src_stage`` in ``copy_req_t``). The copier reads each source row in the source bank and writes the destination bank, with the same done pulse.
 
 Publication rules
 -----------------
@@ -332,7 +340,7 @@ Publication rules
 Freeing
 -------
 
-A commit unlinks up to three fixed blocks and, when nodes empty, part of the path. They are pushed with ``deferred`` set after the commit, so the reclamation queue holds them for at least a pipeline latency from the cycle in which the anchor write was performed.
+A commit unlinks up to four fixed blocks and, when nodes empty, part of the path. They are pushed with ``deferred`` set after the commit, so the reclamation queue holds them for at least a pipeline latency from the cycle in which the anchor write was performed.
 
 .. list-table::
    :header-rows: 1
@@ -352,6 +360,14 @@ A commit unlinks up to three fixed blocks and, when nodes empty, part of the pat
      - The node's old list array and old leaf array (which holds the old leaf), or the old standalone leaf
    * - Node empties
      - The anchor's old array for the removed child, every emptied node below the first one, and the last entry's result array or leaf
+   * - Collapse under A
+     - A's old list or bitmap array, which holds the top of the chain (or only that element when the array shrank in place), A's old leaf array of the quarter when it had leaves, every chain node below the top, and N's result array and leaf array when they had entries
+   * - Collapse under a root pointer
+     - Every chain node including the top, and N's result array and leaf array when they had entries
+   * - Bitmap node shrunk under a parent
+     - The parent's old list array (when it had lists) and old bitmap array, which holds the bitmap node, each quarter array of the bitmap node, and its old result array only when the delete replaced it
+   * - Bitmap node shrunk at level 0
+     - The bitmap node, each of its quarter arrays, and its old result array only when the delete replaced it
    * - Next-hop change, /0 route
      - Nothing
 
@@ -367,6 +383,8 @@ Restoring the reserve
 
 A delete that removes an element from the middle of an array in a full memory gets its new array from the reserve, and the old, larger array is then freed elsewhere. Without a repair, the next large delete would find no block of the reserve's size. The allocator therefore marks every block that it could grant only because ``reserve_ok`` was set (``from_reserve`` in ``alloc_rsp_t``). A delete takes at most one such block, because only its array removal uses the reserve.
 
+The allocator must also never take a block cut from the reserve for a ready block. ``from_reserve`` and the refill rule belong to the allocator's specification and are not in it yet.
+
 When the block of a delete came from the reserve, the engine puts the array back after the commit:
 
 #. The old array that the copy replaced is kept, not freed. The other frees of the command go out as usual.
@@ -374,7 +392,7 @@ When the block of a delete came from the reserve, the engine puts the array back
 #. It copies the new array from the reserve block to the start of the old block, with no edit, and fences.
 #. It rewrites the anchor with the base of the old block. This restore write is spaced and fenced like a commit, but the table's routes do not change, so it publishes no new version and does not pulse ``commit_o``.
 #. It frees the reserve block and the part of the old block beyond the new array, deferred. For a result array the tail is the last pair, present when the old array held an odd number of entries.
-#. It pushes the completion. The next command is taken only after this, so the reserve is whole again before any later delete needs it.
+#. It waits for ``alloc_idle_i``, so that the freed reserve block has left the reclamation queue and merged, and then pushes the completion. The next command is taken only after this, so the reserve is whole again before any later command allocates.
 
 No allocation is needed for the restore, so it cannot fail. It costs one copy, one write and at least 46 cycles on the deletes that used the reserve.
 
@@ -388,6 +406,8 @@ Not built
 
 These parts of the plan are not in the engine yet:
 
-- Collapse into a leaf, the shrink of a bitmap node back to a list, moving a copied array and restoring the reserve are specified above and not built yet.
+- A bitmap node is not rebuilt as a list when deletes leave it 12 entries or fewer, and a bitmap node is never collapsed into a leaf. Until this is built, a churned table can hold more bitmap nodes than the bound under Churned tables allows.
+- A copied array whose bank is full does not move to another bank. The copy is refused and the command completes with no-memory. The move also needs the copier to take a source stage.
+- The reserve is not restored after a delete that used it. This also needs ``from_reserve`` from the allocator.
 - The engine does not keep ready blocks of its own. Every block is requested from the allocator during the command.
 - Completion and freeing do not overlap the walk of the next command.
