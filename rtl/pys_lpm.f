@@ -26,6 +26,7 @@ pys_lpm_upd_node_info.sv
 pys_lpm_upd_node_edit.sv
 pys_lpm_upd_list_conv.sv
 pys_lpm_upd_split.sv
+pys_lpm_upd_collapse.sv
 pys_lpm_upd_plan.sv
 pys_lpm_upd_build.sv
 pys_lpm_upd_engine.sv

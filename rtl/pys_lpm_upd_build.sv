@@ -28,6 +28,7 @@ module pys_lpm_upd_build
   input  logic        [    PairLeafW-1:0] bottom_leaf_i,
   input  logic        [         RowW-1:0] new_leaf_i,
   input  logic        [         RowW-1:0] new_hop_i,
+  input  logic        [        LeafW-1:0] collapse_leaf_i,
   output logic                            copy_o,               // the step is a copy, else a write
   output upd_req_t                        write_o,
   output copy_req_t                       copy_req_o,
@@ -208,6 +209,13 @@ module pys_lpm_upd_build
           edit_second_we   = 1'b1;
           edit_second_code = CODE_LIST;
         end
+        PlanCollapse: begin
+          edit_set_child      = 1'b1;
+          edit_first_we       = 1'b1;
+          edit_first_stage_we = 1'b1;
+          edit_second_we      = 1'b1;
+          edit_second_code    = facts_i.code;
+        end
         PlanSplit: begin
           edit_set_child      = 1'b1;
           edit_code           = CODE_LIST;
@@ -257,6 +265,7 @@ module pys_lpm_upd_build
       PlanPrefixAdd: ins_data = RowW'(cmd_i.nh);
       PlanConvert:   ins_data = edit_out;
       PlanSplit:     ins_data = RowW'(chain_node);
+      PlanCollapse:  ins_data = RowW'(collapse_leaf_i);
       default:       ins_data = new_leaf_i;
     endcase
     conv_data = plan_i.conv_leaf ? new_leaf_i : RowW'(cmd_i.nh);
@@ -332,6 +341,7 @@ module pys_lpm_upd_build
     root_new = walk_i.root;
     unique case (plan_i.plan)
       PlanRootLeaf: ptr.code = CODE_LEAF;
+      PlanCollapse: ptr.code = CODE_LEAF;
       PlanConvert:  ptr.code = CODE_BITMAP;
       PlanSplit:    ptr.code = CODE_LIST;
       default:      ptr = '0;
@@ -390,6 +400,7 @@ module pys_lpm_upd_build
                            plan_i.conv_from_prev, plan_i.fix_valid, plan_i.fix, plan_i.path_free,
                            plan_i.path_lo, plan_i.path_hi, plan_i.ins.need, plan_i.conv.need,
                            plan_i.conv.req, plan_i.rem.req, walk_i.empty_mode, walk_i.leaf_root,
+                           walk_i.collapse_child, walk_i.collapse_pos, walk_i.hop_index,
                            facts_i};
 
   `PYS_ASSERT(root_commit_whole_a,

@@ -60,6 +60,9 @@ module pys_lpm_upd_engine
   upd_state_e                      state_q;
   logic                            started_q;
   logic                            retried_q;
+  logic                            no_shrink_q;
+  logic                            shrink_retried_q;
+  logic                            shrink_wait_q;
   cmd_t                            cmd_q;
   walk_t                           walk_q;
   node_ptr_t                       parent_ptr_q;
@@ -75,6 +78,7 @@ module pys_lpm_upd_engine
   logic        [         RowW-1:0] parent_q;
   logic        [         RowW-1:0] conv_q;
   logic        [        LeafW-1:0] leaf_q;
+  logic        [        LeafW-1:0] collapse_leaf_q;
   logic        [    PairLeafW-1:0] bottom_leaf_q;
   logic        [              7:0] cur_pos_q;
   logic        [              7:0] cur_byte_q;
@@ -94,7 +98,7 @@ module pys_lpm_upd_engine
   step_e                           step_q;
   logic        [      LogIdxW-1:0] chain_index_q;
   logic                            alloc_wait_q;
-  logic        [              1:0] free_slot_q;
+  logic        [    FreeSlotW-1:0] free_slot_q;
   logic        [         LevelW:0] free_level_q;
   logic        [      LogIdxW-1:0] free_index_q;
   logic                            cpl_done_q;
@@ -206,6 +210,24 @@ module pys_lpm_upd_engine
     .bottom_leaf_o(split_leaf)
   );
 
+  // REMAINING ROUTE OF A COLLAPSE
+  logic [LeafW-1:0] collapse_leaf;
+
+  pys_lpm_upd_collapse u_collapse (
+    .clk_i   (clk_i),
+    .rst_ni  (rst_ni),
+    .check_i ((state_q == StCollapseWait) && rsp_read),
+    .family_i(cmd_q.family),
+    .key_i   (cmd_q.prefix),
+    .level_i (walk_q.level),
+    .child_i (walk_q.collapse_child),
+    .pos_i   (walk_q.collapse_pos),
+    .column_i(walk_q.leaf_ptr.addr[3:0]),
+    .lane_i  (walk_q.hop_index[2:0]),
+    .rdata_i (bus_rsp_i.rdata),
+    .leaf_o  (collapse_leaf)
+  );
+
   // PLAN
   logic       dec_capture;
   logic       dec_descend;
@@ -227,6 +249,7 @@ module pys_lpm_upd_engine
     .split_level_i(split_level_q),
     .path_ptr_i   (path_ptr_q),
     .path_single_i(path_single_q),
+    .no_shrink_i  (no_shrink_q),
     .plan_i       (plan_q),
     .walk_i       (walk_q),
     .capture_o    (dec_capture),
@@ -362,6 +385,7 @@ module pys_lpm_upd_engine
     .bottom_leaf_i      (bottom_leaf_q),
     .new_leaf_i         (new_leaf),
     .new_hop_i          (leaf_new_hop),
+    .collapse_leaf_i    (collapse_leaf_q),
     .copy_o             (build_copy),
     .write_o            (build_write),
     .copy_req_o         (build_copy_req),
@@ -380,9 +404,9 @@ module pys_lpm_upd_engine
     ptr               = path_ptr_q[free_level_q[LevelW-1:0]];
     finish_free_valid = 1'b0;
     finish_free       = plan_q.fix[0];
-    if (free_slot_q < 2'(FixedFrees)) begin
-      finish_free_valid = plan_q.fix_valid[free_slot_q];
-      finish_free       = plan_q.fix[free_slot_q];
+    if (free_slot_q < FreeSlotW'(FixedFrees)) begin
+      finish_free_valid = plan_q.fix_valid[free_slot_q[1:0]];
+      finish_free       = plan_q.fix[free_slot_q[1:0]];
     end else begin
       finish_free_valid = path_left;
       finish_free = block(MEM_BANK, ptr.stage, AllocAddrW'(ptr.addr),
@@ -444,6 +468,12 @@ module pys_lpm_upd_engine
         bus_next = read_req(MEM_BANK, walk_q.leaf_ptr.stage,
                             UpdRowW'(walk_q.leaf_ptr.addr[UnitAddrW-1:4]));
       end
+      StCollapseRead: begin
+        bus_load = bus_free;
+        bus_next = walk_q.collapse_child ? read_req(MEM_BANK, walk_q.leaf_ptr.stage,
+                                                    UpdRowW'(walk_q.leaf_ptr.addr[UnitAddrW-1:4])) :
+            read_req(MEM_RESULT, '0, UpdRowW'(walk_q.hop_index[ResultIdxW-1:3]));
+      end
       StBuild: begin
         bus_load = (step_q != StepDone) && !build_copy && bus_free;
         bus_next = build_write;
@@ -494,6 +524,9 @@ module pys_lpm_upd_engine
       state_q             <= StIdle;
       started_q           <= 1'b0;
       retried_q           <= 1'b0;
+      no_shrink_q         <= 1'b0;
+      shrink_retried_q    <= 1'b0;
+      shrink_wait_q       <= 1'b0;
       cmd_q               <= '0;
       walk_q              <= '0;
       parent_ptr_q        <= '0;
@@ -595,7 +628,7 @@ module pys_lpm_upd_engine
           bottom_result_ptr_q <= '0;
         end
         if (dec_state == StFinish) begin
-          free_slot_q      <= 2'(FixedFrees);
+          free_slot_q      <= FreeSlotW'(FixedFrees);
           plan_q.path_free <= 1'b0;
           cpl_done_q       <= 1'b0;
         end
@@ -604,15 +637,17 @@ module pys_lpm_upd_engine
       unique case (state_q)
         StIdle: begin
           if (cmd_valid_i && started_q) begin
-            cmd_q       <= cmd_i;
-            retried_q   <= 1'b0;
-            plan_q      <= empty_plan;
-            walk_q      <= '0;
-            bottom_q    <= '0;
-            log_count_q <= '0;
+            cmd_q            <= cmd_i;
+            retried_q        <= 1'b0;
+            no_shrink_q      <= 1'b0;
+            shrink_retried_q <= 1'b0;
+            plan_q           <= empty_plan;
+            walk_q           <= '0;
+            bottom_q         <= '0;
+            log_count_q      <= '0;
             if (cmd_i.malformed) begin
               plan_q.status <= ST_MALFORMED;
-              free_slot_q   <= 2'(FixedFrees);
+              free_slot_q   <= FreeSlotW'(FixedFrees);
               cpl_done_q    <= 1'b0;
               state_q       <= StFinish;
             end else begin
@@ -660,6 +695,18 @@ module pys_lpm_upd_engine
         StLeafWait: begin
           if (rsp_read) begin
             state_q <= StLeafPrep;
+          end
+        end
+
+        StCollapseRead: begin
+          if (bus_load) begin
+            state_q <= StCollapseWait;
+          end
+        end
+
+        StCollapseWait: begin
+          if (rsp_read) begin
+            state_q <= StEmpty;
           end
         end
 
@@ -753,14 +800,14 @@ module pys_lpm_upd_engine
           if (cpl_take) begin
             cpl_done_q <= 1'b1;
           end
-          if (free_slot_q < 2'(FixedFrees)) begin
+          if (free_slot_q < FreeSlotW'(FixedFrees)) begin
             if (!finish_free_valid || free_load) begin
               free_slot_q <= free_slot_q + 1'b1;
             end
           end else if (free_load) begin
             free_level_q <= free_level_q + 1'b1;
           end
-          if ((cpl_done_q || cpl_take) && (free_slot_q == 2'(FixedFrees)) && !path_left
+          if ((cpl_done_q || cpl_take) && (free_slot_q == FreeSlotW'(FixedFrees)) && !path_left
               && free_free) begin
             state_q <= StIdle;
           end
@@ -771,10 +818,20 @@ module pys_lpm_upd_engine
             free_index_q <= free_index_q + 1'b1;
           end else if ((free_index_q >= log_count_q) && free_free) begin
             log_count_q <= '0;
-            if (retried_q) begin
+            if ((plan_q.plan == PlanCollapse) && !shrink_retried_q) begin
+              shrink_wait_q <= 1'b1;
+              state_q       <= StFailIdle;
+            end else if (plan_q.plan == PlanCollapse) begin
+              // A collapse never causes no-memory, so walk again for the plain delete
+              no_shrink_q <= 1'b1;
+              plan_q      <= empty_plan;
+              walk_q      <= '0;
+              bottom_q    <= '0;
+              state_q     <= StRootRead;
+            end else if (retried_q) begin
               plan_q        <= empty_plan;
               plan_q.status <= ST_NO_MEMORY;
-              free_slot_q   <= 2'(FixedFrees);
+              free_slot_q   <= FreeSlotW'(FixedFrees);
               cpl_done_q    <= 1'b0;
               state_q       <= StFinish;
             end else begin
@@ -786,11 +843,13 @@ module pys_lpm_upd_engine
         StFailIdle: begin
           // Walk once more after the reclamation queue has drained
           if (alloc_idle_i) begin
-            retried_q <= 1'b1;
-            plan_q    <= empty_plan;
-            walk_q    <= '0;
-            bottom_q  <= '0;
-            state_q   <= StRootRead;
+            retried_q        <= retried_q || !shrink_wait_q;
+            shrink_retried_q <= shrink_retried_q || shrink_wait_q;
+            shrink_wait_q    <= 1'b0;
+            plan_q           <= empty_plan;
+            walk_q           <= '0;
+            bottom_q         <= '0;
+            state_q          <= StRootRead;
           end
         end
 
@@ -823,6 +882,9 @@ module pys_lpm_upd_engine
     end
     if (state_q == StLeafDecode) begin
       bottom_leaf_q <= split_leaf;
+    end
+    if ((state_q == StCollapseWait) && rsp_read) begin
+      collapse_leaf_q <= collapse_leaf;
     end
   end
 
@@ -876,7 +938,7 @@ module pys_lpm_upd_engine
               rst_ni)
   `PYS_ASSERT(
       read_answer_expected_a,
-      rsp_read |-> ((state_q == StRootWait) || (state_q == StNodeWait) || (state_q == StLeafWait)),
+      rsp_read |-> ((state_q == StRootWait) || (state_q == StNodeWait) || (state_q == StLeafWait) || (state_q == StCollapseWait)),
       clk_i, rst_ni)
   `PYS_ASSERT(
       deferred_free_after_commit_a,
@@ -889,5 +951,8 @@ module pys_lpm_upd_engine
   `PYS_COVER(convert_c, commit_o && (plan_q.plan == PlanConvert), clk_i, rst_ni)
   `PYS_COVER(split_c, commit_o && (plan_q.plan == PlanSplit), clk_i, rst_ni)
   `PYS_COVER(empty_path_c, commit_o && plan_q.path_free, clk_i, rst_ni)
+  `PYS_COVER(collapse_c, commit_o && (plan_q.plan == PlanCollapse), clk_i, rst_ni)
+  `PYS_COVER(collapse_refused_c, (state_q == StFailFree) && (plan_q.plan == PlanCollapse), clk_i,
+             rst_ni)
 
 endmodule

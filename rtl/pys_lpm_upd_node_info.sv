@@ -116,7 +116,31 @@ module pys_lpm_upd_node_info
     assign list_below_index[c] = count_quarter(QuarterSize'(list_code_below[c]));
   end
 
-  assign list_full   = &(list_prefix | list_child);
+  assign list_full = &(list_prefix | list_child);
+
+  // PAIR OF ENTRIES
+  logic        [ListEntries-1:0] list_used;
+  logic        [ListEntries-1:0] list_first;
+  logic        [ListEntries-1:0] list_second;
+  list_entry_t [            1:0] list_pair_entry;
+  logic                          list_pair;
+
+  assign list_used   = list_prefix | list_child;
+  assign list_first  = list_used & ~(list_used - 1'b1);
+  assign list_second = list_used & ~list_first;
+  assign list_pair   = count_quarter(QuarterSize'(list_used)) == CountW'(2);
+
+  always_comb begin
+    list_pair_entry = '0;
+    for (int k = 0; k < ListEntries; k++) begin
+      if (list_first[k]) begin
+        list_pair_entry[0] = list.entry[k];
+      end
+      if (list_second[k]) begin
+        list_pair_entry[1] = list.entry[k];
+      end
+    end
+  end
   assign list_single = exactly_one((2 * Positions)'(list_prefix | list_child));
 
   // BITMAP NODE
@@ -184,6 +208,8 @@ module pys_lpm_upd_node_info
       facts_o.has_internal            = bitmap_has_internal;
       facts_o.full                    = 1'b0;
       facts_o.single                  = bitmap_single;
+      facts_o.pair                    = 1'b0;
+      facts_o.pair_entry              = '0;
       facts_o.leaf_stage              = bitmap.leaf_stage;
       facts_o.int_stage               = bitmap.int_stage;
       facts_o.result_base             = bitmap.result_base;
@@ -204,6 +230,8 @@ module pys_lpm_upd_node_info
       facts_o.has_internal            = |{list_of_code[CODE_LIST], list_of_code[CODE_BITMAP]};
       facts_o.full                    = list_full;
       facts_o.single                  = list_single;
+      facts_o.pair                    = list_pair;
+      facts_o.pair_entry              = list_pair_entry;
       facts_o.leaf_stage              = list.leaf_stage;
       facts_o.int_stage               = list.int_stage;
       facts_o.result_base             = list.result_base;

@@ -6,7 +6,8 @@ package pys_lpm_upd_pkg;
   localparam int unsigned CountW = 9;  // elements of one array, up to 256
   localparam int unsigned AllocLogDepth = 20;  // a chain of 16 lists and four arrays
   localparam int unsigned LogIdxW = 5;
-  localparam int unsigned FixedFrees = 3;
+  localparam int unsigned FixedFrees = 4;
+  localparam int unsigned FreeSlotW = 3;
   localparam int unsigned LeafW = 256;
   localparam int unsigned PairLeafW = 2 * LeafW;
   localparam int unsigned PairResultW = 2 * NextHopW;
@@ -24,6 +25,8 @@ package pys_lpm_upd_pkg;
     StLeafWait,
     StLeafPrep,
     StLeafDecode,
+    StCollapseRead,
+    StCollapseWait,
     StEmpty,
     StAlloc,
     StBuild,
@@ -47,7 +50,8 @@ package pys_lpm_upd_pkg;
     PlanLeafAdd,
     PlanChildDel,
     PlanConvert,      // full list becomes a bitmap node
-    PlanSplit         // leaf becomes a chain of list nodes
+    PlanSplit,        // leaf becomes a chain of list nodes
+    PlanCollapse      // chain of single-entry nodes becomes a leaf
   } plan_e;
 
   // Allocation and build steps run in this order, each only where needed
@@ -91,12 +95,15 @@ package pys_lpm_upd_pkg;
   } plan_t;
 
   typedef struct packed {
-    logic              empty_mode;  // rereading the anchor of an emptied path
-    logic [LevelW-1:0] level;
-    node_ptr_t         node_ptr;
-    node_ptr_t         leaf_ptr;
-    logic              leaf_root;   // leaf hangs from a root pointer
-    root_entry_t       root;
+    logic                  empty_mode;      // rereading the anchor of an emptied path
+    logic                  collapse_child;  // the remaining route is a leaf child, else a prefix
+    logic [7:0]            collapse_pos;
+    logic [ResultIdxW-1:0] hop_index;       // next hop of a remaining prefix
+    logic [LevelW-1:0]     level;
+    node_ptr_t             node_ptr;
+    node_ptr_t             leaf_ptr;
+    logic                  leaf_root;       // leaf hangs from a root pointer
+    root_entry_t           root;
   } walk_t;
 
   // Facts about one node around the prefix position and child index of a command
@@ -114,6 +121,8 @@ package pys_lpm_upd_pkg;
     logic                      has_internal;
     logic                      full;
     logic                      single;
+    logic                      pair;                // a list with exactly two entries
+    list_entry_t [1:0]         pair_entry;          // those two, in slot order
     logic [StageW-1:0]         leaf_stage;
     logic [StageW-1:0]         int_stage;
     logic [ResultIdxW-1:0]     result_base;

@@ -21,6 +21,7 @@ module pys_lpm_upd_plan
   input  logic        [   LevelW-1:0] split_level_i,
   input  node_ptr_t   [MaxLevels-1:0] path_ptr_i,
   input  logic        [MaxLevels-1:0] path_single_i,
+  input  logic                        no_shrink_i,    // a collapse was refused memory
   input  plan_t                       plan_i,
   input  walk_t                       walk_i,
   output logic                        capture_o,
@@ -42,6 +43,30 @@ module pys_lpm_upd_plan
   assign is_insert    = (cmd_i.op == OP_INSERT);
   assign leaf_units   = (cmd_i.family == FAM_IPV6) ? 5'(Leaf6Units) : 5'(Leaf4Units);
   assign cur_internal = {1'b0, len} <= ({1'b0, walk_i.level, 3'b000} + 9'd8);
+
+  // COLLAPSE CHECK
+  // A list left with one prefix or one leaf child collapses into a leaf
+  list_entry_t removed;
+  list_entry_t other;
+  logic        collapse;
+
+  always_comb begin
+    logic [7:0] kbyte;
+    kbyte = key_byte(key, walk_i.level);
+    if (state_i == StLeafDecode) begin
+      removed = '{is_child: 1'b1, code: CODE_LEAF, value: kbyte};
+    end else begin
+      removed = '{
+          is_child: 1'b0,
+          code: CODE_NONE,
+          value: prefix_pos(kbyte, 3'(len - {1'b0, walk_i.level, 3'b000} - 8'd1))
+      };
+    end
+    other = (facts_i.pair_entry[0] == removed) ? facts_i.pair_entry[1] : facts_i.pair_entry[0];
+    collapse = !is_insert && !no_shrink_i && !walk_i.empty_mode
+            && (walk_i.node_ptr.code == CODE_LIST) && facts_i.pair
+            && (!other.is_child || (other.code == CODE_LEAF));
+  end
 
   // EMPTIED PATH
   // The anchor is the deepest node above the emptied one that keeps other entries
@@ -148,7 +173,49 @@ module pys_lpm_upd_plan
       // LIST OR BITMAP NODE
       StDecode: begin
         capture_o = 1'b1;
-        if (walk_i.empty_mode) begin
+        if (walk_i.empty_mode && (plan_i.plan == PlanCollapse)) begin
+          // The chain below leaves the internal array and its leaf joins the leaf array
+          count = facts_i.group_count[code];
+          base = facts_i.group_base[code];
+          plan_o.rem.need = count > CountW'(1);
+          plan_o.rem.req = bank_req(facts_i.int_stage, facts_i.int_stage, PLACE_EMPTY,
+                                    scale(count - 1'b1, elem), 1'b0);
+          plan_o.rem.src = AllocAddrW'(base);
+          plan_o.rem.count = count;
+          plan_o.rem.rank = facts_i.group_rank[code];
+          plan_o.rem.elem = elem;
+          plan_o.fix_valid[0] = 1'b1;
+          plan_o.fix[0] = block(MEM_BANK, facts_i.int_stage, AllocAddrW'(base), scale(count, elem));
+
+          count = facts_i.group_count[CODE_LEAF];
+          base = facts_i.group_base[CODE_LEAF];
+          plan_o.ins.need = 1'b1;
+          plan_o.ins.req = facts_i.has_leaf ? bank_req(
+            facts_i.leaf_stage,
+            facts_i.leaf_stage,
+            PLACE_EMPTY,
+            scale(
+              count + 1'b1, leaf_units
+            ),
+            1'b0
+          ) : bank_req(
+            walk_i.node_ptr.stage + 1'b1,
+            LastStage,
+            PLACE_EMPTY,
+            scale(
+              count + 1'b1, leaf_units
+            ),
+            1'b0
+          );
+          plan_o.ins.src = AllocAddrW'(base);
+          plan_o.ins.count = count;
+          plan_o.ins.rank = facts_i.group_rank[CODE_LEAF];
+          plan_o.ins.elem = leaf_units;
+          plan_o.fix_valid[1] = count != '0;
+          plan_o.fix[1] =
+              block(MEM_BANK, facts_i.leaf_stage, AllocAddrW'(base), scale(count, leaf_units));
+          state_o = StAlloc;
+        end else if (walk_i.empty_mode) begin
           // Unlink the child on the path from the anchor of an emptied path
           plan_o.plan = PlanChildDel;
           count = facts_i.group_count[code];
@@ -170,6 +237,10 @@ module pys_lpm_upd_plan
             plan_o.plan   = PlanResultHop;
             plan_o.status = ST_REPLACED;
             state_o       = StCommit;
+          end else if (facts_i.present && collapse) begin
+            plan_o.plan   = PlanCollapse;
+            plan_o.status = ST_DELETED;
+            state_o       = StCollapseRead;
           end else if (facts_i.present && facts_i.single) begin
             plan_o.status = ST_DELETED;
             plan_o.fix_valid[1] = 1'b1;
@@ -410,6 +481,10 @@ module pys_lpm_upd_plan
             AllocSizeW'(leaf_units)
           );
           state_o = StCommit;
+        end else if (same_i && collapse) begin
+          plan_o.plan   = PlanCollapse;
+          plan_o.status = ST_DELETED;
+          state_o       = StCollapseRead;
         end else if (same_i && facts_i.single) begin
           plan_o.status = ST_DELETED;
           plan_o.fix_valid[1] = 1'b1;
@@ -519,7 +594,18 @@ module pys_lpm_upd_plan
       // EMPTIED NODE
       StEmpty: begin
         capture_o = 1'b1;
-        if (!empty_found) begin
+        if (!empty_found && (plan_i.plan == PlanCollapse)) begin
+          // Every node on the path holds one entry, so the leaf hangs from the root pointer
+          plan_o.anchor_root = 1'b1;
+          plan_o.ins.need    = 1'b1;
+          plan_o.ins.req     = bank_req('0, LastStage, PLACE_EMPTY, AllocSizeW'(leaf_units), 1'b0);
+          plan_o.ins.count   = '0;
+          plan_o.ins.elem    = leaf_units;
+          plan_o.path_free   = 1'b1;
+          plan_o.path_lo     = '0;
+          plan_o.path_hi     = walk_i.level;
+          state_o            = StAlloc;
+        end else if (!empty_found) begin
           plan_o.plan      = PlanRootClear;
           plan_o.fix[0]    = plan_i.fix[1];
           plan_o.fix_valid = FixedFrees'(1);
@@ -541,6 +627,34 @@ module pys_lpm_upd_plan
       default: begin
       end
     endcase
+
+    // The node that keeps one route is freed with both of its arrays, and that route is read
+    if (capture_o && (state_o == StCollapseRead)) begin
+      count = facts_i.group_count[CODE_LEAF];
+      plan_o.fix_valid[2] = facts_i.prefix_count != '0;
+      plan_o.fix[2] = block(MEM_RESULT, '0, AllocAddrW'(facts_i.result_base),
+                            AllocSizeW'(facts_i.prefix_count));
+      plan_o.fix_valid[3] = count != '0;
+      plan_o.fix[3] = block(
+        MEM_BANK,
+        facts_i.leaf_stage,
+        AllocAddrW'(facts_i.group_base[CODE_LEAF]),
+        scale(
+          count, leaf_units)
+      );
+      walk_o.collapse_child = other.is_child;
+      walk_o.collapse_pos = other.value;
+      walk_o.leaf_ptr.code = CODE_LEAF;
+      walk_o.leaf_ptr.stage = facts_i.leaf_stage;
+      walk_o.leaf_ptr.addr = facts_i.group_base[CODE_LEAF];
+      walk_o.hop_index = facts_i.result_base;
+      if (removed.is_child && (facts_i.group_rank[CODE_LEAF] == '0)) begin
+        walk_o.leaf_ptr.addr = facts_i.group_base[CODE_LEAF] + UnitAddrW'(leaf_units);
+      end
+      if (!removed.is_child && (facts_i.prefix_rank == '0)) begin
+        walk_o.hop_index = facts_i.result_base + 1'b1;
+      end
+    end
 
     // A removal at either end of a node array, or at the end of a result
     // array, leaves the other elements in place, so the array shrinks to a
@@ -580,7 +694,8 @@ module pys_lpm_upd_plan
   assign unused_cmd = ^{cmd_i.malformed, cmd_i.vrf, cmd_i.tag, cmd_i.nh, parent_i.present,
                         parent_i.prefix_rank, parent_i.prefix_count, parent_i.code,
                         parent_i.leaf_quarter_count, parent_i.leaf_quarter_below, parent_i.has_leaf,
-                        parent_i.has_internal, parent_i.full, parent_i.single, parent_i.leaf_stage,
+                        parent_i.has_internal, parent_i.full, parent_i.single, parent_i.pair,
+                        parent_i.pair_entry, parent_i.leaf_stage,
                         parent_i.result_base};
 
   `PYS_ASSERT(

@@ -88,6 +88,8 @@ struct CommandRecord {
   std::vector<int> allocations;
   int allocation_requests = 0;
   int refusals = 0;
+  int shrink_refusals = 0;  // refused blocks of a collapse, which fall back to the plain delete
+  bool shrink_wait_pending = false;
   bool root_read_since_refusal = false;
   bool retry_pending = false;
   bool refuse_persist = false;
@@ -141,6 +143,7 @@ class Bench {
   int deepest = 0;
   uint64_t watchdog = 200000;
   bool audit_lookups = true;
+  bool audit_each_command = true;
   bool trace = false;
   int lookups_per_table = 24;
 
@@ -265,7 +268,7 @@ class Bench {
   bool exec(const Command& command, int* status_out = nullptr) {
     unsigned errors_before = errors;
     if (!wait_idle()) return false;
-    if (!audit()) return false;
+    if (audit_each_command && !audit()) return false;
     int gap = range(0, knobs.gap_max);
     for (int step = 0; step < gap; step++) tick();
     offer_ = true;
@@ -671,7 +674,7 @@ class Bench {
     alloc_last_ = alloc_request;
     if (top_->alloc_valid_o && top_->alloc_ready_i) take_allocation(alloc_request, record);
     if (top_->alloc_rsp_valid_i) alloc_busy_ = false;
-    if (record && top_->alloc_idle_i && record->retry_pending) record->idle_since_refusal = true;
+    if (record && top_->alloc_idle_i && (record->retry_pending || record->shrink_wait_pending)) record->idle_since_refusal = true;
 
     // free
     uint64_t free_request = top_->free_req_o;
@@ -770,7 +773,7 @@ class Bench {
         fresh = false;
         if (record && int(row) != record->command.table()) fail("root write to entry %u, command table is %d", row, record->command.table());
       }
-      if (in_range && !write && record && record->refusals) record->root_read_since_refusal = true;
+      if (in_range && !write && record && (record->refusals || record->shrink_refusals)) record->root_read_since_refusal = true;
     } else {
       in_range = row < uint32_t(kResultRows);
       if (!in_range) fail("result request to row %u", row);
@@ -859,9 +862,18 @@ class Bench {
     int high = int(get_bits(&request, layout::kAllocHigh, 5));
     int policy = int(get_bits(&request, layout::kAllocPolicy, 1));
     uint32_t size = uint32_t(get_bits(&request, layout::kAllocSize, 16));
+    bool reserve_ok = get_bits(&request, layout::kAllocReserve, 1);
+    bool shrink = record && record->command.op == 2 && !reserve_ok;
     if (alloc_busy_) fail("second allocation request while one is outstanding");
     if (!record || record->completed) fail("allocation request with no command in progress");
     if (record && record->commit >= 0) fail("allocation request after the commit");
+    if (record && record->shrink_refusals && !record->root_read_since_refusal) {
+      fail("allocation after a refused collapse without walking again from the root entry");
+    }
+    if (record && record->shrink_wait_pending) {
+      record->shrink_wait_pending = false;
+      if (!record->idle_since_refusal) fail("collapse tried again before alloc_idle_i was seen high");
+    }
     if (record && record->retry_pending) {
       record->retry_pending = false;
       if (!record->idle_since_refusal) fail("allocation retried before alloc_idle_i was seen high");
@@ -890,11 +902,11 @@ class Bench {
       refuse = true;
       record->refuse_persist = knobs.refuse_persist;
     }
-    if (record && record->refusals == 0 && uniform() < knobs.refuse_random) {
+    if (record && record->refusals + record->shrink_refusals == 0 && uniform() < knobs.refuse_random) {
       refuse = true;
       record->refuse_persist = uniform() < 0.5;
     }
-    if (record && record->refusals > 0 && record->refuse_persist) refuse = true;
+    if (record && record->refusals + record->shrink_refusals > 0 && record->refuse_persist) refuse = true;
     uint32_t answer = 0;
     if (ok && !refuse) {
       int stage = 0;
@@ -921,7 +933,13 @@ class Bench {
     } else {
       ok = false;
     }
-    if (!ok && record) {
+    if (!ok && record && shrink) {
+      if (!refuse) record->refuse_persist = true;
+      record->shrink_refusals++;
+      record->root_read_since_refusal = false;
+      record->shrink_wait_pending = record->shrink_refusals == 1;
+      record->idle_since_refusal = false;
+    } else if (!ok && record) {
       if (!refuse) record->refuse_persist = true;
       record->refusals++;
       record->retry_pending = true;

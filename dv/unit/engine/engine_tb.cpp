@@ -2,6 +2,7 @@
 
 #include <cstring>
 #include <functional>
+#include <set>
 
 // ADDRESSES
 static u128 parse_v4(const char* text) {
@@ -101,6 +102,101 @@ static bool expect_empty(Bench& bench) {
 
 static void random_load(Bench& bench, double busy) {
   for (int target = 0; target < kTargets; target++) bench.knobs.busy[target] = bench.uniform() * busy;
+}
+
+// TABLE SHAPE
+// Node kinds that a fresh load of a route set builds, worked out from the routes alone.
+struct Shape {
+  int leaves = 0;
+  int lists = 0;
+  int bitmaps = 0;
+  int64_t node_units = 0;
+  int64_t result_pairs = 0;
+  int small_bitmaps = 0;
+  int gap_bitmaps = 0;
+};
+
+static int shape_byte(u128 prefix, int level) {
+  int value = 0;
+  for (int bit = 8 * level + 1; bit <= 8 * level + 8; bit++) value = value << 1 | (bit <= 127 ? int(prefix >> (127 - bit)) & 1 : 0);
+  return value;
+}
+
+static void shape_region(const std::vector<RouteKey>& routes, int level, int family, Shape& shape) {
+  int leaf_units = family ? 4 : 1;
+  if (routes.empty()) return;
+  if (routes.size() == 1) {
+    shape.leaves++;
+    shape.node_units += leaf_units;
+    return;
+  }
+  int prefixes = 0;
+  std::map<int, std::vector<RouteKey>> children;
+  for (const RouteKey& route : routes) {
+    if (route.first <= 8 * level + 8) {
+      prefixes++;
+    } else {
+      children[shape_byte(route.second, level)].push_back(route);
+    }
+  }
+  bool bitmap = prefixes + int(children.size()) > 16;
+  (bitmap ? shape.bitmaps : shape.lists)++;
+  shape.node_units += bitmap ? 16 : 4;
+  shape.result_pairs += (prefixes + 1) / 2;
+  for (const auto& child : children) shape_region(child.second, level + 1, family, shape);
+}
+
+static Shape fresh_shape(const RouteSet& routes, int family) {
+  Shape shape;
+  std::vector<RouteKey> halves[2];
+  for (const auto& route : routes) {
+    if (route.first.first == 0) continue;
+    halves[int(route.first.second >> 127) & 1].push_back(route.first);
+  }
+  for (const auto& half : halves) shape_region(half, 0, family, shape);
+  return shape;
+}
+
+static Shape memory_shape(Bench& bench, int family, int vrf) {
+  TrieDecoder decoder(bench.memory);
+  decoder.decode(family, vrf);
+  Shape shape;
+  shape.leaves = decoder.kinds[kCodeLeaf];
+  shape.lists = decoder.kinds[kCodeList];
+  shape.bitmaps = decoder.kinds[kCodeBitmap];
+  shape.small_bitmaps = decoder.small_bitmaps;
+  shape.gap_bitmaps = decoder.gap_bitmaps;
+  for (const Block& block : decoder.blocks) {
+    if (block.memory == kMemResultIndex) {
+      shape.result_pairs += (block.size + 1) / 2;
+    } else {
+      shape.node_units += block.size;
+    }
+  }
+  return shape;
+}
+
+static std::string shape_text(const Shape& shape) {
+  char text[160];
+  std::snprintf(text, sizeof text, "%d leaves, %d lists, %d bitmap nodes, %lld node units, %lld result pairs", shape.leaves, shape.lists, shape.bitmaps,
+                (long long)shape.node_units, (long long)shape.result_pairs);
+  return text;
+}
+
+// The memory holds the fresh shape, except that nodes of 13 to 16 entries may be bitmap nodes at 12 units more each.
+// A bitmap node of 12 entries or fewer is never allowed.
+static bool expect_shape(Bench& bench, int family, int vrf, const char* what) {
+  if (!bench.settle()) return false;
+  Shape want = fresh_shape(bench.reference[family * 4096 + vrf], family);
+  Shape got = memory_shape(bench, family, vrf);
+  int extra = got.bitmaps - want.bitmaps;
+  bool ok = got.leaves == want.leaves && got.lists + got.bitmaps == want.lists + want.bitmaps && extra == got.gap_bitmaps &&
+            got.small_bitmaps == 0 && got.node_units == want.node_units + 12 * extra && got.result_pairs == want.result_pairs;
+  if (!ok) {
+    bench.fail("%s vrf %d %s: memory holds %s (%d bitmap nodes of 13 to 16 entries, %d of 12 or fewer), a fresh load holds %s", family ? "ipv6" : "ipv4",
+               vrf, what, shape_text(got).c_str(), got.gap_bitmaps, got.small_bitmaps, shape_text(want).c_str());
+  }
+  return ok;
 }
 
 // DIRECTED TESTS
@@ -583,6 +679,287 @@ static bool test_reset(Bench& bench) {
   return bench.settle();
 }
 
+// SHRINK ON DELETE
+static bool test_collapse(Bench& bench) {
+  random_load(bench, 0.4);
+  struct Step {
+    int op;
+    const char* prefix;
+    int length;
+  };
+  struct Case {
+    int family;
+    int vrf;
+    std::vector<Step> steps;
+  };
+  // Each delete below leaves a node with one prefix or one leaf child
+  std::vector<Case> cases = {
+      {0, 30, {{1, "10.1.2.0", 24}, {1, "10.1.3.0", 24}, {2, "10.1.3.0", 24}}},
+      {0, 35, {{1, "10.0.0.0", 8}, {1, "11.1.0.0", 16}, {2, "11.1.0.0", 16}, {1, "11.0.0.0", 8}, {2, "11.0.0.0", 8}}},
+      {0, 36, {{1, "10.0.0.0", 8}, {1, "10.1.0.0", 16}, {1, "10.1.2.0", 24}, {2, "10.1.2.0", 24}}},
+      {0, 31, {{1, "10.0.0.0", 8}, {1, "10.1.0.0", 16}, {2, "10.1.0.0", 16}, {1, "10.1.0.0", 16}, {2, "10.0.0.0", 8}}},
+      {0, 32, {{1, "10.0.0.0", 8}, {1, "11.0.0.0", 8}, {1, "12.1.2.0", 24}, {1, "12.1.3.0", 24}, {2, "12.1.3.0", 24}, {1, "12.1.3.0", 24},
+               {2, "12.1.2.0", 24}}},
+      {0, 33, {{1, "10.0.0.0", 8}, {1, "10.1.1.0", 24}, {1, "10.1.2.0", 24}, {1, "10.2.0.0", 16}, {2, "10.1.2.0", 24}, {2, "10.2.0.0", 16}}},
+      {0, 34, {{1, "10.1.2.0", 24}, {1, "10.1.2.0", 25}, {1, "10.1.2.128", 25}, {2, "10.1.2.0", 25}, {2, "10.1.2.128", 25}}},
+      {1, 30, {{1, "::1", 128}, {1, "::2", 128}, {1, "::3", 128}, {2, "::3", 128}, {2, "::2", 128}}},
+      {1, 31, {{1, "2001:db8::", 32}, {1, "2001:db8:1::", 48}, {2, "2001:db8:1::", 48}, {1, "2001:db8:1::", 48}, {2, "2001:db8::", 32}}},
+      {1, 32, {{1, "2001:db8::", 32}, {1, "2400::", 12}, {1, "2001:db8:0:1::", 64}, {1, "2001:db8:0:2::", 64}, {2, "2001:db8:0:1::", 64}}},
+  };
+  for (const Case& test : cases) {
+    for (const Step& step : test.steps) {
+      Command command = test.family ? v6(step.op, test.vrf, step.prefix, step.length, 500) : v4(step.op, test.vrf, step.prefix, step.length, 500);
+      if (!expect(bench, command, step.op == 1 ? kInserted : kDeleted)) return false;
+      if (!expect_shape(bench, test.family, test.vrf, command.text().c_str())) return false;
+    }
+    if (!delete_all(bench, test.family, test.vrf)) return false;
+  }
+
+  // Random inserts and deletes in small pools, shape checked after every command
+  for (int round = 0; round < 12; round++) {
+    int family = round % 2;
+    int vrf = 40 + round;
+    int width = family ? 128 : 32;
+    u128 base = family ? parse_v6("2001:db8::") : parse_v4("10.0.0.0");
+    int depth = family ? bench.range(16, 100) : bench.range(4, 20);
+    std::vector<RouteKey> pool;
+    for (int k = 0; k < 10; k++) {
+      int length = bench.range(depth + 1, width);
+      u128 noise = u128(bench.random64()) << 64 | bench.random64();
+      int keep = std::min(length, depth + bench.range(0, 12));
+      u128 prefix = (base & prefix_mask(depth)) | (noise & ~prefix_mask(depth) & prefix_mask(keep));
+      pool.push_back(RouteKey(length, prefix & prefix_mask(length)));
+    }
+    for (int op = 0; op < 120; op++) {
+      const RouteKey& key = pool[bench.range(0, int(pool.size()) - 1)];
+      bool present = bench.reference[family * 4096 + vrf].count(key) != 0;
+      Command command = route(present ? 2 : 1, family, vrf, key.second, key.first, uint32_t(bench.random64() & 0xfffff));
+      if (!bench.exec(command)) return false;
+      if (!expect_shape(bench, family, vrf, command.text().c_str())) return false;
+    }
+    if (!delete_all(bench, family, vrf)) return false;
+  }
+  return expect_empty(bench);
+}
+
+// A bitmap node that deletes bring down to 12 entries must become a list again
+static bool test_bitmap_shrink(Bench& bench) {
+  random_load(bench, 0.3);
+  char text[48];
+  for (int family = 0; family < 2; family++) {
+    int vrf = 80 + family;
+    for (int k = 0; k < 17; k++) {
+      Command command;
+      if (family) {
+        std::snprintf(text, sizeof text, "2001:db8:%x::", 0x100 * k);
+        command = v6(1, vrf, text, 40, 600 + k);
+      } else {
+        std::snprintf(text, sizeof text, "%d.0.0.0", 10 + k);
+        command = v4(1, vrf, text, 8, 600 + k);
+      }
+      if (!expect(bench, command, kInserted)) return false;
+    }
+    if (!expect_shape(bench, family, vrf, "with 17 entries")) return false;
+    for (int k = 0; k < 5; k++) {
+      Command command;
+      if (family) {
+        std::snprintf(text, sizeof text, "2001:db8:%x::", 0x100 * k);
+        command = v6(2, vrf, text, 40);
+      } else {
+        std::snprintf(text, sizeof text, "%d.0.0.0", 10 + k);
+        command = v4(2, vrf, text, 8);
+      }
+      if (!expect(bench, command, kDeleted)) return false;
+      if (!expect_shape(bench, family, vrf, command.text().c_str())) return false;
+    }
+    if (!delete_all(bench, family, vrf)) return false;
+  }
+  return expect_empty(bench);
+}
+
+// Collapses refused memory fall back to the plain delete
+static bool test_collapse_refused(Bench& bench) {
+  random_load(bench, 0.3);
+  for (int k = 0; k < 6; k++) {
+    int vrf = 60 + k;
+    if (!expect(bench, v4(1, vrf, "10.0.0.0", 8, 1), kInserted)) return false;
+    if (!expect(bench, v4(1, vrf, "11.0.0.0", 8, 2), kInserted)) return false;
+    if (!expect(bench, v4(1, vrf, "12.1.2.0", 24, 3), kInserted)) return false;
+    if (!expect(bench, v4(1, vrf, "12.1.3.0", 24, 4), kInserted)) return false;
+    bench.knobs.refuse_command = int(bench.records.size());
+    bench.knobs.refuse_at = 1;
+    bench.knobs.refuse_persist = k % 2;
+    int status = -1;
+    if (!bench.exec(v4(2, vrf, "12.1.3.0", 24), &status)) return false;
+    bench.knobs.refuse_command = -1;
+    if (!expect_lookup(bench, 0, vrf, parse_v4("12.1.2.9"), 2, 24, 3)) return false;
+    if (!expect_lookup(bench, 0, vrf, parse_v4("12.1.3.9"), 0, 0, 0)) return false;
+  }
+  for (int k = 0; k < 6; k++) {
+    if (!delete_all(bench, 0, 60 + k)) return false;
+  }
+  return expect_empty(bench);
+}
+
+// A clustered table churned by inserts and deletes against the same routes loaded fresh
+static bool test_churn(Bench& bench, int routes, int operations) {
+  bench.audit_each_command = false;
+  bench.knobs.gap_max = 0;
+  for (int family = 0; family < 2; family++) {
+    int width = family ? 128 : 32;
+    int churned_vrf = 100 + family;
+    int fresh_vrf = 200 + family;
+    std::vector<std::pair<RouteKey, uint32_t>> table;
+    std::set<RouteKey> seen;
+    std::vector<u128> regions;
+    for (int k = 0; k < routes / 24 + 1; k++) regions.push_back(u128(bench.random64()) << 64 | bench.random64());
+    while (int(table.size()) < routes) {
+      static const int lengths4[] = {24, 24, 24, 24, 24, 24, 24, 24, 24, 24, 23, 22, 22, 21, 20, 19, 18, 17, 16, 16, 25, 26, 28, 32};
+      static const int lengths6[] = {48, 48, 48, 48, 48, 48, 44, 40, 36, 32, 32, 29, 56, 56, 60, 64, 64, 64, 64, 64, 96, 112, 127, 128};
+      int length = family ? lengths6[bench.range(0, 23)] : lengths4[bench.range(0, 23)];
+      int depth = family ? 28 : 12;
+      u128 region = regions[bench.range(0, int(regions.size()) - 1)];
+      u128 noise = u128(bench.random64()) << 64 | bench.random64();
+      u128 prefix = ((region & prefix_mask(depth)) | (noise & ~prefix_mask(depth))) & prefix_mask(length);
+      if (!family) prefix &= prefix_mask(32);
+      RouteKey key(length, prefix);
+      if (length > width || seen.count(key)) continue;
+      seen.insert(key);
+      table.push_back({key, uint32_t(bench.random64() & 0xfffff)});
+    }
+
+    // Fresh copy first, measured and removed again so that both copies never share the memory
+    for (const auto& entry : table) {
+      if (!bench.exec(route(1, family, fresh_vrf, entry.first.second, entry.first.first, entry.second))) return false;
+    }
+    if (!bench.settle()) return false;
+    Shape fresh = memory_shape(bench, family, fresh_vrf);
+    Shape want = fresh_shape(bench.reference[family * 4096 + fresh_vrf], family);
+    RouteSet fresh_routes = bench.reference[family * 4096 + fresh_vrf];
+    std::printf("%s %d routes loaded fresh: %s\n", family ? "ipv6" : "ipv4", routes, shape_text(fresh).c_str());
+    if (fresh.leaves != want.leaves || fresh.lists != want.lists || fresh.bitmaps != want.bitmaps || fresh.node_units != want.node_units ||
+        fresh.result_pairs != want.result_pairs) {
+      bench.fail("fresh %s load holds %s, the routes call for %s", family ? "ipv6" : "ipv4", shape_text(fresh).c_str(), shape_text(want).c_str());
+    }
+    if (!delete_all(bench, family, fresh_vrf)) return false;
+
+    // Churned copy: the table, then random inserts of other routes and deletes, ending on the table
+    for (const auto& entry : table) {
+      if (!bench.exec(route(1, family, churned_vrf, entry.first.second, entry.first.first, entry.second))) return false;
+    }
+    std::vector<RouteKey> extra;
+    std::vector<size_t> removed;
+    for (int op = 0; op < operations; op++) {
+      bool insert = bench.uniform() < 0.5;
+      if (insert || (extra.empty() && removed.empty())) {
+        if (!removed.empty() && bench.uniform() < 0.5) {
+          size_t index = removed.back();
+          removed.pop_back();
+          if (!bench.exec(route(1, family, churned_vrf, table[index].first.second, table[index].first.first, table[index].second))) return false;
+        } else {
+          const RouteKey& near = table[bench.range(0, int(table.size()) - 1)].first;
+          int length = std::min(width, near.first + bench.range(0, 8));
+          u128 noise = u128(bench.random64()) << 64 | bench.random64();
+          u128 prefix = ((near.second & prefix_mask(near.first)) | (noise & ~prefix_mask(near.first))) & prefix_mask(length);
+          if (!family) prefix &= prefix_mask(32);
+          RouteKey key(length, prefix);
+          if (seen.count(key)) continue;
+          seen.insert(key);
+          extra.push_back(key);
+          if (!bench.exec(route(1, family, churned_vrf, prefix, length, 7))) return false;
+        }
+      } else if (!extra.empty() && bench.uniform() < 0.5) {
+        size_t index = size_t(bench.range(0, int(extra.size()) - 1));
+        RouteKey key = extra[index];
+        extra.erase(extra.begin() + index);
+        seen.erase(key);
+        if (!bench.exec(route(2, family, churned_vrf, key.second, key.first))) return false;
+      } else {
+        size_t index = size_t(bench.range(0, int(table.size()) - 1));
+        if (std::find(removed.begin(), removed.end(), index) != removed.end()) continue;
+        removed.push_back(index);
+        if (!bench.exec(route(2, family, churned_vrf, table[index].first.second, table[index].first.first))) return false;
+      }
+    }
+    for (const RouteKey& key : extra) {
+      if (!bench.exec(route(2, family, churned_vrf, key.second, key.first))) return false;
+    }
+    for (size_t index : removed) {
+      if (!bench.exec(route(1, family, churned_vrf, table[index].first.second, table[index].first.first, table[index].second))) return false;
+    }
+    if (!bench.settle()) return false;
+
+    // Both copies must have seen every allocation granted, or the comparison means nothing
+    for (const CommandRecord& record : bench.records) {
+      if (record.refusals > 0) {
+        bench.fail("command %d (%s) met a refused allocation, so the churned and fresh tables cannot be compared", record.index, record.command.text().c_str());
+        return false;
+      }
+    }
+    const RouteSet& churned_routes = bench.reference[family * 4096 + churned_vrf];
+    if (churned_routes != fresh_routes) {
+      bench.fail("churn did not end on the loaded table: %zu routes against %zu", churned_routes.size(), fresh_routes.size());
+      return false;
+    }
+    Shape churned = memory_shape(bench, family, churned_vrf);
+    std::printf("%s %d routes after %d inserts and deletes: %s\n", family ? "ipv6" : "ipv4", routes, operations, shape_text(churned).c_str());
+    if (!expect_shape(bench, family, churned_vrf, "after churn")) return false;
+    if (!delete_all(bench, family, churned_vrf)) return false;
+  }
+  bench.audit_each_command = true;
+  return bench.settle();
+}
+
+// MOVING A COPIED ARRAY
+// Takes every free unit of a bank that already holds live blocks
+static void occupy(Bench& bench, int stage) {
+  for (const auto& run : bench.alloc.runs[stage]) {
+    for (uint32_t unit = run.first; unit < run.first + run.second; unit++) bench.alloc.owner[stage][unit] = AllocatorModel::kFilled;
+    bench.alloc.free_units[stage] -= run.second;
+  }
+  bench.alloc.runs[stage].clear();
+}
+
+// Stage of the first leaf or node array met in a table, which belongs to its top node
+static int first_array_stage(Bench& bench, int family, int vrf, int code) {
+  TrieDecoder decoder(bench.memory);
+  decoder.decode(family, vrf);
+  for (const Block& block : decoder.blocks) {
+    if (block.memory == kMemResultIndex) continue;
+    if (code == kCodeLeaf && block.what.find("leaf array") != std::string::npos) return block.memory;
+    if (code == kCodeList && block.what.find("node array") != std::string::npos) return block.memory;
+  }
+  return -1;
+}
+
+static bool test_copy_move(Bench& bench) {
+  random_load(bench, 0.3);
+  // Banks 1 to 3 keep some room but too little for early placement, so the level-1 list array lands in bank 4
+  for (int stage = 1; stage <= 3; stage++) bench.alloc.fill(stage, 1024);
+  if (!expect(bench, v4(1, 70, "10.1.2.0", 24, 1), kInserted)) return false;
+  if (!expect(bench, v4(1, 70, "10.1.3.0", 24, 2), kInserted)) return false;
+  if (!expect(bench, v4(1, 70, "10.200.1.0", 24, 3), kInserted)) return false;
+  if (!bench.settle()) return false;
+  int internal = first_array_stage(bench, 0, 70, kCodeList);
+  int leaf = first_array_stage(bench, 0, 70, kCodeLeaf);
+  std::printf("level-0 node arrays: list array in bank %d, leaf array in bank %d\n", internal, leaf);
+  if (internal <= 1 || leaf < 0) {
+    bench.fail("the set-up did not place the arrays as intended");
+    return false;
+  }
+
+  // The internal group's bank fills, and a split needs a longer list array
+  occupy(bench, internal);
+  if (!expect(bench, v4(1, 70, "10.200.2.0", 24, 4), kInserted)) return false;
+  if (!expect_lookup(bench, 0, 70, parse_v4("10.200.2.9"), 2, 24, 4)) return false;
+
+  // The leaf group's bank fills, and a new leaf child needs a longer leaf array
+  occupy(bench, leaf);
+  if (!expect(bench, v4(1, 70, "10.128.0.0", 16, 5), kInserted)) return false;
+  if (!expect_lookup(bench, 0, 70, parse_v4("10.128.7.7"), 2, 16, 5)) return false;
+  return delete_all(bench, 0, 70);
+}
+
 // COST
 static bool measure(Bench& bench, const char* label, double busy, double* average_out) {
   for (int target = 0; target < kTargets; target++) bench.knobs.busy[target] = 0.0;
@@ -668,6 +1045,12 @@ int main(int argc, char** argv) {
       {"bus_stall", test_bus_stall},
       {"random", [commands](Bench& bench) { return test_random(bench, commands); }},
       {"cost", test_cost},
+      {"collapse", test_collapse},
+      {"collapse_refused", test_collapse_refused},
+      {"copy_move", test_copy_move},
+      {"bitmap_shrink", test_bitmap_shrink},
+      {"churn", [](Bench& bench) { return test_churn(bench, 16384, 10000); }},
+      {"churn_small", [](Bench& bench) { return test_churn(bench, 300, 400); }},
   };
   auto found = tests.find(test);
   if (found == tests.end()) {

@@ -63,6 +63,8 @@ class TrieDecoder {
   std::vector<Block> blocks;
   int kinds[4] = {};  // reachable nodes by child code
   int deepest = 0;    // deepest level reached by a node or leaf
+  int small_bitmaps = 0;  // bitmap nodes of 12 entries or fewer, which a delete should have shrunk
+  int gap_bitmaps = 0;    // bitmap nodes of 13 to 16 entries, which the shrink threshold allows
 
   RouteSet decode(int family, int vrf) {
     family_ = family;
@@ -331,6 +333,8 @@ class TrieDecoder {
     }
     if (!view.bitmap && entries > 16) error("list at stage %d unit %u holds %d entries", stage, addr, entries);
     if (entries == 0) error("empty node at stage %d unit %u level %d is reachable", stage, addr, level);
+    if (view.bitmap && entries <= 12) small_bitmaps++;
+    if (view.bitmap && entries > 12 && entries <= 16) gap_bitmaps++;
     int groups = view.bitmap ? 4 : 1;
     for (int group = 0; group < groups; group++) {
       for (int child = 1; child < 4; child++) {
