@@ -21,7 +21,7 @@ module pys_lpm_copy
   input  logic     req_ready_i,
   output upd_req_t req_o,
   input  logic     rsp_valid_i,
-  // The answer source and write flag are read only by assertions
+  // The answer source is read only by assertions
   // verilator lint_off UNUSEDSIGNAL
   input  upd_rsp_t rsp_i
   // verilator lint_on UNUSEDSIGNAL
@@ -31,12 +31,16 @@ module pys_lpm_copy
   localparam int unsigned CountW = 14;  // units of one array
   localparam int unsigned PieceW = 5;  // 0 to 16 units
   localparam int unsigned ColW = 4;
-  localparam int unsigned RingSlots = 48;
+  localparam int unsigned RingSlots = 64;
   localparam int unsigned RingPtrW = 6;
   localparam int unsigned RingRowW = 3;
   localparam int unsigned FillW = 7;
   localparam int unsigned BankRowW = 16;  // units per bank row
   localparam int unsigned ResultRowW = ResultLanes;  // entries per result row
+  localparam int unsigned PieceSlots = 4;  // pieces issued and not yet captured
+  localparam int unsigned PiecePtrW = 2;
+  localparam int unsigned PieceCountW = 3;
+  localparam int unsigned WritePendW = 2;  // the memory holds at most two requests
 
   typedef enum logic [1:0] {
     ST_IDLE,
@@ -100,16 +104,27 @@ module pys_lpm_copy
   logic   [       ColW-1:0] first_col_q;
   logic   [       ColW-1:0] last_col_q;
 
-  // PIECE PIPELINE AND RING
-  logic                     issued_valid_q;
-  logic                     issued_insert_q;
-  logic   [       ColW-1:0] issued_col_q;
-  logic   [     PieceW-1:0] issued_len_q;
+  // PIECES IN FLIGHT
+  // Read answers come back in order but after a varying number of cycles, so
+  // issued pieces wait here until their data arrives.
+  logic                     queue_insert_q                               [PieceSlots];
+  logic   [       ColW-1:0] queue_col_q                                  [PieceSlots];
+  logic   [     PieceW-1:0] queue_len_q                                  [PieceSlots];
+  logic   [  PiecePtrW-1:0] queue_head_q;
+  logic   [  PiecePtrW-1:0] queue_tail_q;
+  logic   [PieceCountW-1:0] queue_count_q;
+  logic   [      FillW-1:0] queue_units_q;  // units of all queued pieces
+  logic                     read_answer;
+  logic                     pop;
+  logic   [ WritePendW-1:0] write_pend_q;
+  logic                     write_answer;
+
+  // CAPTURE AND RING
   logic                     captured_valid_q;
   logic   [       ColW-1:0] captured_col_q;
   logic   [     PieceW-1:0] captured_len_q;
   logic   [       RowW-1:0] captured_data_q;
-  logic   [      UnitW-1:0] ring_q           [RingSlots];
+  logic   [      UnitW-1:0] ring_q                                       [ RingSlots];
   logic   [   RingPtrW-1:0] ring_write_q;
   logic   [   RingRowW-1:0] ring_read_q;
   logic   [      FillW-1:0] fill_q;
@@ -152,8 +167,8 @@ module pys_lpm_copy
   logic   [       RowW-1:0] write_data;
 
   // APPEND
-  logic   [      UnitW-1:0] unit_in          [ BankRowW];
-  logic   [      UnitW-1:0] rotated          [ BankRowW];
+  logic   [      UnitW-1:0] unit_in                                      [  BankRowW];
+  logic   [      UnitW-1:0] rotated                                      [  BankRowW];
   logic   [       ColW-1:0] rotate;
   logic   [     RingPtrW:0] ring_write_sum;
   logic   [   RingPtrW-1:0] ring_write_next;
@@ -208,7 +223,7 @@ module pys_lpm_copy
 
   // PIECE SELECTION
   // A piece is the run of source units taken from one row, or the inserted
-  // element, and enters the ring two cycles after it is issued.
+  // element. It enters the ring two cycles after it leaves the queue.
   always_comb begin
     if (edit_q == EDIT_INSERT) begin
       after_head = PH_INSERT;
@@ -225,15 +240,16 @@ module pys_lpm_copy
   assign piece_len  = (phase_q == PH_INSERT) ? elem_q
                     : (left_q < CountW'(piece_room)) ? PieceW'(left_q) : piece_room;
 
-  assign occupancy = fill_q
-                   + (issued_valid_q ? FillW'(issued_len_q) : '0)
-                   + (captured_valid_q ? FillW'(captured_len_q) : '0);
+  assign occupancy = fill_q + queue_units_q + (captured_valid_q ? FillW'(captured_len_q) : '0);
   assign credit_ok = (occupancy + FillW'(piece_len)) <= FillW'(RingSlots);
 
   assign read_ready   = (state_q == ST_COPY) && ((phase_q == PH_HEAD) || (phase_q == PH_TAIL))
                      && credit_ok;
-  assign insert_issue = (state_q == ST_COPY) && (phase_q == PH_INSERT) && credit_ok;
-  assign flush_ok = (phase_q == PH_END) && !issued_valid_q && !captured_valid_q;
+  // The new element waits until every earlier read has been answered. Its
+  // piece is then captured in the next cycle, before any later read answer.
+  assign insert_issue = (state_q == ST_COPY) && (phase_q == PH_INSERT) && credit_ok
+                     && (queue_count_q == '0);
+  assign flush_ok = (phase_q == PH_END) && (queue_count_q == '0) && !captured_valid_q;
   assign write_ready  = (state_q == ST_COPY)
                      && ((fill_q >= FillW'(row_units)) || (flush_ok && (fill_q != '0)));
 
@@ -303,7 +319,7 @@ module pys_lpm_copy
         end
       end
       ST_FENCE: begin
-        if (rsp_valid_i) begin
+        if (write_answer && (write_pend_q == WritePendW'(1))) begin
           state_d = ST_IDLE;
         end
       end
@@ -313,7 +329,9 @@ module pys_lpm_copy
     endcase
   end
 
-  assign done_o = ((state_q == ST_FENCE) && rsp_valid_i) || (state_q == ST_EMPTY);
+  assign write_answer = rsp_valid_i && rsp_i.write;
+  assign done_o = ((state_q == ST_FENCE) && write_answer && (write_pend_q == WritePendW'(1)))
+                || (state_q == ST_EMPTY);
 
   always_comb begin
     phase_d = phase_q;
@@ -368,10 +386,11 @@ module pys_lpm_copy
       last_row_q       <= '0;
       first_col_q      <= '0;
       last_col_q       <= '0;
-      issued_valid_q   <= 1'b0;
-      issued_insert_q  <= 1'b0;
-      issued_col_q     <= '0;
-      issued_len_q     <= '0;
+      queue_head_q     <= '0;
+      queue_tail_q     <= '0;
+      queue_count_q    <= '0;
+      queue_units_q    <= '0;
+      write_pend_q     <= '0;
       captured_valid_q <= 1'b0;
       captured_col_q   <= '0;
       captured_len_q   <= '0;
@@ -385,15 +404,21 @@ module pys_lpm_copy
       phase_q          <= phase_d;
       src_q            <= src_d;
       left_q           <= left_d;
-      issued_valid_q   <= piece_issue;
-      issued_insert_q  <= insert_issue;
-      issued_col_q     <= piece_col;
-      issued_len_q     <= piece_len;
-      captured_valid_q <= issued_valid_q;
-      captured_col_q   <= issued_col_q;
-      captured_len_q   <= issued_len_q;
-      read_held_q      <= choose_read && !req_ready_i;
-      fill_q           <= fill_d;
+      captured_valid_q <= pop;
+      if (pop) begin
+        captured_col_q <= queue_col_q[queue_head_q];
+        captured_len_q <= queue_len_q[queue_head_q];
+        queue_head_q   <= queue_head_q + 1'b1;
+      end
+      if (piece_issue) begin
+        queue_tail_q <= queue_tail_q + 1'b1;
+      end
+      queue_count_q <= queue_count_q + PieceCountW'(piece_issue) - PieceCountW'(pop);
+      queue_units_q <= queue_units_q + (piece_issue ? FillW'(piece_len) : '0)
+                     - (pop ? FillW'(queue_len_q[queue_head_q]) : '0);
+      write_pend_q <= write_pend_q + WritePendW'(write_taken) - WritePendW'(write_answer);
+      read_held_q <= choose_read && !req_ready_i;
+      fill_q <= fill_d;
 
       if (accept) begin
         result_q     <= req_is_result;
@@ -425,12 +450,25 @@ module pys_lpm_copy
   end
 
   // PIECE CAPTURE
+  // The head piece leaves the queue when it is the new element or when the
+  // answer to its read arrives.
+  assign read_answer = rsp_valid_i && !rsp_i.write;
+  assign pop         = (queue_count_q != '0) && (queue_insert_q[queue_head_q] || read_answer);
+
+  always_ff @(posedge clk_i) begin
+    if (piece_issue) begin
+      queue_insert_q[queue_tail_q] <= insert_issue;
+      queue_col_q[queue_tail_q]    <= piece_col;
+      queue_len_q[queue_tail_q]    <= piece_len;
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (accept) begin
       insert_q <= copy_i.insert_data;
     end
-    if (issued_valid_q) begin
-      captured_data_q <= issued_insert_q ? insert_q : rsp_i.rdata;
+    if (pop) begin
+      captured_data_q <= queue_insert_q[queue_head_q] ? insert_q : rsp_i.rdata;
     end
   end
 
@@ -520,10 +558,16 @@ module pys_lpm_copy
               rst_ni)
   `PYS_ASSERT(read_held_a, read_held_q |-> read_ready, clk_i, rst_ni)
   `PYS_ASSERT(ring_bound_a, occupancy <= FillW'(RingSlots), clk_i, rst_ni)
-  `PYS_ASSERT(read_answer_a, (issued_valid_q && !issued_insert_q) |-> (rsp_valid_i && !rsp_i.write),
-              clk_i, rst_ni)
+  `PYS_ASSERT(read_answer_a,
+              read_answer |-> ((queue_count_q != '0) && !queue_insert_q[queue_head_q]), clk_i,
+              rst_ni)
   `PYS_ASSERT(answer_src_a, rsp_valid_i |-> (rsp_i.src == UpdSrcCopy), clk_i, rst_ni)
-  `PYS_ASSERT(answer_expected_a, rsp_valid_i |-> $past(req_valid_o && req_ready_i), clk_i, rst_ni)
+  `PYS_ASSERT(write_answer_a, write_answer |-> (write_pend_q != '0), clk_i, rst_ni)
+  `PYS_ASSERT(queue_bound_a, queue_count_q <= PieceCountW'(PieceSlots), clk_i, rst_ni)
+  `PYS_ASSERT(queue_no_overflow_a, (queue_count_q == PieceCountW'(PieceSlots)) |-> !piece_issue,
+              clk_i, rst_ni)
+  `PYS_ASSERT(write_pend_bound_a, write_pend_q <= WritePendW'(2), clk_i, rst_ni)
+  `PYS_ASSERT(insert_alone_a, insert_issue |-> (queue_count_q == '0), clk_i, rst_ni)
   `PYS_ASSERT(
       write_in_row_range_a,
       (req_valid_o && req_o.write) |-> ((dst_row_q >= first_row_q) && (dst_row_q <= last_row_q)),
@@ -535,12 +579,15 @@ module pys_lpm_copy
                        && ((AddrW'(req_o.row) * AddrW'(row_units) + AddrW'(c)) < dst_hi_q)),
                 clk_i, rst_ni)
   end
-  `PYS_ASSERT(fence_answer_a, (state_q == ST_FENCE) |-> (rsp_valid_i && rsp_i.write), clk_i, rst_ni)
-  `PYS_ASSERT(done_after_last_a, done_o |-> ((state_q == ST_EMPTY) || $past(last_write)), clk_i,
-              rst_ni)
+  `PYS_ASSERT(fence_answer_a, ((state_q == ST_FENCE) && rsp_valid_i) |-> rsp_i.write, clk_i, rst_ni)
+  `PYS_ASSERT(fence_pending_a, (state_q == ST_FENCE) |-> (write_pend_q != '0), clk_i, rst_ni)
+  `PYS_ASSERT(
+      done_drained_a,
+      done_o |-> ((state_q == ST_EMPTY) || ((write_pend_q == WritePendW'(1)) && write_answer)),
+      clk_i, rst_ni)
   `PYS_ASSERT(
       drained_at_fence_a,
-      (state_q == ST_FENCE) |-> ((fill_q == '0) && !issued_valid_q && !captured_valid_q && (phase_q == PH_END)),
+      (state_q == ST_FENCE) |-> ((fill_q == '0) && (queue_count_q == '0) && !captured_valid_q && (phase_q == PH_END)),
       clk_i, rst_ni)
 
   `PYS_COVER(insert_cover_c, accept && (copy_i.edit == EDIT_INSERT), clk_i, rst_ni)

@@ -3,7 +3,9 @@
 
 module pys_lpm_root_table
   import pys_lpm_pkg::*;
-(
+#(
+  parameter int unsigned UpTagW = UpdSrcW
+) (
   input logic clk_i,
   // Assertions read rst_ni in disable iff, which Verilator counts as a synchronous use
   /* verilator lint_off SYNCASYNCNET */
@@ -20,12 +22,29 @@ module pys_lpm_root_table
   input  logic                up_write_i,
   input  logic [RootIdxW-1:0] up_index_i,
   input  logic [   RootW-1:0] up_wdata_i,
+  input  logic [  UpTagW-1:0] up_tag_i,
+
+  // UPDATE RESPONSE
+  output logic              up_rsp_valid_o,
+  output logic [UpTagW-1:0] up_rsp_tag_o,
+  output logic              up_rsp_write_o,
 
   // READ DATA
   output logic [RootW-1:0] rdata_o
 );
 
+  logic                   held_q;
+  logic                   held_write_q;
+  logic                   held_read_q;
+  logic [     UpTagW-1:0] held_tag_q;
+  logic [   RootIdxW-1:0] held_index_q;
+  logic [      RootW-1:0] held_wdata_q;
+
   logic                   up_take;
+  logic                   perform;
+  logic                   rsp_valid_q;
+  logic                   rsp_write_q;
+  logic [     UpTagW-1:0] rsp_tag_q;
   logic                   ram_req;
   logic                   ram_we;
   logic                   ram_read;
@@ -35,14 +54,60 @@ module pys_lpm_root_table
   logic                   read_valid_q;  // valid flop of the entry last read
 
   // PORT SELECT
-  assign up_ready_o = !lk_valid_i;
+  assign perform    = held_q && !lk_valid_i;
+  assign up_ready_o = !held_q || !lk_valid_i;
   assign up_take    = up_valid_i && up_ready_o;
-  assign ram_req    = lk_valid_i || up_take;
-  assign ram_we     = up_take && up_write_i;
-  assign ram_read   = ram_req && !ram_we;
-  assign ram_index  = lk_valid_i ? lk_index_i : up_index_i;
+
+  // UPDATE REGISTER
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_q       <= 1'b0;
+      held_write_q <= 1'b0;
+      held_read_q  <= 1'b0;
+      held_tag_q   <= '0;
+    end else if (up_take) begin
+      held_q       <= 1'b1;
+      held_write_q <= up_write_i;
+      held_read_q  <= !up_write_i;
+      held_tag_q   <= up_tag_i;
+    end else if (perform) begin
+      held_q       <= 1'b0;
+      held_write_q <= 1'b0;
+      held_read_q  <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (up_take) begin
+      held_index_q <= up_index_i;
+      held_wdata_q <= up_wdata_i;
+    end
+  end
+
+  // RESPONSE
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rsp_valid_q <= 1'b0;
+      rsp_write_q <= 1'b0;
+      rsp_tag_q   <= '0;
+    end else begin
+      rsp_valid_q <= perform;
+      if (perform) begin
+        rsp_write_q <= held_write_q;
+        rsp_tag_q   <= held_tag_q;
+      end
+    end
+  end
+
+  assign up_rsp_valid_o = rsp_valid_q;
+  assign up_rsp_write_o = rsp_write_q;
+  assign up_rsp_tag_o   = rsp_tag_q;
 
   // ENTRY RAM
+  assign ram_req        = lk_valid_i || held_q;
+  assign ram_we         = !lk_valid_i && held_write_q;
+  assign ram_index      = lk_valid_i ? lk_index_i : held_index_q;
+
   pys_lpm_ram_sp #(
     .Depth(RootEntries),
     .Width(RootW)
@@ -52,16 +117,18 @@ module pys_lpm_root_table
     .req_i  (ram_req),
     .we_i   (ram_we),
     .addr_i (ram_index),
-    .wdata_i(up_wdata_i),
+    .wdata_i(held_wdata_q),
     .rdata_o(ram_rdata)
   );
 
   // VALID FLOPS
+  assign ram_read = lk_valid_i || held_read_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_q <= '0;
-    end else if (ram_we) begin
-      valid_q[up_index_i] <= 1'b1;
+    end else if (perform && held_write_q) begin
+      valid_q[held_index_q] <= 1'b1;
     end
   end
 
@@ -95,15 +162,20 @@ module pys_lpm_root_table
   // ASSERTIONS
   `PYS_ASSERT_KNOWN(lk_valid_known_a, lk_valid_i, clk_i, rst_ni)
   `PYS_ASSERT_KNOWN(up_valid_known_a, up_valid_i, clk_i, rst_ni)
-  `PYS_ASSERT(one_port_a, !(lk_valid_i && up_take), clk_i, rst_ni)
-  `PYS_ASSERT(write_sets_valid_a, ram_we |=> valid_q[$past(up_index_i)], clk_i, rst_ni)
-  `PYS_ASSERT(ready_when_idle_a, up_ready_o == !lk_valid_i, clk_i, rst_ni)
+  `PYS_ASSERT(ready_rule_a, up_ready_o == (!held_q || !lk_valid_i), clk_i, rst_ni)
+  `PYS_ASSERT(held_kind_a, held_q == (held_write_q || held_read_q), clk_i, rst_ni)
+  `PYS_ASSERT(one_kind_a, !(held_write_q && held_read_q), clk_i, rst_ni)
+  `PYS_ASSERT(write_sets_valid_a, (perform && held_write_q) |=> valid_q[$past(held_index_q)],
+              clk_i, rst_ni)
+  `PYS_ASSERT(response_after_perform_a, perform |=> up_rsp_valid_o, clk_i, rst_ni)
+  `PYS_ASSERT(response_only_a, !perform |=> !up_rsp_valid_o, clk_i, rst_ni)
   `PYS_ASSERT(
-      write_entry_a,
-      (up_valid_i && up_ready_o && up_write_i) |-> u_ram.req_i && u_ram.we_i && u_ram.addr_i == up_index_i && u_ram.wdata_i == up_wdata_i,
+      perform_entry_a,
+      perform |-> u_ram.req_i && (u_ram.we_i == held_write_q) && u_ram.addr_i == held_index_q && u_ram.wdata_i == held_wdata_q,
       clk_i, rst_ni)
   `PYS_ASSERT(lookup_reads_a,
               lk_valid_i |-> u_ram.req_i && !u_ram.we_i && u_ram.addr_i == lk_index_i, clk_i,
               rst_ni)
+  `PYS_ASSERT(idle_entry_a, !lk_valid_i && !perform |-> !u_ram.req_i, clk_i, rst_ni)
 
 endmodule

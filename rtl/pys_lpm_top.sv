@@ -94,91 +94,123 @@ module pys_lpm_top
   // UPDATE ACCESS BUS
   localparam int unsigned NumUpdSrc = 3;
 
-  logic     [           NumUpdSrc-1:0] upd_req_valid;
-  logic     [           NumUpdSrc-1:0] upd_req_ready;
-  upd_req_t [           NumUpdSrc-1:0] upd_req;
-  logic     [           NumUpdSrc-1:0] upd_rsp_valid;
-  upd_rsp_t                            upd_rsp;
-  logic     [           NumStages-1:0] bank_up_valid;
-  logic     [           NumStages-1:0] bank_up_ready;
-  logic                                root_up_valid;
-  logic                                root_up_ready;
-  logic                                result_up_valid;
-  logic                                result_up_ready;
-  logic     [ResultLanes*NextHopW-1:0] result_up_rdata;
-  logic                                up_write;
-  logic     [             UpdRowW-1:0] up_row;
-  logic     [         UnitsPerRow-1:0] up_mask;
-  logic     [                RowW-1:0] up_wdata;
+  logic     [           NumUpdSrc-1:0]              upd_req_valid;
+  logic     [           NumUpdSrc-1:0]              upd_req_ready;
+  upd_req_t [           NumUpdSrc-1:0]              upd_req;
+  logic     [           NumUpdSrc-1:0]              upd_rsp_valid;
+  upd_rsp_t [           NumUpdSrc-1:0]              upd_rsp;
+  logic     [           NumStages-1:0]              bank_up_valid;
+  logic     [           NumStages-1:0]              bank_up_ready;
+  logic     [           NumStages-1:0]              bank_rsp_valid;
+  logic     [           NumStages-1:0][UpdSrcW-1:0] bank_rsp_tag;
+  logic     [           NumStages-1:0]              bank_rsp_write;
+  logic                                             root_up_valid;
+  logic                                             root_up_ready;
+  logic                                             root_rsp_valid;
+  logic     [             UpdSrcW-1:0]              root_rsp_tag;
+  logic                                             root_rsp_write;
+  logic                                             result_up_valid;
+  logic                                             result_up_ready;
+  logic                                             result_rsp_valid;
+  logic     [             UpdSrcW-1:0]              result_rsp_tag;
+  logic                                             result_rsp_write;
+  logic     [ResultLanes*NextHopW-1:0]              result_up_rdata;
+  logic                                             up_write;
+  logic     [             UpdRowW-1:0]              up_row;
+  logic     [         UnitsPerRow-1:0]              up_mask;
+  logic     [                RowW-1:0]              up_wdata;
+  logic     [             UpdSrcW-1:0]              up_tag;
 
   pys_lpm_upd_arb u_arb (
-    .clk_i            (clk_i),
-    .rst_ni           (rst_ni),
-    .req_valid_i      (upd_req_valid),
-    .req_ready_o      (upd_req_ready),
-    .req_i            (upd_req),
-    .rsp_valid_o      (upd_rsp_valid),
-    .rsp_o            (upd_rsp),
-    .bank_up_valid_o  (bank_up_valid),
-    .bank_up_ready_i  (bank_up_ready),
-    .bank_rdata_i     (bank_rdata),
-    .root_up_valid_o  (root_up_valid),
-    .root_up_ready_i  (root_up_ready),
-    .root_rdata_i     (root_rdata),
-    .result_up_valid_o(result_up_valid),
-    .result_up_ready_i(result_up_ready),
-    .result_rdata_i   (result_up_rdata),
-    .up_write_o       (up_write),
-    .up_row_o         (up_row),
-    .up_mask_o        (up_mask),
-    .up_wdata_o       (up_wdata)
+    .clk_i             (clk_i),
+    .rst_ni            (rst_ni),
+    .req_valid_i       (upd_req_valid),
+    .req_ready_o       (upd_req_ready),
+    .req_i             (upd_req),
+    .rsp_valid_o       (upd_rsp_valid),
+    .rsp_o             (upd_rsp),
+    .bank_up_valid_o   (bank_up_valid),
+    .bank_up_ready_i   (bank_up_ready),
+    .bank_rsp_valid_i  (bank_rsp_valid),
+    .bank_rsp_tag_i    (bank_rsp_tag),
+    .bank_rsp_write_i  (bank_rsp_write),
+    .bank_rdata_i      (bank_rdata),
+    .root_up_valid_o   (root_up_valid),
+    .root_up_ready_i   (root_up_ready),
+    .root_rsp_valid_i  (root_rsp_valid),
+    .root_rsp_tag_i    (root_rsp_tag),
+    .root_rsp_write_i  (root_rsp_write),
+    .root_rdata_i      (root_rdata),
+    .result_up_valid_o (result_up_valid),
+    .result_up_ready_i (result_up_ready),
+    .result_rsp_valid_i(result_rsp_valid),
+    .result_rsp_tag_i  (result_rsp_tag),
+    .result_rsp_write_i(result_rsp_write),
+    .result_rdata_i    (result_up_rdata),
+    .up_write_o        (up_write),
+    .up_row_o          (up_row),
+    .up_mask_o         (up_mask),
+    .up_wdata_o        (up_wdata),
+    .up_tag_o          (up_tag)
   );
 
   // NODE BANKS
   for (genvar stage = 0; stage < NumStages; stage++) begin : g_bank
     pys_lpm_node_bank u_bank (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .lk_valid_i(bank_rd_valid[stage]),
-      .lk_row_i  (bank_rd_row[stage]),
-      .up_valid_i(bank_up_valid[stage]),
-      .up_ready_o(bank_up_ready[stage]),
-      .up_write_i(up_write),
-      .up_row_i  (up_row[RowAddrW-1:0]),
-      .up_mask_i (up_mask),
-      .up_wdata_i(up_wdata),
-      .rdata_o   (bank_rdata[stage])
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .lk_valid_i    (bank_rd_valid[stage]),
+      .lk_row_i      (bank_rd_row[stage]),
+      .up_valid_i    (bank_up_valid[stage]),
+      .up_ready_o    (bank_up_ready[stage]),
+      .up_write_i    (up_write),
+      .up_row_i      (up_row[RowAddrW-1:0]),
+      .up_mask_i     (up_mask),
+      .up_wdata_i    (up_wdata),
+      .up_tag_i      (up_tag),
+      .up_rsp_valid_o(bank_rsp_valid[stage]),
+      .up_rsp_tag_o  (bank_rsp_tag[stage]),
+      .up_rsp_write_o(bank_rsp_write[stage]),
+      .rdata_o       (bank_rdata[stage])
     );
   end
 
   // ROOT TABLE
   pys_lpm_root_table u_root (
-    .clk_i     (clk_i),
-    .rst_ni    (rst_ni),
-    .lk_valid_i(root_rd_valid),
-    .lk_index_i(root_rd_index),
-    .up_valid_i(root_up_valid),
-    .up_ready_o(root_up_ready),
-    .up_write_i(up_write),
-    .up_index_i(up_row[RootIdxW-1:0]),
-    .up_wdata_i(up_wdata[RootW-1:0]),
-    .rdata_o   (root_rdata)
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .lk_valid_i    (root_rd_valid),
+    .lk_index_i    (root_rd_index),
+    .up_valid_i    (root_up_valid),
+    .up_ready_o    (root_up_ready),
+    .up_write_i    (up_write),
+    .up_index_i    (up_row[RootIdxW-1:0]),
+    .up_wdata_i    (up_wdata[RootW-1:0]),
+    .up_tag_i      (up_tag),
+    .up_rsp_valid_o(root_rsp_valid),
+    .up_rsp_tag_o  (root_rsp_tag),
+    .up_rsp_write_o(root_rsp_write),
+    .rdata_o       (root_rdata)
   );
 
   // RESULT MEMORY
   pys_lpm_result_mem u_result (
-    .clk_i     (clk_i),
-    .rst_ni    (rst_ni),
-    .lk_valid_i(result_rd_valid),
-    .lk_index_i(result_rd_index),
-    .lk_rdata_o(result_rdata),
-    .up_valid_i(result_up_valid),
-    .up_ready_o(result_up_ready),
-    .up_write_i(up_write),
-    .up_row_i  (up_row[ResultRowAddrW-1:0]),
-    .up_mask_i (up_mask[ResultLanes-1:0]),
-    .up_wdata_i(up_wdata[ResultLanes*NextHopW-1:0]),
-    .up_rdata_o(result_up_rdata)
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .lk_valid_i    (result_rd_valid),
+    .lk_index_i    (result_rd_index),
+    .lk_rdata_o    (result_rdata),
+    .up_valid_i    (result_up_valid),
+    .up_ready_o    (result_up_ready),
+    .up_write_i    (up_write),
+    .up_row_i      (up_row[ResultRowAddrW-1:0]),
+    .up_mask_i     (up_mask[ResultLanes-1:0]),
+    .up_wdata_i    (up_wdata[ResultLanes*NextHopW-1:0]),
+    .up_tag_i      (up_tag),
+    .up_rsp_valid_o(result_rsp_valid),
+    .up_rsp_tag_o  (result_rsp_tag),
+    .up_rsp_write_o(result_rsp_write),
+    .up_rdata_o    (result_up_rdata)
   );
 
   // ARRAY COPIER
@@ -198,7 +230,7 @@ module pys_lpm_top
     .req_ready_i (upd_req_ready[UpdSrcCopy]),
     .req_o       (upd_req[UpdSrcCopy]),
     .rsp_valid_i (upd_rsp_valid[UpdSrcCopy]),
-    .rsp_i       (upd_rsp)
+    .rsp_i       (upd_rsp[UpdSrcCopy])
   );
 
   // ALLOCATOR
@@ -230,7 +262,7 @@ module pys_lpm_top
     .bus_req_ready_i      (upd_req_ready[UpdSrcAlloc]),
     .bus_req_o            (upd_req[UpdSrcAlloc]),
     .bus_rsp_valid_i      (upd_rsp_valid[UpdSrcAlloc]),
-    .bus_rsp_i            (upd_rsp),
+    .bus_rsp_i            (upd_rsp[UpdSrcAlloc]),
     .sweep_done_o         (sweep_done),
     .idle_o               (alloc_idle),
     .bank_free_units_o    (bank_free_units),
@@ -293,7 +325,7 @@ module pys_lpm_top
     .bus_req_ready_i  (upd_req_ready[UpdSrcEngine]),
     .bus_req_o        (upd_req[UpdSrcEngine]),
     .bus_rsp_valid_i  (upd_rsp_valid[UpdSrcEngine]),
-    .bus_rsp_i        (upd_rsp),
+    .bus_rsp_i        (upd_rsp[UpdSrcEngine]),
     .alloc_valid_o    (alloc_valid),
     .alloc_ready_i    (alloc_ready),
     .alloc_req_o      (alloc_req),

@@ -31,6 +31,9 @@ static const int kEditRemove = 2;
 static const int kSrcEngine = 0;
 static const int kSrcCopy = 1;
 static const int kSrcAlloc = 2;
+static const int kMems = kStages + 2;  // banks, root table, result memory
+static const int kRootId = kStages;
+static const int kResultId = kStages + 1;
 
 // BACKDOOR SCOPES
 static std::map<std::string, svScope> g_scopes;
@@ -136,6 +139,19 @@ struct Pending {
   Row rdata{};
 };
 
+// The request a memory has taken and not yet performed.
+struct Held {
+  bool valid = false;
+  int src = 0;
+  BusReq req;
+  bool copier_write = false;
+};
+
+static int mem_id(int mem, int stage) {
+  if (mem == kMemBank) return stage;
+  return mem == kMemRoot ? kRootId : kResultId;
+}
+
 class Bench {
  public:
   Bench(VerilatedContext* context, uint64_t seed) : ctx(context), rng(seed) {
@@ -157,7 +173,12 @@ class Bench {
 
   // bus state
   BusReq master[2];
-  Pending pending_rsp;
+  Held held[kMems];
+  Pending expect_rsp[3];  // answers due in this cycle
+  Pending next_rsp[3];
+  int pend_count[3] = {};
+  int pend_mem[3] = {};
+  bool mem_ready[kMems] = {};
   Pending pending_lk_bank[kStages];
   uint32_t lk_bank_row = 0;
   bool lk_bank_valid[kStages] = {};
@@ -179,7 +200,7 @@ class Bench {
   long copy_reads = 0;
   long copy_writes = 0;
   long copy_done_cycle = 0;
-  long last_write_cycle = -1;
+  long copy_writes_done = 0;
   bool copy_finished = false;
   bool drop_copy_valid = false;
 
@@ -310,10 +331,18 @@ class Bench {
     return value;
   }
 
-  bool target_ready(int mem, int stage) {
-    if (mem == kMemBank) return !lk_bank_valid[stage];
-    if (mem == kMemRoot) return !lk_root_valid;
-    return !lk_result_valid;
+  bool lookup_busy(int id) {
+    if (id < kStages) return lk_bank_valid[id];
+    return id == kRootId ? lk_root_valid : lk_result_valid;
+  }
+
+  bool target_ready(int mem, int stage) { return mem_ready[mem_id(mem, stage)]; }
+
+  // A master may add requests only in the memory that holds its earlier
+  // ones, or anywhere once its last answer arrives.
+  bool one_memory_ok(int src, int mem, int stage) {
+    if (pend_count[src] == 0 || pend_mem[src] == mem_id(mem, stage)) return true;
+    return pend_count[src] == 1 && expect_rsp[src].valid;
   }
 
   // COPY JOBS
@@ -580,31 +609,51 @@ class Bench {
   void check_response() {
     char text[200];
     uint32_t valid = top->rsp_valid_o;
-    if (!pending_rsp.valid) {
-      if (valid) fail("answer without a request taken in the previous cycle");
-      return;
-    }
-    if (valid != (1u << pending_rsp.src)) {
-      snprintf(text, sizeof(text), "answer valid %x, expected source %d", valid, pending_rsp.src);
-      fail(text);
-      return;
-    }
-    if ((int)top->rsp_src_o != pending_rsp.src) fail("answer source");
-    if ((bool)top->rsp_write_o != pending_rsp.write) fail("answer write flag");
-    if (!pending_rsp.write) {
-      for (int u = 0; u < kRowUnits; u++) {
-        uint64_t got = get_unit(top->rsp_rdata_o, 0, u);
-        if (got != pending_rsp.rdata.unit[u]) {
-          snprintf(text, sizeof(text), "read answer to source %d unit %d: expected %016llx got %016llx",
-                   pending_rsp.src, u, (unsigned long long)pending_rsp.rdata.unit[u],
-                   (unsigned long long)got);
-          fail(text);
-          break;
+    for (int k = 0; k < 3; k++) {
+      bool got = (valid >> k) & 1;
+      const Pending& due = expect_rsp[k];
+      if (got != due.valid) {
+        snprintf(text, sizeof(text), "answer to source %d: valid %d, expected %d", k, (int)got,
+                 (int)due.valid);
+        fail(text);
+        continue;
+      }
+      if (!got) continue;
+      if ((int)((top->rsp_src_o >> (2 * k)) & 3) != k) fail("answer source");
+      if ((bool)((top->rsp_write_o >> k) & 1) != due.write) fail("answer write flag");
+      if (!due.write) {
+        for (int u = 0; u < kRowUnits; u++) {
+          uint64_t word = get_unit(top->rsp_rdata_o, 32 * k, u);
+          if (word != due.rdata.unit[u]) {
+            snprintf(text, sizeof(text), "read answer to source %d unit %d: expected %016llx got %016llx",
+                     k, u, (unsigned long long)due.rdata.unit[u], (unsigned long long)word);
+            fail(text);
+            break;
+          }
         }
       }
     }
   }
 
+  // Ready of every update port from the held requests and this cycle's lookups.
+  void check_ready() {
+    for (int id = 0; id < kMems; id++) {
+      mem_ready[id] = !held[id].valid || !lookup_busy(id);
+      bool got;
+      if (id < kStages)
+        got = (top->bank_up_ready_o >> id) & 1;
+      else
+        got = id == kRootId ? top->root_up_ready_o : top->result_up_ready_o;
+      if (got != mem_ready[id]) {
+        char text[120];
+        snprintf(text, sizeof(text), "update ready of memory %d is %d, expected %d", id, (int)got,
+                 (int)mem_ready[id]);
+        fail(text);
+      }
+    }
+  }
+
+  // Check a copier write against the reference copy when the bus takes it.
   void copier_write(uint32_t row, uint32_t mask) {
     char text[200];
     if (!copy_active) {
@@ -629,14 +678,8 @@ class Bench {
       uint32_t offset = unit - job.dst;
       if (job.written[offset]++) fail("copier wrote a destination unit twice");
       uint64_t expect = job.expect[offset];
-      uint64_t got;
-      if (job.mem == kMemBank) {
-        got = get_unit(top->cp_wdata_o, 0, c);
-        model.bank[job.stage][unit] = expect;
-      } else {
-        got = get_bits(top->cp_wdata_o, 20 * c, 20);
-        model.result[unit] = (uint32_t)expect;
-      }
+      uint64_t got = job.mem == kMemBank ? get_unit(top->cp_wdata_o, 0, c)
+                                         : get_bits(top->cp_wdata_o, 20 * c, 20);
       if (got != expect) {
         snprintf(text, sizeof(text), "copy %s unit %u (offset %u): expected %016llx got %016llx",
                  job.mem == kMemBank ? "bank" : "result", unit, offset, (unsigned long long)expect,
@@ -644,6 +687,41 @@ class Bench {
         fail(text);
       }
     }
+  }
+
+  // Every held request whose memory has no lookup in this cycle is performed
+  // now and answered in the next cycle.
+  void perform_held() {
+    char text[160];
+    for (int k = 0; k < 3; k++) next_rsp[k] = Pending();
+    for (int id = 0; id < kMems; id++) {
+      Held& h = held[id];
+      if (!h.valid || lookup_busy(id)) continue;
+      Pending& answer = next_rsp[h.src];
+      if (answer.valid) {
+        snprintf(text, sizeof(text), "two answers due to source %d in one cycle", h.src);
+        fail(text);
+      }
+      answer.valid = true;
+      answer.src = h.src;
+      answer.write = h.req.write;
+      if (h.req.write) {
+        apply_master_write(h.req);
+        if (h.copier_write) copy_writes_done++;
+      } else {
+        answer.rdata = model_row(h.req.mem, h.req.stage, h.req.row);
+      }
+      h.valid = false;
+    }
+  }
+
+  void take(int id, int src, const BusReq& r, bool copier_write_taken) {
+    Held& h = held[id];
+    if (h.valid) fail("request taken while the memory still holds one");
+    h.valid = true;
+    h.src = src;
+    h.req = r;
+    h.copier_write = copier_write_taken;
   }
 
   void observe_bus() {
@@ -659,10 +737,14 @@ class Bench {
     int stages[3] = {master[0].stage, (int)top->cp_stage_o, master[1].stage};
     int grants = 0;
     for (int k = 0; k < 3; k++) {
-      bool eligible = valid[k] && target_ready(mems[k], stages[k]);
+      bool eligible = valid[k] && target_ready(mems[k], stages[k]) &&
+                      one_memory_ok(k, mems[k], stages[k]);
       if (granted[k]) {
         grants++;
-        if (!eligible) fail("ready given to a source that is not valid or whose target is busy");
+        if (!valid[k] || !target_ready(mems[k], stages[k]))
+          fail("ready given to a source that is not valid or whose target is busy");
+        else if (!eligible)
+          fail("ready given to a source with requests waiting in another memory");
       }
       if (first_after_reset || in_reset) {
         if (granted[k]) fail("request taken in reset or in the first cycle after it");
@@ -674,38 +756,44 @@ class Bench {
     }
     if (grants > 1) fail("more than one source taken in a cycle");
 
-    pending_rsp = Pending();
+    for (int k = 0; k < 3; k++)
+      if (expect_rsp[k].valid) pend_count[k]--;
+
     for (int m = 0; m < 2; m++) {
       if (!master[m].valid || !((ready >> m) & 1)) continue;
       BusReq& r = master[m];
-      pending_rsp.valid = true;
-      pending_rsp.src = m == 0 ? kSrcEngine : kSrcAlloc;
-      pending_rsp.write = r.write;
-      if (r.write)
-        apply_master_write(r);
-      else
-        pending_rsp.rdata = model_row(r.mem, r.stage, r.row);
+      int src = m == 0 ? kSrcEngine : kSrcAlloc;
+      take(mem_id(r.mem, r.stage), src, r, false);
+      pend_count[src]++;
+      pend_mem[src] = mem_id(r.mem, r.stage);
       r.valid = false;
     }
     if (cp_take) {
-      pending_rsp.valid = true;
-      pending_rsp.src = kSrcCopy;
-      pending_rsp.write = top->cp_write_o;
-      if (top->cp_write_o) {
+      BusReq r;
+      r.valid = true;
+      r.mem = top->cp_mem_o;
+      r.stage = top->cp_stage_o;
+      r.write = top->cp_write_o;
+      r.row = top->cp_row_o;
+      r.mask = top->cp_mask_o;
+      for (int u = 0; u < kRowUnits; u++) r.wdata[u] = get_unit(top->cp_wdata_o, 0, u);
+      if (r.write) {
         copy_writes++;
-        last_write_cycle = cycle;
-        copier_write(top->cp_row_o, top->cp_mask_o);
+        copier_write(r.row, r.mask);
       } else {
         copy_reads++;
-        int mem = top->cp_mem_o;
-        if (mem == kMemRoot) fail("copier read of the root table");
-        uint32_t rows = mem == kMemBank ? kBankRows : kResultEntries / kResultLanes;
-        if (top->cp_row_o >= rows)
-          fail("copier read row out of range");
-        else
-          pending_rsp.rdata = model_row(mem, top->cp_stage_o, top->cp_row_o);
+        if (r.mem == kMemRoot) fail("copier read of the root table");
+        uint32_t rows = r.mem == kMemBank ? kBankRows : kResultEntries / kResultLanes;
+        if (r.row >= rows) fail("copier read row out of range");
+      }
+      if (r.mem != kMemRoot && r.row < (uint32_t)(r.mem == kMemBank ? kBankRows : kResultEntries / kResultLanes)) {
+        take(mem_id(r.mem, r.stage), kSrcCopy, r, r.write);
+        pend_count[kSrcCopy]++;
+        pend_mem[kSrcCopy] = mem_id(r.mem, r.stage);
       }
     }
+    for (int k = 0; k < 3; k++)
+      if (pend_count[k] < 0 || pend_count[k] > 2) fail("requests of one source in flight out of range");
   }
 
   // ONE CLOCK CYCLE
@@ -719,7 +807,14 @@ class Bench {
     top->eval();
 
     check_response();
+    check_ready();
     check_lookups();
+    if (in_reset) {
+      for (int id = 0; id < kMems; id++) held[id] = Held();
+      for (int k = 0; k < 3; k++) next_rsp[k] = Pending();
+    } else {
+      perform_held();
+    }
     observe_bus();
 
     if (top->copy_valid_i && top->copy_ready_o) {
@@ -729,7 +824,7 @@ class Bench {
       copy_start = cycle;
       copy_reads = 0;
       copy_writes = 0;
-      last_write_cycle = -1;
+      copy_writes_done = 0;
       drop_copy_valid = true;
     }
     if (top->done_o) {
@@ -737,7 +832,13 @@ class Bench {
         fail("done with no copy in flight");
       } else {
         if (copy_start == cycle) fail("done in the accept cycle");
-        if (last_write_cycle >= 0 && last_write_cycle >= cycle) fail("done before the last write answer");
+        bool copier_held = false;
+        for (int id = 0; id < kMems; id++)
+          if (held[id].valid && held[id].src == kSrcCopy) copier_held = true;
+        if (copy_writes > 0 &&
+            (copier_held || copy_writes_done != copy_writes || !expect_rsp[kSrcCopy].valid ||
+             !expect_rsp[kSrcCopy].write))
+          fail("done before the answer to the last write");
         copy_active = false;
         copy_finished = true;
         copy_done_cycle = cycle;
@@ -747,6 +848,7 @@ class Bench {
 
     top->clk_i = 1;
     top->eval();
+    for (int k = 0; k < 3; k++) expect_rsp[k] = next_rsp[k];
     cycle++;
     first_after_reset = false;
   }
@@ -756,7 +858,12 @@ class Bench {
     top->copy_valid_i = 0;
     copy_presented = false;
     copy_active = false;
-    pending_rsp = Pending();
+    for (int id = 0; id < kMems; id++) held[id] = Held();
+    for (int k = 0; k < 3; k++) {
+      expect_rsp[k] = Pending();
+      next_rsp[k] = Pending();
+      pend_count[k] = 0;
+    }
     for (int s = 0; s < kStages; s++) pending_lk_bank[s].valid = false;
     pend_lk_root = false;
     pend_lk_result = false;

@@ -44,9 +44,12 @@ module pys_lpm_copy_tb
 
   // BUS MONITOR
   output logic [2:0]                          rsp_valid_o,
-  output logic [UpdSrcW-1:0]                  rsp_src_o,
-  output logic                                rsp_write_o,
-  output logic [RowW-1:0]                     rsp_rdata_o,
+  output logic [2:0][UpdSrcW-1:0]             rsp_src_o,
+  output logic [2:0]                          rsp_write_o,
+  output logic [2:0][RowW-1:0]                rsp_rdata_o,
+  output logic [NumStages-1:0]                bank_up_ready_o,
+  output logic                                root_up_ready_o,
+  output logic                                result_up_ready_o,
   output logic                                cp_valid_o,
   output logic                                cp_ready_o,
   output logic                                cp_write_o,
@@ -63,7 +66,7 @@ module pys_lpm_copy_tb
   logic     [NumSrc-1:0]                 req_valid;
   logic     [NumSrc-1:0]                 req_ready;
   upd_req_t [NumSrc-1:0]                 req;
-  upd_rsp_t                              rsp;
+  upd_rsp_t [NumSrc-1:0]                 rsp;
   logic     [NumStages-1:0]              bank_up_valid;
   logic     [NumStages-1:0]              bank_up_ready;
   logic                                  root_up_valid;
@@ -71,10 +74,20 @@ module pys_lpm_copy_tb
   logic                                  result_up_valid;
   logic                                  result_up_ready;
   logic [ResultLanes*NextHopW-1:0]       result_up_rdata;
+  logic     [NumStages-1:0]              bank_rsp_valid;
+  logic     [NumStages-1:0][UpdSrcW-1:0] bank_rsp_tag;
+  logic     [NumStages-1:0]              bank_rsp_write;
+  logic                                  root_rsp_valid;
+  logic     [UpdSrcW-1:0]                root_rsp_tag;
+  logic                                  root_rsp_write;
+  logic                                  result_rsp_valid;
+  logic     [UpdSrcW-1:0]                result_rsp_tag;
+  logic                                  result_rsp_write;
   logic                                  up_write;
   logic     [UpdRowW-1:0]                up_row;
   logic     [UnitsPerRow-1:0]            up_mask;
   logic     [RowW-1:0]                   up_wdata;
+  logic     [UpdSrcW-1:0]                up_tag;
 
   // STIMULUS PACKING
   always_comb begin
@@ -125,7 +138,7 @@ module pys_lpm_copy_tb
     .req_ready_i (req_ready[UpdSrcCopy]),
     .req_o       (req[UpdSrcCopy]),
     .rsp_valid_i (rsp_valid_o[UpdSrcCopy]),
-    .rsp_i       (rsp)
+    .rsp_i       (rsp[UpdSrcCopy])
   );
 
   // BUS
@@ -139,17 +152,27 @@ module pys_lpm_copy_tb
     .rsp_o            (rsp),
     .bank_up_valid_o  (bank_up_valid),
     .bank_up_ready_i  (bank_up_ready),
+    .bank_rsp_valid_i (bank_rsp_valid),
+    .bank_rsp_tag_i   (bank_rsp_tag),
+    .bank_rsp_write_i (bank_rsp_write),
     .bank_rdata_i     (bank_rdata_o),
     .root_up_valid_o  (root_up_valid),
     .root_up_ready_i  (root_up_ready),
+    .root_rsp_valid_i (root_rsp_valid),
+    .root_rsp_tag_i   (root_rsp_tag),
+    .root_rsp_write_i (root_rsp_write),
     .root_rdata_i     (root_rdata_o),
     .result_up_valid_o(result_up_valid),
     .result_up_ready_i(result_up_ready),
+    .result_rsp_valid_i(result_rsp_valid),
+    .result_rsp_tag_i (result_rsp_tag),
+    .result_rsp_write_i(result_rsp_write),
     .result_rdata_i   (result_up_rdata),
     .up_write_o       (up_write),
     .up_row_o         (up_row),
     .up_mask_o        (up_mask),
-    .up_wdata_o       (up_wdata)
+    .up_wdata_o       (up_wdata),
+    .up_tag_o         (up_tag)
   );
 
   // MEMORIES
@@ -165,6 +188,10 @@ module pys_lpm_copy_tb
       .up_row_i  (up_row[RowAddrW-1:0]),
       .up_mask_i (up_mask),
       .up_wdata_i(up_wdata),
+      .up_tag_i  (up_tag),
+      .up_rsp_valid_o(bank_rsp_valid[s]),
+      .up_rsp_tag_o  (bank_rsp_tag[s]),
+      .up_rsp_write_o(bank_rsp_write[s]),
       .rdata_o   (bank_rdata_o[s])
     );
   end
@@ -179,6 +206,10 @@ module pys_lpm_copy_tb
     .up_write_i(up_write),
     .up_index_i(up_row[RootIdxW-1:0]),
     .up_wdata_i(up_wdata[RootW-1:0]),
+    .up_tag_i  (up_tag),
+    .up_rsp_valid_o(root_rsp_valid),
+    .up_rsp_tag_o  (root_rsp_tag),
+    .up_rsp_write_o(root_rsp_write),
     .rdata_o   (root_rdata_o)
   );
 
@@ -194,13 +225,25 @@ module pys_lpm_copy_tb
     .up_row_i  (up_row[ResultRowAddrW-1:0]),
     .up_mask_i (up_mask[ResultLanes-1:0]),
     .up_wdata_i(up_wdata[ResultLanes*NextHopW-1:0]),
+    .up_tag_i  (up_tag),
+    .up_rsp_valid_o(result_rsp_valid),
+    .up_rsp_tag_o  (result_rsp_tag),
+    .up_rsp_write_o(result_rsp_write),
     .up_rdata_o(result_up_rdata)
   );
 
   // MONITOR
-  assign rsp_src_o   = rsp.src;
-  assign rsp_write_o = rsp.write;
-  assign rsp_rdata_o = rsp.rdata;
+  always_comb begin
+    for (int k = 0; k < NumSrc; k++) begin
+      rsp_src_o[k]   = rsp[k].src;
+      rsp_write_o[k] = rsp[k].write;
+      rsp_rdata_o[k] = rsp[k].rdata;
+    end
+  end
+
+  assign bank_up_ready_o   = bank_up_ready;
+  assign root_up_ready_o   = root_up_ready;
+  assign result_up_ready_o = result_up_ready;
   assign cp_valid_o  = req_valid[UpdSrcCopy];
   assign cp_ready_o  = req_ready[UpdSrcCopy];
   assign cp_write_o  = req[UpdSrcCopy].write;
