@@ -66,7 +66,7 @@ The macro pins are ``clk``, ``ce_in``, ``we_in``, ``addr_in[10:0]``, ``wd_in[38:
 
 ``syn/models/fakeram7_2048x39.v`` is our simulation model of the macro for gate-level runs. It drives ``rd_out`` to X after any cycle without a read, and an unknown enable or address destroys the whole array.
 
-We use only ``fakeram7_2048x39`` because it is the one deep macro of the platform. The other ``fakeram7`` macros have 256 words or fewer and cost the same area per bit or more, so they would multiply the instance count by 8 or more for no saving. The cost is unused width, shown below.
+Every memory uses ``fakeram7_2048x39``. The cost is unused width, shown below.
 
 .. list-table:: Macro arithmetic (one macro holds 79,872 bits in 3,387 um\ :sup:`2` of LEF outline)
    :header-rows: 1
@@ -116,6 +116,113 @@ We use only ``fakeram7_2048x39`` because it is the one deep macro of the platfor
      - 74.9%
 
 The 856 macros take 2.90 mm\ :sup:`2` of outline. The result memory is the poorest fit because a 20-bit lane leaves 19 bits of every word empty. Each lane is written on its own, so two entries cannot share a word of a macro that has no write mask.
+
+Macro choice
+~~~~~~~~~~~~
+
+The platform has single-port ``fakeram7`` and ``fakeram`` macros (one port, no write mask) and ``fakeregfile`` macros (one read and one write port, with a bit mask). ``fakeram7_2048x39`` is the only one deeper than 512 words. We compared every single-port shape against each memory. The tables list the ones that come close, with the outline area from the LEF and the footprint including the 2 um halo of ``MACRO_PLACE_HALO``. The ``fakeram`` shapes were compared by outline only, and their timing was not looked at.
+
+.. list-table:: Node bank columns, 320 wrappers of 2,048 x 64
+   :header-rows: 1
+   :widths: 26 14 12 16 16 16
+
+   * - Macro
+     - Tiling
+     - Macros
+     - Outline (mm\ :sup:`2`)
+     - With halo (mm\ :sup:`2`)
+     - Bits used
+   * - ``fakeram7_2048x39`` (used)
+     - 2 x 1
+     - 640
+     - 2.168
+     - 2.656
+     - 82.1%
+   * - ``fakeram_256x64``
+     - 1 x 8
+     - 2,560
+     - 1.798
+     - 2.440
+     - 100%
+   * - ``fakeram7_128x64``
+     - 1 x 16
+     - 5,120
+     - 1.849
+     - 2.716
+     - 100%
+   * - ``fakeram7_256x32``
+     - 2 x 8
+     - 5,120
+     - 1.798
+     - 2.911
+     - 100%
+
+A 64-bit column of two 39-bit macros leaves 14 of every 78 bits unused. ``fakeram_256x64`` fills every bit and saves 17% of outline, but only 8% (0.22 mm\ :sup:`2`) once the halo is counted, and it needs four times as many macros, an 8-to-1 read multiplexer and a row register in each of the 320 columns. We keep ``fakeram7_2048x39`` until the design has been placed, because 2,560 macros would be the larger risk to floorplan and placement. It is the first choice to revisit after placement.
+
+.. list-table:: Other memories
+   :header-rows: 1
+   :widths: 22 24 12 10 14 14 10
+
+   * - Memory
+     - Macro
+     - Tiling
+     - Macros
+     - Outline (mm\ :sup:`2`)
+     - With halo (mm\ :sup:`2`)
+     - Bits used
+   * - Root table, 8,192 x 65
+     - ``fakeram7_2048x39`` (used)
+     - 2 x 4
+     - 8
+     - 0.027
+     - 0.033
+     - 83.3%
+   * - Root table
+     - ``fakeram7_256x34``
+     - 2 x 32
+     - 64
+     - 0.024
+     - 0.038
+     - 95.6%
+   * - Result memory, 8 lanes of 49,152 x 20
+     - ``fakeram7_2048x39`` (used)
+     - 1 x 24
+     - 192
+     - 0.650
+     - 0.797
+     - 51.3%
+   * - Result memory
+     - ``fakeram7_256x32``
+     - 1 x 192
+     - 1,536
+     - 0.539
+     - 0.873
+     - 62.5%
+   * - Result memory
+     - ``fakeram_512x8``
+     - 3 x 96
+     - 2,304
+     - 0.404
+     - 0.867
+     - 83.3%
+   * - Allocator head bits, 2 of 3,328 x 128
+     - ``fakeram7_2048x39`` (used)
+     - 4 x 2
+     - 16
+     - 0.054
+     - 0.066
+     - 66.7%
+   * - Allocator head bits
+     - ``fakeram_256x128``
+     - 1 x 13
+     - 26
+     - 0.037
+     - 0.047
+     - 100%
+
+- The root table stays on ``fakeram7_2048x39``. Every smaller shape needs 64 macros or more and is larger with its halo.
+- The result memory stays on ``fakeram7_2048x39``, which has the smallest footprint once the halo is counted. Two entries per word would need 40 bits, one more than the macro holds, and a write mask, because a next-hop change writes one entry. ``fakeregfile_128x64`` has the mask and could hold two entries per word in 1,536 macros (0.431 mm\ :sup:`2` of outline, 0.714 with the halo), which saves 10% for eight times the macros.
+- The allocator head bits would save 0.019 mm\ :sup:`2` (29% of their footprint) with ``fakeram_256x128`` for 10 more macros. The wrapper already tiles any shape, so this needs a second macro in the tiling of ``pys_lpm_ram_sp``, its simulation model and its LEF and Liberty files in the configuration. We leave it until the allocator's memories are settled.
 
 Constraints
 -----------

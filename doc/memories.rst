@@ -6,7 +6,16 @@ Every node bank, the root table and the result memory is a set of single-port RA
 Memory wrappers
 ---------------
 
-Each wrapper takes its lookup read enable straight from a pipeline register, so the update side knows early in the cycle whether it has the RAM. The update port is ready in exactly the cycles in which the lookup read enable is low. An update write taken in a cycle writes all of its enabled columns or lanes in that cycle, and an update read reads the whole row. The read data output carries the row read in the previous cycle, by whichever port read it.
+The update port of every wrapper is a valid and ready handshake. A request taken in cycle t is placed in the wrapper's update register and performed in the first cycle from t+1 on in which ``lk_valid_i`` is low. A write enables all of its columns or lanes in that one cycle, and a read reads the whole row. Requests are performed in the order they were taken, because the register holds one request and takes the next only as the held one is performed.
+
+- ``up_ready_o`` is ``!held || !lk_valid_i``. It depends only on the update register and on ``lk_valid_i``, which the lookup pipeline drives from a register, so the bus sees it early in the cycle.
+- The response is valid in the cycle after the request was performed, for exactly one cycle, with the tag and write flag of the request. For a read the data is on the read data output in that same cycle. A write's response means that the write has been performed.
+- Read data carries the row read in the previous cycle, by whichever port read it.
+- The tag is opaque to the wrapper. Its width is the parameter ``UpTagW`` (``UpdSrcW`` by default), and the bus uses the master's source number.
+
+With the lookup side idle, a request taken in cycle t is performed in t+1 and answered in t+2, and the port takes a new request in every cycle. Reset empties the update register and clears the response.
+
+The update register is kept once per column of a node bank and once per lane of the result memory. Each copy loads only the requests in which its column or lane takes part, so synthesis does not merge the copies, and no flop drives the address or enable pins of more than one column (2 macros) or one lane (24 macros). The root table keeps a single copy, which drives the 8 macros of its one RAM.
 
 Node bank
 ~~~~~~~~~
@@ -32,11 +41,11 @@ Node bank
    * - ``up_valid_i``
      - in
      - 1
-     - Update access offered
+     - Update request offered
    * - ``up_ready_o``
      - out
      - 1
-     - ``!lk_valid_i``
+     - Update request taken when valid
    * - ``up_write_i``
      - in
      - 1
@@ -44,7 +53,7 @@ Node bank
    * - ``up_row_i``
      - in
      - 11
-     - Row of the access
+     - Row of the request
    * - ``up_mask_i``
      - in
      - 16
@@ -53,6 +62,18 @@ Node bank
      - in
      - 1,024
      - Unit c in bits [64c+63:64c]
+   * - ``up_tag_i``
+     - in
+     - ``UpTagW``
+     - Tag returned with the response
+   * - ``up_rsp_valid_o``
+     - out
+     - 1
+     - Response to the request performed in the previous cycle
+   * - ``up_rsp_tag_o``, ``up_rsp_write_o``
+     - out
+     - ``UpTagW``, 1
+     - Tag and write flag of that request
    * - ``rdata_o``
      - out
      - 1,024
@@ -63,7 +84,7 @@ A write with an empty mask must never be offered.
 Root table
 ~~~~~~~~~~
 
-``pys_lpm_root_table`` keeps 8,192 entries of ``root_entry_t`` (65 bits) in one RAM (``u_ram``) and one valid flop per entry. Reset clears the flops and leaves the RAM alone. An update write stores the entry and sets its flop. A read registers the flop of the entry it reads, and ``rdata_o`` is all zero when that flop was clear, so a table that has never been written reads as empty. No access clears a flop, and the engine empties a table by writing a zero entry.
+``pys_lpm_root_table`` keeps 8,192 entries of ``root_entry_t`` (65 bits) in one RAM (``u_ram``) and one valid flop per entry. Reset clears the flops and leaves the RAM alone. A performed write stores the entry and sets its flop. A read registers the flop of the entry it reads, and ``rdata_o`` is all zero when that flop was clear, so a table that has never been written reads as empty. No access clears a flop, and the engine empties a table by writing a zero entry.
 
 The ports follow the node bank, with ``lk_index_i`` and ``up_index_i`` (13 bits) in place of the rows, ``up_wdata_i`` of 65 bits and no mask.
 
@@ -72,7 +93,7 @@ With ``PYS_LPM_BACKDOOR`` defined the module also exports ``pys_lpm_root_valid_p
 Result memory
 ~~~~~~~~~~~~~
 
-``pys_lpm_result_mem`` holds 393,216 next hops of 20 bits in eight lanes of 49,152 x 20 (``g_lane[k].u_ram``). Entry i sits in row i[18:3] of lane i[2:0]. A lookup enables only the lane of its entry and returns the 20-bit next hop on ``lk_rdata_o`` in the next cycle. The update port works on whole rows.
+``pys_lpm_result_mem`` holds 393,216 next hops of 20 bits in eight lanes of 49,152 x 20 (``g_lane[k].u_ram``). Entry i sits in row i[18:3] of lane i[2:0]. A lookup enables only the lane of its entry and returns the 20-bit next hop on ``lk_rdata_o`` in the next cycle. The update port works on whole rows. It has the handshake, tag and response ports of the node bank, with these differences.
 
 .. list-table::
    :header-rows: 1
@@ -82,26 +103,18 @@ Result memory
      - Dir
      - Width
      - Meaning
-   * - ``lk_valid_i``
-     - in
-     - 1
-     - Lookup read in this cycle
    * - ``lk_index_i``
      - in
      - 19
-     - Entry index, below 393,216
+     - Entry index of the lookup, below 393,216
    * - ``lk_rdata_o``
      - out
      - 20
      - Entry read in the previous cycle
-   * - ``up_valid_i``, ``up_ready_o``, ``up_write_i``
-     - in, out, in
-     - 1
-     - As for the node bank
    * - ``up_row_i``
      - in
      - 16
-     - Row of the access
+     - Row of the request
    * - ``up_mask_i``
      - in
      - 8
@@ -118,7 +131,7 @@ Result memory
 Update access bus
 -----------------
 
-``pys_lpm_upd_arb`` connects three masters to the memories. The index k of a master port equals its source number.
+``pys_lpm_upd_arb`` connects three masters to the memories. The index k of a master port equals its source number, and it is the tag the bus gives every request of that master.
 
 .. list-table::
    :header-rows: 1
@@ -143,38 +156,30 @@ Update access bus
    * - ``rsp_valid_o[k]``
      - out
      - 1
-     - Answer to master k in this cycle
-   * - ``rsp_o``
+     - Response to master k in this cycle
+   * - ``rsp_o[k]``
      - out
      - ``upd_rsp_t``
-     - Answer, shared by all masters
+     - Response to master k
    * - ``bank_up_valid_o``, ``bank_up_ready_i``
      - out, in
      - 20
      - Update port handshake of each bank
-   * - ``bank_rdata_i``
+   * - ``bank_rsp_valid_i``, ``bank_rsp_tag_i``, ``bank_rsp_write_i``, ``bank_rdata_i``
      - in
-     - 20 x 1,024
-     - Read data of each bank
-   * - ``root_up_valid_o``, ``root_up_ready_i``
+     - 20 x (1, 2, 1, 1,024)
+     - Response of each bank
+   * - ``root_up_valid_o``, ``root_up_ready_i``, ``root_rsp_*_i``, ``root_rdata_i``
      - out, in
-     - 1
-     - Root table update handshake
-   * - ``root_rdata_i``
-     - in
-     - 65
-     - Root table read data
-   * - ``result_up_valid_o``, ``result_up_ready_i``
+     - 1, 1, (1, 2, 1), 65
+     - Root table handshake and response
+   * - ``result_up_valid_o``, ``result_up_ready_i``, ``result_rsp_*_i``, ``result_rdata_i``
      - out, in
-     - 1
-     - Result memory update handshake
-   * - ``result_rdata_i``
-     - in
-     - 160
-     - Result memory row read data
-   * - ``up_write_o``, ``up_row_o``, ``up_mask_o``, ``up_wdata_o``
+     - 1, 1, (1, 2, 1), 160
+     - Result memory handshake and response
+   * - ``up_write_o``, ``up_row_o``, ``up_mask_o``, ``up_wdata_o``, ``up_tag_o``
      - out
-     - 1, 16, 16, 1,024
+     - 1, 16, 16, 1,024, 2
      - Fields of the granted request, shared by all targets
 
 .. list-table::
@@ -189,18 +194,25 @@ Update access bus
    * - 2
      - ``UpdSrcAlloc``, allocator
 
-A request is eligible in a cycle when it is valid and its target (bank ``stage``, root table or result memory) has its update port ready. The arbiter grants one eligible request per cycle in round-robin order. The first source to try moves past the one granted, so a source that stays eligible is granted within three cycles. Sources whose target is busy do not compete, so a busy bank never holds up an access to another memory. ``req_ready_o[k]`` is the grant itself, and a master must hold its request unchanged until it is taken.
+A request is eligible in a cycle when it is valid, its target (bank ``stage``, root table or result memory) has its update port ready, and its master has no request in flight in another memory. The arbiter grants one eligible request per cycle in round-robin order. The first source to try moves past the one granted, so a source that stays eligible is granted within three cycles. Sources whose target is busy do not compete, so a busy bank never holds up an access to another memory. ``req_ready_o[k]`` is the grant itself, and a master must hold its request unchanged until it is taken.
 
-The granted request goes to its target on ``bank_up_valid_o[stage]``, ``root_up_valid_o`` or ``result_up_valid_o``, with ``up_write_o``, ``up_row_o``, ``up_mask_o`` and ``up_wdata_o`` shared by all targets. Each target uses the low bits of the row, mask and data that fit its port.
+The granted request goes to its target on ``bank_up_valid_o[stage]``, ``root_up_valid_o`` or ``result_up_valid_o``, with the shared fields and the tag ``up_tag_o`` equal to k. Each target uses the low bits of the row, mask and data that fit its port.
 
-A request taken in cycle t is performed in t and answered in t+1 with ``rsp_valid_o[src]`` high for exactly that cycle. ``rsp_o.src`` and ``rsp_o.write`` repeat the request. For a read, ``rsp_o.rdata`` holds the bank row, the root entry in bits [64:0] or the eight result lanes in bits [159:0], zero above. For a write the answer means the write has been performed, and ``rdata`` carries no meaning.
+Responses are routed by their tag. ``rsp_valid_o[k]`` is high in every cycle in which some memory responds with tag k, and ``rsp_o[k]`` then carries ``src`` k, the write flag and the memory's read data: the bank row, the root entry in bits [64:0] or the eight result lanes in bits [159:0], zero above. For a write, ``rdata`` carries no meaning. A response comes at least two cycles after the request was taken, and later while the lookup side holds the memory.
 
-No request is taken in reset or in the first cycle after it.
+One memory at a time
+~~~~~~~~~~~~~~~~~~~~
+
+A master may have requests in flight in one memory only. It counts its requests taken and not yet answered (``pend_q``, at most two) and the memory they went to, and a request to another memory waits until that count is zero, or is one with its response arriving in this cycle. Because one memory performs its requests in order and at most one per cycle, this gives every master at most one response per cycle, in the order of its requests, with no buffering in the bus. The engine's fence counts one write response per cycle and the copier's read pieces match its responses in order, so both depend on it.
+
+The cost is one or two cycles whenever a master moves to another memory. A master that keeps to one memory (the copier during a copy) can have a request taken in every cycle.
+
+No request is taken in reset or in the first cycle after it. Reset clears the counts together with the update registers of the memories.
 
 Array copier
 ------------
 
-``pys_lpm_copy`` takes one ``copy_req_t`` at a time on a valid and ready handshake, runs it over the bus as source ``UpdSrcCopy`` and pulses ``done_o`` for one cycle when the answer to its last write arrives. That pulse is the engine's write fence. ``copy_ready_o`` is low while a copy is in flight, in reset and in the first cycle after reset.
+``pys_lpm_copy`` takes one ``copy_req_t`` at a time on a valid and ready handshake, runs it over the bus as source ``UpdSrcCopy`` and pulses ``done_o`` for one cycle when the response to its last write arrives. That pulse is the engine's write fence. ``copy_ready_o`` is low while a copy is in flight, in reset and in the first cycle after reset.
 
 .. list-table::
    :header-rows: 1
@@ -229,7 +241,7 @@ Array copier
    * - ``rsp_valid_i``, ``rsp_i``
      - in
      - 1, ``upd_rsp_t``
-     - Bus answer
+     - Bus response to source 1
 
 Request
 ~~~~~~~
@@ -254,19 +266,23 @@ Operation
 We see the destination as one run of units fed by a stream of pieces. The head of the source (before the edit point), the new element and the tail of the source (after the edit point, less the removed element) follow each other in the stream. A piece is the part of one source row that belongs to the head or the tail, or the new element, so it is never longer than a row. Rows are 16 units in a bank and 8 entries in the result memory.
 
 - Each read piece costs one bus read of its source row, and the new element costs none.
-- The answer is captured one cycle after the read is taken, and the piece is rotated into a ring of 48 slots in the next cycle.
+- An issued piece waits in a queue of four until the response to its read arrives, is captured in that cycle, and is rotated into a ring of 64 slots in the next cycle. The new element leaves the queue in the cycle after it is issued.
 - The ring is filled from the column of ``dst_addr`` onwards, so a full ring row is exactly one destination row. The first row's slots below that column are never written to the RAM.
 - A full ring row is written with a mask that enables only the units inside the destination range, which protects neighbouring arrays that share the first and last rows.
 - The part-filled last row is written once the source is exhausted.
 
-A piece is issued only when the ring has room for it after every piece already in flight, which bounds the ring to 48 slots. Writes have priority over reads on the copier's own request, except that a read already offered stays offered until it is taken, as the bus requires.
+A piece is issued only when the ring has room for it after every piece already in flight, which bounds the ring to 64 slots. Writes have priority over reads on the copier's own request, except that a read already offered stays offered until it is taken, as the bus requires.
+
+Responses come back in order but after a varying number of cycles. The queue therefore holds each read piece until its response, and the new element is issued only when no read is in the queue. Otherwise a read response could arrive while the new element still waits at the head of the queue, and its data would be lost. The fence counts the writes in flight (at most two) and pulses ``done_o`` with the response that brings the count to zero after the last write.
+
+The ring holds four bank rows. A row read in cycle t can be written from t+4 at the earliest, so with three rows a bitmap copy would stall one cycle in every seven. Four rows keep it at one access per cycle.
 
 A row that holds both the end of the head and the start of the tail is read twice, so an edit in the middle of a row costs one extra read. Removing a whole 16-unit element never reads its row.
 
 Cost
 ~~~~
 
-Without lookup load a copy of n units costs about ``2 * ceil(n / 16)`` bus accesses in a bank, or ``2 * ceil(n / 8)`` in the result memory, and runs at one access per cycle after a start-up of three cycles. The table gives measured figures from the unit testbench, counted from the cycle the request is taken to the ``done_o`` pulse.
+Without lookup load a copy of n units costs about ``2 * ceil(n / 16)`` bus accesses in a bank, or ``2 * ceil(n / 8)`` in the result memory, and runs at one access per cycle after a start-up of two to four cycles. The table gives measured figures from the unit testbench, counted from the cycle the request is taken to the ``done_o`` pulse.
 
 .. list-table::
    :header-rows: 1
@@ -278,11 +294,11 @@ Without lookup load a copy of n units costs about ``2 * ceil(n / 16)`` bus acces
    * - IPv4 leaf array, 64 elements, aligned
      - 4
      - 4
-     - 11
+     - 10
    * - IPv4 leaf array, 63 elements with an insert at 30, source and destination at row offsets 5 and 9
      - 6
      - 5
-     - 12
+     - 15
    * - Result array, 255 entries, aligned
      - 32
      - 32
@@ -290,17 +306,21 @@ Without lookup load a copy of n units costs about ``2 * ceil(n / 16)`` bus acces
    * - Result array, 254 entries with an insert at 100, offsets 3 and 6
      - 34
      - 33
-     - 70
+     - 72
    * - Bitmap array, 64 elements
      - 64
      - 64
-     - 131
+     - 130
+   * - Bitmap array, 63 elements with an insert at 20
+     - 63
+     - 64
+     - 130
    * - Bitmap array, 64 elements with element 20 removed
      - 63
      - 63
-     - 127
+     - 129
 
-With lookups in three of four cycles on every memory the copier gets about one bus slot in four. The plain 64-element IPv4 leaf, 255-entry result and 64-element bitmap copies then take about 35, 260 and 510 cycles.
+With lookups in three of four cycles on every memory the copier gets about one bus slot in four. The plain 64-element IPv4 leaf, 255-entry result and 64-element bitmap copies then take 33 to 39, 254 to 267 and 494 to 518 cycles on average over the four seeds.
 
 Assertions
 ~~~~~~~~~~
@@ -309,8 +329,9 @@ Besides the request rules above, the copier asserts that:
 
 - at most one copy is in flight, and a request is held until taken;
 - every enabled unit of every write lies inside the destination range;
-- the ring never holds more than 48 units, counting pieces in flight;
-- every read is answered in the next cycle, and ``done_o`` follows the answer to the last write with the ring drained.
+- the ring never holds more than 64 units, counting pieces in flight;
+- a read response arrives only for a read piece at the head of the queue, the queue never overflows, and the new element is issued only into an empty queue;
+- ``done_o`` comes with the response to the last write in flight, with the ring drained.
 
 Verification
 ------------
@@ -323,6 +344,4 @@ The unit testbench (``dv/unit/copy``) builds the 20 banks, the root table, the r
 - random reads and writes from the engine and allocator slots, aimed at the rows that the running copy shares with other data, and at the root table;
 - a reset after every 250 copies, most of them in the middle of a copy, with a copy and direct accesses offered in the first cycle after it.
 
-The reference copy is an element-wise edit of the model array. Every copier write is checked unit by unit against it as it is taken, and a write outside the destination fails at once. After each copy the destination rows and one row on each side are read back by backdoor. Every lookup and every bus read is checked against the model in the cycle after it, and the testbench checks the one-grant rule, the ready rule, the one-cycle answer and a round-robin wait of at most two grants. At the end every RAM and root valid flop is compared with the model. ``make -C dv/unit/copy BUILD=<dir> run`` runs four seeds of 1,000 random copies each, with assertions on and from random initial state, and all of them pass.
-
-We also synthesized the copier and the bus arbiter alone with the project's ASAP7 flow at 400 MHz, with 500 ps of input and output delay on every port. The copier (about 38,000 cells, most of them the ring) has 973 ps of setup slack at the slow corner, and the arbiter 984 ps. The node bank, root table and result memory were elaborated but not synthesized on their own, and nothing was placed.
+The testbench keeps its own model of the port contract: one held request per memory, performed in the first cycle without a lookup and answered in the next. It checks every ``up_ready_o`` against that model, and every response of every master in the cycle it is due, with the read data of the model. The reference copy is an element-wise edit of the model array. Every copier write is checked unit by unit against it as it is taken and applied to the model when it is performed, and a write outside the destination fails at once. After each copy the destination rows and one row on each side are read back by backdoor. Every lookup is checked against the model in the cycle after it, and the testbench checks the one-grant rule, the one-memory rule, at most one response per master per cycle and a round-robin wait of at most two grants. ``done_o`` must come with the response to the copier's last write. At the end every RAM and root valid flop is compared with the model. ``make -C dv/unit/copy BUILD=<dir> run`` runs four seeds of 1,000 random copies each, with assertions on and from random initial state, and all of them pass.

@@ -3,9 +3,10 @@ prove
 
 [options]
 mode prove
+depth 6
 
 [engines]
-abc pdr
+smtbmc yices
 
 [script]
 read_slang -DSYNTHESIS --top pys_lpm_upd_arb_props pys_lpm_pkg.sv pys_lpm_assert.svh pys_lpm_upd_arb.sv pys_lpm_upd_arb_props.sv
