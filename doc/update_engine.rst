@@ -49,7 +49,7 @@ Every channel is a valid and ready handshake in which a request holds its value 
      - Update access bus request with source ``UpdSrcEngine``
    * - ``bus_rsp_valid_i``, ``bus_rsp_i``
      - in
-     - Bus answer, one cycle after the request was taken. Answers with another source are ignored.
+     - Bus answer, one or more cycles after the request was taken. A write's answer means it has been performed. Answers with another source are ignored.
    * - ``alloc_valid_o``, ``alloc_ready_i``, ``alloc_req_o``
      - out/in
      - Allocation request (``alloc_req_t``). At most one is outstanding.
@@ -76,7 +76,7 @@ Every channel is a valid and ready handshake in which a request holds its value 
      - A command, a completion or a free is in progress
    * - ``commit_o``
      - out
-     - Pulse in the cycle in which a commit write is taken by the bus
+     - Pulse in the cycle in which the answer of the commit write arrives
    * - ``cpl_event_o``
      - out
      - Pulse in the cycle in which a completion is taken, with its status on ``cpl_o``
@@ -96,7 +96,7 @@ A command goes through these phases. Only the walk and the commit touch live mem
 #. Take every block from the allocator, one request at a time. A stage range may start after the stage of the block taken just before, which is how a chain of new nodes is placed top down.
 #. Build. Chain nodes, the leaf and result arrays of a split node and single elements are written directly on the bus, back to back. Arrays with existing elements go to the copier with one element inserted or removed.
 #. Fence. The commit waits until every build write has been answered and every copy has signalled done.
-#. Commit with one write to the anchor, no sooner than 46 cycles after the previous commit write was taken. The version increments in the next cycle.
+#. Commit with one write to the anchor, taken no sooner than 46 cycles after the previous commit. The commit counts from the cycle in which the answer of that write arrives, and the version increments in the next cycle.
 #. Push the completion with the new version and free the unlinked blocks, deferred. The next command is taken when both are done.
 
 A command that writes nothing (not-found, malformed, no-memory) skips the allocation, build and commit phases and completes with the current version.
@@ -247,14 +247,15 @@ Publication rules
 
 - Fence. The commit write is issued only when no build write is waiting for its answer and no copy is waiting for its done pulse. Build writes and copies may otherwise be in flight together, in any order.
 - Single write. The commit is one bus request. A node commit carries the node's column mask, so its columns are written in one cycle.
-- Spacing. A commit write is taken no sooner than 46 cycles (``LookupLatency``) after the previous one. The first commit after reset may go at once. The count runs from the cycle the bus takes the commit.
-- Version. ``version_o`` increments in the cycle after a commit is taken and the completion carries the new value. Commands that commit nothing report the current value.
+- Commit cycle. The engine cannot see when the memory performs the anchor write, only when its answer arrives, which is at least one cycle later. That answer is therefore the commit: ``commit_o`` pulses with it, and the spacing, the version and the deferred frees all count from it. Counting late is always safe, because each rule only needs the commit to lie no earlier than the cycle in which the write was performed.
+- Spacing. A commit write is taken no sooner than 46 cycles (``LookupLatency``) after the previous commit. The first commit after reset may go at once.
+- Version. ``version_o`` increments in the cycle after the commit and the completion carries the new value. Commands that commit nothing report the current value.
 - Ordering. The next command is taken after the completion and the frees of the previous one, so its walk reads the committed table.
 
 Freeing
 -------
 
-A commit unlinks up to three fixed blocks and, when nodes empty, part of the path. They are pushed with ``deferred`` set after the commit write has been taken, so the reclamation queue holds them for a pipeline latency from the commit.
+A commit unlinks up to three fixed blocks and, when nodes empty, part of the path. They are pushed with ``deferred`` set after the commit, so the reclamation queue holds them for at least a pipeline latency from the cycle in which the anchor write was performed.
 
 .. list-table::
    :header-rows: 1

@@ -407,6 +407,7 @@ module pys_lpm_upd_engine
   logic      free_load;
   free_req_t free_next;
   logic      commit_take;
+  logic      commit_done;
 
   assign bus_take = bus_valid_q && bus_req_ready_i;
   assign bus_free = !bus_valid_q || bus_req_ready_i;
@@ -420,6 +421,10 @@ module pys_lpm_upd_engine
                     && (copy_pending_q == '0);
   assign spacing_ok = spacing_q >= SpacingW'(LookupLatency);
   assign commit_take = (state_q == StCommitWait) && bus_take;
+
+  // The table changes when the anchor write is performed, which only its answer tells us. Spacing,
+  // the version and the stamps of deferred frees all count from that answer.
+  assign commit_done = (state_q == StCommitAnswer) && rsp_write;
 
   always_comb begin
     bus_load = 1'b0;
@@ -562,7 +567,7 @@ module pys_lpm_upd_engine
       copy_pending_q  <= copy_pending_q + PendW'(copy_take) - PendW'(copy_done_i);
 
       // Commit spacing and version
-      if (commit_take) begin
+      if (commit_done) begin
         spacing_q <= SpacingW'(1);
         version_q <= version_q + 1'b1;
       end else if (!spacing_ok) begin
@@ -726,7 +731,13 @@ module pys_lpm_upd_engine
         end
 
         StCommitWait: begin
-          if (bus_take) begin
+          if (commit_take) begin
+            state_q <= StCommitAnswer;
+          end
+        end
+
+        StCommitAnswer: begin
+          if (rsp_write) begin
             free_slot_q  <= '0;
             free_level_q <= plan_q.path_lo;
             cpl_done_q   <= 1'b0;
@@ -829,7 +840,7 @@ module pys_lpm_upd_engine
   assign copy_req_o      = copy_req_q;
   assign version_o       = version_q;
   assign busy_o          = (state_q != StIdle) || cpl_valid_q || free_valid_q;
-  assign commit_o        = commit_take;
+  assign commit_o        = commit_done;
   assign cpl_event_o     = cpl_take;
   assign stall_o         = bus_valid_q && !bus_req_ready_i;
 
@@ -849,9 +860,12 @@ module pys_lpm_upd_engine
   `PYS_ASSERT(cpl_hold_a, (cpl_valid_o && !cpl_ready_i) |=> (cpl_valid_o && $stable(cpl_o)), clk_i,
               rst_ni)
   `PYS_ASSERT(bus_source_a, bus_req_valid_o |-> (bus_req_o.src == UpdSrcEngine), clk_i, rst_ni)
-  `PYS_ASSERT(commit_fenced_a, commit_o |-> ((write_pending_q == '0) && (copy_pending_q == '0)),
+  `PYS_ASSERT(commit_fenced_a, commit_take |-> ((write_pending_q == '0) && (copy_pending_q == '0)),
               clk_i, rst_ni)
-  `PYS_ASSERT(commit_spacing_a, commit_o |-> spacing_ok, clk_i, rst_ni)
+  `PYS_ASSERT(commit_spacing_a, commit_take |-> spacing_ok, clk_i, rst_ni)
+  `PYS_ASSERT(commit_alone_a,
+              commit_o |-> ((write_pending_q == PendW'(1)) && (copy_pending_q == '0)), clk_i,
+              rst_ni)
   `PYS_ASSERT(alloc_answer_expected_a, alloc_rsp_valid_i |-> (alloc_wait_q || alloc_take), clk_i,
               rst_ni)
   `PYS_ASSERT(alloc_range_a, alloc_valid_o |-> (alloc_req_o.stage_lo <= alloc_req_o.stage_hi),
@@ -868,9 +882,8 @@ module pys_lpm_upd_engine
       deferred_free_after_commit_a,
       (free_valid_o && free_req_o.deferred) |-> ((state_q == StFinish) || (state_q == StIdle)),
       clk_i, rst_ni)
-  `PYS_ASSERT(no_command_in_flight_at_idle_a,
-              (state_q == StIdle) |-> ((write_pending_q == '0) || commit_take || $past(commit_take)
-              ), clk_i, rst_ni)
+  `PYS_ASSERT(no_command_in_flight_at_idle_a, (state_q == StIdle) |-> (write_pending_q == '0),
+              clk_i, rst_ni)
   `PYS_ASSERT_KNOWN(state_known_a, state_q, clk_i, rst_ni)
   `PYS_COVER(retry_c, (state_q == StFailIdle) && alloc_idle_i, clk_i, rst_ni)
   `PYS_COVER(convert_c, commit_o && (plan_q.plan == PlanConvert), clk_i, rst_ni)

@@ -29,6 +29,7 @@ package pys_lpm_upd_pkg;
     StBuild,
     StCommit,
     StCommitWait,
+    StCommitAnswer,
     StFinish,
     StFailFree,
     StFailIdle

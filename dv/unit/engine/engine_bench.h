@@ -70,6 +70,7 @@ struct WriteRecord {
   int target;
   uint32_t row;
   bool fresh;
+  int64_t answered = -1;
 };
 
 struct CopyRecord {
@@ -113,6 +114,7 @@ struct Knobs {
   double copy_slow = 0.05;        // chance of a copy taking a few hundred cycles
   bool copy_cost = false;         // copy time from its row count and the load instead of at random
   double foreign_rsp = 0.05;      // answers to other bus sources
+  int perform_wait_max = 3;       // extra cycles a taken access may wait before it is performed
   int idle_low_max = 40;
   int gap_max = 3;                // idle cycles before a command
   bool refuse_all = false;
@@ -203,8 +205,11 @@ class Bench {
     expected_version = 0;
     last_commit_ = -1;
     last_write_cycle_ = -1;
+    last_answer_cycle_ = -1;
     commit_seen_ = false;
     rsp_pending_ = false;
+    accesses_.clear();
+    performing_ = false;
     req_held_ = alloc_held_ = free_held_ = copy_held_ = cpl_held_ = false;
     alloc_busy_ = false;
     copy_busy_ = false;
@@ -444,6 +449,20 @@ class Bench {
   bool req_held_ = false;
   uint32_t req_last_[layout::kReqWords] = {};
   int64_t last_write_cycle_ = -1;
+  int64_t last_answer_cycle_ = -1;
+  struct PendingAccess {
+    uint32_t words[layout::kReqWords];
+    int target;
+    bool write;
+    bool valid;
+    int record;
+    int write_index;
+    uint64_t earliest;
+  };
+  std::deque<PendingAccess> accesses_;
+  bool performing_ = false;
+  int answer_record_ = -1;
+  int answer_write_index_ = -1;
   bool commit_seen_ = false;
   int64_t last_commit_ = -1;
 
@@ -521,12 +540,18 @@ class Bench {
 
     // bus answer
     uint32_t* rsp = top_->bus_rsp_i.data();
+    if (performing_) {
+      performing_ = false;
+      perform_access(accesses_.front());
+      accesses_.pop_front();
+    }
     if (rsp_pending_) {
       top_->bus_rsp_valid_i = 1;
       for (int word = 0; word < layout::kRspWords; word++) rsp[word] = word < 32 ? rsp_data_[word] : 0;
       set_bits(rsp, layout::kRspWrite, 1, rsp_write_);
       set_bits(rsp, layout::kRspSrc, 2, 0);
       rsp_pending_ = false;
+      if (rsp_write_) answer_write();
     } else if (uniform() < knobs.foreign_rsp) {
       top_->bus_rsp_valid_i = 1;
       for (int word = 0; word < layout::kRspWords; word++) rsp[word] = uint32_t(random64());
@@ -553,6 +578,13 @@ class Bench {
     for (int target = 0; target < kTargets; target++) {
       busy_[target] = cycle < stall_until_[target] || uniform() < knobs.busy[target];
     }
+
+    // The oldest taken access is performed once its wait is over and its memory is idle, and is
+    // answered in the next cycle. Later accesses wait behind it, so answers keep the order taken.
+    if (!accesses_.empty()) {
+      const PendingAccess& access = accesses_.front();
+      performing_ = cycle >= access.earliest && !busy_[access.target];
+    }
     if (!knobs.stall_targets.empty() && uniform() < knobs.stall_start) {
       int target = knobs.stall_targets[range(0, int(knobs.stall_targets.size()) - 1)];
       stall_until_[target] = cycle + range(knobs.stall_min, knobs.stall_max);
@@ -576,7 +608,10 @@ class Bench {
   void decide_bus_ready() {
     bool valid;
     int target = target_of(top_->bus_req_o.data(), valid);
-    top_->bus_req_ready_i = !busy_[target];
+    int queued = 0;
+    for (const PendingAccess& access : accesses_) queued += access.target == target;
+    bool leaving = performing_ && queued == 1 && accesses_.front().target == target;
+    top_->bus_req_ready_i = !busy_[target] && (queued == 0 || leaving);
   }
 
   // SAMPLE
@@ -593,7 +628,7 @@ class Bench {
     uint32_t version = top_->version_o;
     if (version != last_version_) {
       if (version != last_version_ + 1) fail("version_o jumped from %u to %u", last_version_, version);
-      if (last_write_cycle_ != int64_t(cycle) - 1) fail("version_o incremented without a bus write taken in the cycle before");
+      if (last_answer_cycle_ != int64_t(cycle) - 1) fail("version_o incremented without a write answer in the cycle before");
       if (!commit_seen_) fail("version_o incremented without commit_o in the cycle before");
       register_commit(int64_t(cycle) - 1);
     } else if (commit_seen_) {
@@ -626,11 +661,8 @@ class Bench {
     }
     req_held_ = top_->bus_req_valid_o && !top_->bus_req_ready_i;
     std::copy(request, request + layout::kReqWords, req_last_);
-    bool write_taken = false;
-    if (top_->bus_req_valid_o && top_->bus_req_ready_i) {
-      write_taken = take_bus_request(request, record);
-    }
-    if (top_->commit_o && !write_taken) fail("commit_o pulsed without a bus write taken");
+    if (top_->bus_req_valid_o && top_->bus_req_ready_i) take_bus_request(request, record);
+    if (top_->commit_o && last_answer_cycle_ != int64_t(cycle)) fail("commit_o pulsed without a write answer in the same cycle");
 
     // allocation
     uint32_t alloc_request = top_->alloc_req_o;
@@ -677,19 +709,26 @@ class Bench {
       fail("commit with no command in progress");
       return;
     }
-    if (last_commit_ >= 0 && commit_cycle - last_commit_ < kLookupLatency) {
-      fail("commit writes %lld cycles apart, at least %d required", (long long)(commit_cycle - last_commit_), kLookupLatency);
+    // The commit is the answer of the anchor write, and the anchor write is the last write taken
+    if (record->writes.empty() || record->writes.back().answered != commit_cycle) {
+      fail("commit in cycle %lld is not the answer of the last write taken", (long long)commit_cycle);
+      return;
+    }
+    int64_t anchor_taken = int64_t(record->writes.back().cycle);
+    if (last_commit_ >= 0 && anchor_taken - last_commit_ < kLookupLatency) {
+      fail("commit write taken %lld cycles after the previous commit, at least %d required", (long long)(anchor_taken - last_commit_), kLookupLatency);
     }
     last_commit_ = commit_cycle;
     record->commits++;
     record->commit = commit_cycle;
     if (record->commits > 1) fail("second commit in one command");
-    for (const WriteRecord& write : record->writes) {
-      if (int64_t(write.cycle) >= commit_cycle) continue;
+    for (size_t k = 0; k + 1 < record->writes.size(); k++) {
+      const WriteRecord& write = record->writes[k];
       if (!write.fresh) fail("build write to target %d row %u (cycle %llu) outside the blocks taken for this command", write.target, write.row, (unsigned long long)write.cycle);
+      if (write.answered < 0 || write.answered >= anchor_taken) fail("commit write taken in cycle %lld before the build write taken in cycle %llu was answered", (long long)anchor_taken, (unsigned long long)write.cycle);
     }
     for (const CopyRecord& copy : record->copies) {
-      if (copy.done < 0 || copy.done > commit_cycle) fail("commit write taken before the copy taken in cycle %llu was done", (unsigned long long)copy.taken);
+      if (copy.done < 0 || copy.done > anchor_taken) fail("commit write taken before the copy taken in cycle %llu was done", (unsigned long long)copy.taken);
     }
   }
 
@@ -706,10 +745,6 @@ class Bench {
       return write;
     }
     if (!record || record->completed) fail("bus %s with no command in progress", write ? "write" : "read");
-    rsp_pending_ = true;
-    rsp_write_ = write;
-    for (int word = 0; word < 32; word++) rsp_data_[word] = 0;
-    const uint32_t* data = request;
     int owner_memory = target < kStages ? target : kMemResultIndex;
     bool fresh = true;
     int current_index = record ? record->index : -1;
@@ -718,68 +753,104 @@ class Bench {
       return owner > 0 && alloc.allocations[owner].command == current_index;
     };
 
+    bool in_range = true;
     if (target < kStages) {
-      if (row >= uint32_t(kBankRows)) {
-        fail("bank request to row %u", row);
-        return write;
-      }
-      if (write) {
+      in_range = row < uint32_t(kBankRows);
+      if (!in_range) fail("bank request to row %u", row);
+      if (in_range && write) {
         if ((mask & 0xffff) == 0) fail("bank write with an empty mask");
         for (int column = 0; column < 16; column++) {
-          if (!(mask >> column & 1)) continue;
-          uint32_t unit = row * 16 + column;
-          fresh &= fresh_unit(unit);
-          memory.bank[target][unit] = get_bits(data, layout::kReqData + 64 * column, 64);
-        }
-      } else {
-        for (int column = 0; column < 16; column++) {
-          uint64_t unit = memory.bank[target][row * 16 + column];
-          rsp_data_[2 * column] = uint32_t(unit);
-          rsp_data_[2 * column + 1] = uint32_t(unit >> 32);
+          if (mask >> column & 1) fresh &= fresh_unit(row * 16 + column);
         }
       }
     } else if (target == kTargetRoot) {
-      if (row >= uint32_t(kRootEntries)) {
-        fail("root request to index %u", row);
-        return write;
-      }
-      if (write) {
+      in_range = row < uint32_t(kRootEntries);
+      if (!in_range) fail("root request to index %u", row);
+      if (in_range && write) {
         fresh = false;
         if (record && int(row) != record->command.table()) fail("root write to entry %u, command table is %d", row, record->command.table());
-        memory.root[row] = get_wide(data, layout::kReqData, 65);
-        memory.root_valid[row] = 1;
-      } else {
-        if (record && record->refusals) record->root_read_since_refusal = true;
-        set_wide(rsp_data_, 0, 65, memory.root_read(row));
       }
+      if (in_range && !write && record && record->refusals) record->root_read_since_refusal = true;
     } else {
-      if (row >= uint32_t(kResultRows)) {
-        fail("result request to row %u", row);
-        return write;
-      }
-      if (write) {
+      in_range = row < uint32_t(kResultRows);
+      if (!in_range) fail("result request to row %u", row);
+      if (in_range && write) {
         if ((mask & 0xff) == 0) fail("result write with an empty lane mask");
         for (int lane = 0; lane < 8; lane++) {
-          if (!(mask >> lane & 1)) continue;
-          uint32_t entry = row * 8 + lane;
-          fresh &= fresh_unit(entry);
-          memory.result[entry] = uint32_t(get_bits(data, layout::kReqData + 20 * lane, 20));
+          if (mask >> lane & 1) fresh &= fresh_unit(row * 8 + lane);
         }
-      } else {
-        for (int lane = 0; lane < 8; lane++) set_bits(rsp_data_, 20 * lane, 20, memory.result[row * 8 + lane]);
       }
     }
     if (trace) {
       std::printf("%llu bus %s target %d row %u mask %04x\n", (unsigned long long)cycle, write ? "write" : "read", target, row, mask);
     }
+
+    PendingAccess access;
+    std::copy(request, request + layout::kReqWords, access.words);
+    access.target = target;
+    access.write = write;
+    access.valid = in_range;
+    access.record = record ? record->index : -1;
+    access.write_index = -1;
+    access.earliest = cycle + 1 + uint64_t(range(0, knobs.perform_wait_max));
     if (write) {
       last_write_cycle_ = int64_t(cycle);
       if (record) {
         if (record->commit >= 0) fail("bus write to target %d row %u after the commit", target, row);
+        access.write_index = int(record->writes.size());
         record->writes.push_back({cycle, target, row, fresh});
       }
     }
+    accesses_.push_back(access);
     return write;
+  }
+
+  // Memory effect of a taken access, in the cycle it is performed
+  void perform_access(const PendingAccess& access) {
+    rsp_pending_ = true;
+    rsp_write_ = access.write;
+    answer_record_ = access.record;
+    answer_write_index_ = access.write_index;
+    for (int word = 0; word < 32; word++) rsp_data_[word] = 0;
+    if (!access.valid) return;
+    const uint32_t* data = access.words;
+    int target = access.target;
+    uint32_t row = uint32_t(get_bits(data, layout::kReqRow, 16));
+    uint32_t mask = uint32_t(get_bits(data, layout::kReqMask, 16));
+    if (target < kStages) {
+      for (int column = 0; column < 16; column++) {
+        uint32_t unit = row * 16 + column;
+        if (access.write) {
+          if (mask >> column & 1) memory.bank[target][unit] = get_bits(data, layout::kReqData + 64 * column, 64);
+        } else {
+          rsp_data_[2 * column] = uint32_t(memory.bank[target][unit]);
+          rsp_data_[2 * column + 1] = uint32_t(memory.bank[target][unit] >> 32);
+        }
+      }
+    } else if (target == kTargetRoot) {
+      if (access.write) {
+        memory.root[row] = get_wide(data, layout::kReqData, 65);
+        memory.root_valid[row] = 1;
+      } else {
+        set_wide(rsp_data_, 0, 65, memory.root_read(row));
+      }
+    } else {
+      for (int lane = 0; lane < 8; lane++) {
+        uint32_t entry = row * 8 + lane;
+        if (access.write) {
+          if (mask >> lane & 1) memory.result[entry] = uint32_t(get_bits(data, layout::kReqData + 20 * lane, 20));
+        } else {
+          set_bits(rsp_data_, 20 * lane, 20, memory.result[entry]);
+        }
+      }
+    }
+  }
+
+  void answer_write() {
+    last_answer_cycle_ = int64_t(cycle);
+    if (answer_record_ < 0 || answer_record_ >= int(records.size()) || answer_write_index_ < 0) return;
+    CommandRecord& owner = records[answer_record_];
+    if (answer_write_index_ < int(owner.writes.size())) owner.writes[answer_write_index_].answered = int64_t(cycle);
   }
 
   void take_allocation(uint32_t request, CommandRecord* record) {

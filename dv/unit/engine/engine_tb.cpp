@@ -594,6 +594,7 @@ static bool measure(Bench& bench, const char* label, double busy, double* averag
   bench.knobs.copy_ready = 1.0;
   bench.knobs.copy_slow = 0.0;
   bench.knobs.foreign_rsp = 0.0;
+  bench.knobs.perform_wait_max = 0;
   bench.knobs.gap_max = 0;
   bench.knobs.alloc_delay_min = 9;
   bench.knobs.alloc_delay_max = 9;
