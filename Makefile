@@ -5,7 +5,7 @@ VERILATOR ?= verilator
 SLANG ?= slang
 YOSYS ?= yosys
 
-UNIT_TESTS := lookup copy alloc cmd engine
+UNIT_TESTS := lookup copy alloc cmd engine regs
 
 .PHONY: all lint test test-unit test-top elab formal mutants model synth clean
 

@@ -1,7 +1,7 @@
 Command path
 ============
 
-Route commands enter through the command intake (``pys_lpm_cmd_in``), which frames the AXI4-Stream beats, decodes each command into a ``cmd_t`` and queues it for the update engine. The engine answers every command with one ``cpl_t``, which the completion queue (``pys_lpm_cpl_out``) turns into a completion beat. Both queues are instances of the flop-based FIFO ``pys_lpm_fifo``. The APB4 port is served by ``pys_lpm_regs``, which is a stub for now.
+Route commands enter through the command intake (``pys_lpm_cmd_in``), which frames the AXI4-Stream beats, decodes each command into a ``cmd_t`` and queues it for the update engine. The engine answers every command with one ``cpl_t``, which the completion queue (``pys_lpm_cpl_out``) turns into a completion beat. Both queues are instances of the flop-based FIFO ``pys_lpm_fifo``. The APB4 port belongs to the register block, described in :doc:`registers`.
 
 The framing and the completion format seen at the ports are defined in the Commands and Completions sections of ``interface.rst``. This section covers what the units add to them.
 
@@ -150,15 +150,10 @@ FIFO
 
 A push into a full FIFO is never taken, even when a pop happens in the same cycle, because the ready is registered. There is no bypass, so an entry pushed in cycle t can be popped from cycle t+1.
 
-Register block stub
--------------------
-
-Until the register block is built, ``pys_lpm_regs`` completes every APB4 access in its first access cycle with ``pready_o`` and ``pslverr_o`` high and ``prdata_o`` zero. Outside an access phase both are low. ``irq_o`` is tied low. A register that is set from the first clock edge after reset gates ``pready_o``, so no access completes while the block is in reset or in the first cycle after it.
-
 Reset
 -----
 
-In reset the framer returns to ``FRAME_HEADER`` and both queues empty, so a command in transfer and every queued command or completion are lost. ``s_axis_cmd_tready_o``, ``cmd_valid_o``, ``cpl_ready_o``, ``m_axis_cpl_tvalid_o``, ``pready_o``, ``pslverr_o`` and ``irq_o`` are low while ``rst_ni`` is low, whatever the inputs. The data outputs and ``m_axis_cpl_tlast_o`` are not forced and carry meaning only with their valid. A beat presented in the first cycle after reset is held by the AXI4-Stream rules and taken from the second cycle on, once ``enable_i`` is high.
+In reset the framer returns to ``FRAME_HEADER`` and both queues empty, so a command in transfer and every queued command or completion are lost. ``s_axis_cmd_tready_o``, ``cmd_valid_o``, ``cpl_ready_o`` and ``m_axis_cpl_tvalid_o`` are low while ``rst_ni`` is low, whatever the inputs. The data outputs and ``m_axis_cpl_tlast_o`` are not forced and carry meaning only with their valid. A beat presented in the first cycle after reset is held by the AXI4-Stream rules and taken from the second cycle on, once ``enable_i`` is high.
 
 Assertions
 ----------
@@ -169,19 +164,18 @@ The units check the handshake rules they rely on. The AXI4-Stream rules on the c
 - A well-formed command at the queue output has a legal opcode and length and no host bits set, and a malformed one has a zero prefix.
 - Every completion pushed has a defined status and zero reserved bits.
 - The FIFO never pushes when full or pops when empty, its level stays within ``Depth`` and its pointers agree with the level.
-- On the APB4 port, ``penable_i`` is high only with ``psel_i``, an access phase follows a setup phase or a waited access phase, and address, direction, data and strobes hold through the access.
 
 Verification
 ------------
 
-The unit testbench in ``dv/unit/cmd`` drives the intake, the completion queue and the stub together from a C++ harness and runs with assertions on, from random initial state. Expected commands come from a C++ decoder written from the Commands section of ``interface.rst``, fed with the beats that the design accepted. The generator also labels every command it builds as well-formed or malformed, and the decoder must agree.
+The unit testbench in ``dv/unit/cmd`` drives the intake and the completion queue together from a C++ harness and runs with assertions on, from random initial state. Expected commands come from a C++ decoder written from the Commands section of ``interface.rst``, fed with the beats that the design accepted. The generator also labels every command it builds as well-formed or malformed, and the decoder must agree.
 
 Each seed runs 200,000 cycles of random traffic with these properties:
 
 - well-formed IPv4 and IPv6 commands with random host bits and lengths weighted to 0, the maximum, one less than the maximum and byte boundaries;
 - every malformed kind (bad opcode, IPv4 length 33 or more, IPv6 length 129 or more, early TLAST, missing TLAST followed by zero to four junk beats and a TLAST beat, and a one-beat command);
 - random gaps in ``s_axis_cmd_tvalid_i`` and in the engine's completions, and random ``cmd_ready_i`` and ``m_axis_cpl_tready_i`` that fill both queues;
-- a reset every 2,000 to 10,000 cycles, with a fresh command, completion and APB4 setup in the first cycle after it and ``enable_i`` rising after zero to 64 cycles;
+- a reset every 2,000 to 10,000 cycles, with a fresh command and completion in the first cycle after it and ``enable_i`` rising after zero to 64 cycles;
 - ``enable_i`` driven at random while in reset.
 
-The testbench checks every decoded command and completion, the exact value of ``s_axis_cmd_tready_o``, ``cpl_ready_o``, both levels and both valids in every cycle, the stub response to every access, and all outputs in reset. A run fails when a coverage counter (each command kind, each full queue, backpressure on both sides, a reset in mid-command, a command after reset, a cycle waiting for ``enable_i``, an APB4 access) stays at zero. ``make run`` in that directory builds the model and runs eight seeds.
+The testbench checks every decoded command and completion, the exact value of ``s_axis_cmd_tready_o``, ``cpl_ready_o``, both levels and both valids in every cycle and all outputs in reset. A run fails when a coverage counter (each command kind, each full queue, backpressure on both sides, a reset in mid-command, a command after reset, a cycle waiting for ``enable_i``) stays at zero. ``make run`` in that directory builds the model and runs eight seeds.

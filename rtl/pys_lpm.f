@@ -1,5 +1,6 @@
 +incdir+.
 pys_lpm_pkg.sv
+pys_lpm_reg_pkg.sv
 pys_lpm_upd_pkg.sv
 pys_lpm_walk_pkg.sv
 pys_lpm_ram_sp.sv
@@ -29,5 +30,6 @@ pys_lpm_upd_split.sv
 pys_lpm_upd_plan.sv
 pys_lpm_upd_build.sv
 pys_lpm_upd_engine.sv
+pys_lpm_regs_counter.sv
 pys_lpm_regs.sv
 pys_lpm_top.sv

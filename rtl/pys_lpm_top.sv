@@ -314,28 +314,64 @@ module pys_lpm_top
     .stall_o          (engine_stall)
   );
 
+  // RESULT FAMILY
+  // The result record carries no family, so the lookup family is delayed
+  // by the pipeline latency for the per-family counters.
+  logic [LookupLatency-1:0] family_delay_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      family_delay_q <= '0;
+    end else begin
+      family_delay_q <= {family_delay_q[LookupLatency-2:0], lkp_family_i};
+    end
+  end
+
   // REGISTER BLOCK
+  // No unit reports an internal error or the reclamation queue level yet, so those inputs are tied
+  // off and their register fields read zero.
+  logic cpl_taken;
+
+  assign cpl_taken = cpl_valid && cpl_ready;
+
   pys_lpm_regs u_regs (
-    .clk_i    (clk_i),
-    .rst_ni   (rst_ni),
-    .psel_i   (psel_i),
-    .penable_i(penable_i),
-    .pwrite_i (pwrite_i),
-    .paddr_i  (paddr_i),
-    .pwdata_i (pwdata_i),
-    .pstrb_i  (pstrb_i),
-    .pprot_i  (pprot_i),
-    .prdata_o (prdata_o),
-    .pready_o (pready_o),
-    .pslverr_o(pslverr_o),
-    .irq_o    (irq_o)
+    .clk_i                (clk_i),
+    .rst_ni               (rst_ni),
+    .psel_i               (psel_i),
+    .penable_i            (penable_i),
+    .pwrite_i             (pwrite_i),
+    .paddr_i              (paddr_i),
+    .pwdata_i             (pwdata_i),
+    .pstrb_i              (pstrb_i),
+    .pprot_i              (pprot_i),
+    .prdata_o             (prdata_o),
+    .pready_o             (pready_o),
+    .pslverr_o            (pslverr_o),
+    .irq_o                (irq_o),
+    .res_valid_i          (res_valid_o),
+    .res_family_i         (family_e'(family_delay_q[LookupLatency-1])),
+    .res_status_i         (res.status),
+    .cpl_event_i          (cpl_taken),
+    .cpl_status_i         (cpl.status),
+    .cpl_tag_i            (cpl.tag),
+    .engine_busy_i        (engine_busy),
+    .engine_stall_i       (engine_stall),
+    .engine_error_i       (1'b0),
+    .version_i            (table_version_o),
+    .cmd_level_i          (cmd_level),
+    .cpl_level_i          (cpl_level),
+    .reclaim_level_i      ('0),
+    .sweep_done_i         (sweep_done),
+    .alloc_idle_i         (alloc_idle),
+    .alloc_error_i        (1'b0),
+    .bank_free_units_i    (bank_free_units),
+    .result_free_entries_i(result_free_entries)
   );
 
-  // Status that only the register block will read, which is not built yet
+  // Commit and completion pulses of the engine are not counted on their own
   // verilator lint_off UNUSEDSIGNAL
   logic unused_status;
-  assign unused_status = ^{bank_free_units, result_free_entries, cmd_level, cpl_level,
-                           engine_busy, engine_commit, engine_cpl_event, engine_stall};
+  assign unused_status = ^{engine_commit, engine_cpl_event};
   // verilator lint_on UNUSEDSIGNAL
 
   // CHECKS

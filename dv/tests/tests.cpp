@@ -256,7 +256,6 @@ void test_completion_backpressure(Harness& harness, TestContext&) {
 }
 
 void test_first_cycle(Harness& harness, TestContext&) {
-  harness.check_apb_stub(true);
   for (int round = 0; round < 3; ++round) {
     harness.set_reset(true);
     harness.run(3 + round);
@@ -647,7 +646,6 @@ void test_measure_updates(Harness& harness, TestContext&) {
 
 void test_reset_under_traffic(Harness& harness, TestContext&) {
   start(harness);
-  harness.check_apb_stub(true);
   KeyPool pool;
   PrefixMaker maker(harness.rng);
   for (int round = 0; round < 3; ++round) {
@@ -679,17 +677,6 @@ void test_reset_under_traffic(Harness& harness, TestContext&) {
     pool.prefixes.clear();
     pool.add(kIpv4, 90, address(harness, kIpv4, "10.9.0.0"), 16);
   }
-}
-
-void test_apb_stub(Harness& harness, TestContext&) {
-  start(harness);
-  harness.check_apb_stub(true);
-  for (int i = 0; i < 64; ++i) harness.apb_access(harness.rng() & 1, (harness.rng() & 0xfff) & ~3u, harness.rng());
-  harness.insert(kIpv4, 1, address(harness, kIpv4, "10.0.0.0"), 8, 1);
-  harness.run_until([&harness] { return harness.apb_idle(); }, 2000, "APB accesses");
-  drain(harness);
-  if (harness.stats.apb_accesses != 64)
-    harness.error("only " + std::to_string(harness.stats.apb_accesses) + " of 64 APB accesses completed");
 }
 
 // PUBLICATION CASES
@@ -1002,7 +989,6 @@ const TestEntry kTests[] = {
     {"measure_latency", true, test_measure_latency, nullptr},
     {"measure_updates", true, test_measure_updates, nullptr},
     {"reset_under_traffic", true, test_reset_under_traffic, nullptr},
-    {"apb_stub", true, test_apb_stub, nullptr},
     {"publication_torn_anchor", true, test_publication_torn_anchor, nullptr},
     {"publication_shallow_deep", true, test_publication_shallow_deep, nullptr},
     {"publication_next_hops", true, test_publication_next_hops, nullptr},

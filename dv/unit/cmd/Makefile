@@ -9,7 +9,6 @@ RTL := $(ROOT)/rtl/pys_lpm_pkg.sv \
        $(ROOT)/rtl/pys_lpm_fifo.sv \
        $(ROOT)/rtl/pys_lpm_cmd_in.sv \
        $(ROOT)/rtl/pys_lpm_cpl_out.sv \
-       $(ROOT)/rtl/pys_lpm_regs.sv \
        $(CURDIR)/$(TOP).sv
 
 # The unit top uses only part of the shared package

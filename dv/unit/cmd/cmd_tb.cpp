@@ -360,7 +360,6 @@ int main(int argc, char** argv) {
   uint64_t resets_mid_command = 0;
   uint64_t fresh_after_reset = 0;
   uint64_t enable_wait_cycles = 0;
-  uint64_t apb_accesses = 0;
   uint64_t cmds_checked = 0;
   uint64_t cpls_checked = 0;
 
@@ -378,8 +377,6 @@ int main(int argc, char** argv) {
 
   bool cpl_valid = false;
   Cpl cpl_pending{};
-
-  enum ApbPhase { kApbIdle, kApbSetup, kApbAccess } apb = kApbIdle;
 
   // Initial reset with random state in every flop. The reset input starts
   // high so that the flops see a falling edge.
@@ -408,7 +405,6 @@ int main(int argc, char** argv) {
       expected_cmds.clear();
       expected_cpls.clear();
       cpl_valid = false;
-      apb = kApbIdle;
     }
     const bool in_reset = reset_left > 0;
 
@@ -421,13 +417,12 @@ int main(int argc, char** argv) {
       top->rst_ni = 1;
     }
     if (first_after_reset) {
-      // A fresh command, completion and APB setup in the first cycle
+      // A fresh command and completion in the first cycle
       source.force_valid();
       check_fresh = true;
       cpl_pending = Cpl{static_cast<uint32_t>(rng()), static_cast<unsigned>(below(kStatusCount)),
                         static_cast<unsigned>(below(0x10000))};
       cpl_valid = true;
-      apb = kApbSetup;
       enable_delay = below(2) ? 0 : 1 + below(64);
       enable = enable_delay == 0;
     } else if (!in_reset && !enable) {
@@ -449,16 +444,6 @@ int main(int argc, char** argv) {
     top->cpl_tag_i = cpl_pending.tag;
     top->m_axis_cpl_tready_i = uniform() < (draining ? 1.0 : cpl_ready_prob);
 
-    top->psel_i = apb != kApbIdle;
-    top->penable_i = apb == kApbAccess;
-    if (apb == kApbSetup) {
-      top->pwrite_i = below(2);
-      top->paddr_i = below(0x1000) & ~3u;
-      top->pwdata_i = static_cast<uint32_t>(rng());
-      top->pstrb_i = below(16);
-      top->pprot_i = below(8);
-    }
-
     top->clk_i = 0;
     top->eval();
 
@@ -468,8 +453,6 @@ int main(int argc, char** argv) {
       CHECK(!top->cmd_valid_o, "cmd_valid high in reset");
       CHECK(!top->cpl_ready_o, "cpl_ready high in reset");
       CHECK(!top->m_axis_cpl_tvalid_o, "completion tvalid high in reset");
-      CHECK(!top->pready_o && !top->pslverr_o, "APB response in reset");
-      CHECK(!top->irq_o, "irq high in reset");
     } else {
       const bool room = expected_cmds.size() < kCmdQueueDepth;
       const bool want_tready = enable && room && !first_after_reset;
@@ -490,15 +473,6 @@ int main(int argc, char** argv) {
       CHECK(top->m_axis_cpl_tvalid_o == !expected_cpls.empty(), "completion tvalid %d with %zu queued",
             top->m_axis_cpl_tvalid_o, expected_cpls.size());
       CHECK(top->m_axis_cpl_tlast_o == 1, "completion tlast low");
-
-      const bool access = apb == kApbAccess;
-      CHECK(top->pready_o == access, "pready %d in %s", top->pready_o, access ? "access" : "no access");
-      CHECK(top->pslverr_o == access, "pslverr %d in %s", top->pslverr_o, access ? "access" : "no access");
-      CHECK(!access || top->prdata_o == 0, "prdata %08x", top->prdata_o);
-      CHECK(!top->irq_o, "irq high");
-      if (access) {
-        apb_accesses++;
-      }
     }
 
     // SAMPLE HANDSHAKES
@@ -608,11 +582,6 @@ int main(int argc, char** argv) {
         cpl_valid = true;
       }
     }
-    switch (apb) {
-      case kApbSetup: apb = kApbAccess; break;
-      case kApbAccess: apb = (below(3) == 0) ? kApbSetup : kApbIdle; break;
-      default: apb = (!in_reset && below(4) == 0) ? kApbSetup : kApbIdle; break;
-    }
   }
 
   // DRAINED
@@ -635,7 +604,6 @@ int main(int argc, char** argv) {
   std::printf("  resets                 %" PRIu64 " (%" PRIu64 " mid-command)\n", resets, resets_mid_command);
   std::printf("  fresh command after reset %" PRIu64 "\n", fresh_after_reset);
   std::printf("  waiting for enable     %" PRIu64 " cycles\n", enable_wait_cycles);
-  std::printf("  APB accesses           %" PRIu64 "\n", apb_accesses);
   CHECK(source.host_bits_cleared > 0, "no host-bit clearing exercised");
   CHECK(cmd_queue_full > 0, "command queue never full");
   CHECK(cpl_queue_full > 0, "completion queue never full");
@@ -643,7 +611,6 @@ int main(int argc, char** argv) {
   CHECK(resets_mid_command > 0, "no reset in mid-command");
   CHECK(fresh_after_reset > 0, "no command checked after a reset");
   CHECK(enable_wait_cycles > 0, "tready never checked against a low enable");
-  CHECK(apb_accesses > 0, "no APB access");
 
   top->final();
   const bool assertion_failed = context->gotError();

@@ -1,4 +1,4 @@
-// Unit test top for the command intake, completion queue and register stub.
+// Unit test top for the command intake and the completion queue.
 module pys_lpm_cmd_tb
   import pys_lpm_pkg::*;
 (
@@ -33,20 +33,7 @@ module pys_lpm_cmd_tb
   input  logic                 m_axis_cpl_tready_i,
   output logic [AxisW-1:0]     m_axis_cpl_tdata_o,
   output logic                 m_axis_cpl_tlast_o,
-  output logic [3:0]           cpl_level_o,
-
-  // APB4
-  input  logic                 psel_i,
-  input  logic                 penable_i,
-  input  logic                 pwrite_i,
-  input  logic [11:0]          paddr_i,
-  input  logic [31:0]          pwdata_i,
-  input  logic [3:0]           pstrb_i,
-  input  logic [2:0]           pprot_i,
-  output logic [31:0]          prdata_o,
-  output logic                 pready_o,
-  output logic                 pslverr_o,
-  output logic                 irq_o
+  output logic [3:0]           cpl_level_o
 );
 
   cmd_t cmd;
@@ -93,22 +80,6 @@ module pys_lpm_cmd_tb
     .m_axis_cpl_tdata_o (m_axis_cpl_tdata_o),
     .m_axis_cpl_tlast_o (m_axis_cpl_tlast_o),
     .level_o            (cpl_level_o)
-  );
-
-  pys_lpm_regs u_regs (
-    .clk_i    (clk_i),
-    .rst_ni   (rst_ni),
-    .psel_i   (psel_i),
-    .penable_i(penable_i),
-    .pwrite_i (pwrite_i),
-    .paddr_i  (paddr_i),
-    .pwdata_i (pwdata_i),
-    .pstrb_i  (pstrb_i),
-    .pprot_i  (pprot_i),
-    .prdata_o (prdata_o),
-    .pready_o (pready_o),
-    .pslverr_o(pslverr_o),
-    .irq_o    (irq_o)
   );
 
 endmodule

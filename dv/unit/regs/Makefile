@@ -1,0 +1,41 @@
+ROOT := $(abspath $(CURDIR)/../../..)
+BUILD ?= $(ROOT)/build/unit/regs
+SEEDS ?= 1 2 3 4 5 6 7 8
+CYCLES ?= 200000
+JOBS ?= 2
+
+TOP := pys_lpm_regs
+RTL := $(ROOT)/rtl/pys_lpm_pkg.sv \
+       $(ROOT)/rtl/pys_lpm_reg_pkg.sv \
+       $(ROOT)/rtl/pys_lpm_regs_counter.sv \
+       $(ROOT)/rtl/pys_lpm_regs.sv
+
+# The block uses only part of the shared package. Signals are public so that the
+# testbench can start a counter just below a carry into its high word.
+VFLAGS := --cc --exe --build --build-jobs $(JOBS) -j $(JOBS) \
+          -Wall -Wno-UNUSEDPARAM --public-flat-rw \
+          --assert --x-assign unique --x-initial unique \
+          -I$(ROOT)/rtl --top-module $(TOP) \
+          -CFLAGS "-O2 -std=c++17 -I$(ROOT)/sw" \
+          --Mdir $(BUILD)/obj -o $(BUILD)/V$(TOP)
+
+.PHONY: all build run clean
+
+all: run
+
+build: $(BUILD)/V$(TOP)
+
+$(BUILD)/V$(TOP): $(RTL) $(ROOT)/rtl/pys_lpm_assert.svh $(ROOT)/sw/pys_lpm_regs.h $(CURDIR)/regs_tb.cpp $(CURDIR)/Makefile
+	mkdir -p $(BUILD)
+	verilator $(VFLAGS) $(RTL) $(CURDIR)/regs_tb.cpp
+
+run: build
+	@status=0; \
+	for seed in $(SEEDS); do \
+	  $(BUILD)/V$(TOP) +seed=$$seed +cycles=$(CYCLES) \
+	    +verilator+rand+reset+2 +verilator+seed+$$seed || status=1; \
+	done; \
+	exit $$status
+
+clean:
+	rm -rf $(BUILD)
