@@ -135,8 +135,6 @@ Ports
      - 32
      - Number of commits since reset
 
-The register block behind the APB4 port is not built yet. Until it is, every APB4 access completes in its access phase with ``pready_o`` high, ``pslverr_o`` high and ``prdata_o`` zero, and ``irq_o`` stays low.
-
 Lookups
 -------
 
@@ -276,12 +274,331 @@ These rules settle the cases in which requests meet on one resource:
 - A lookup to a VRF whose root is being replaced sees the old root or the new one, never a mix.
 - Lookups have priority for every memory, so a command can wait for idle cycles but a lookup never waits.
 
+Registers
+---------
+
+Software reaches the block through an APB4 slave on ``clk_i`` with 12-bit byte addresses and 32-bit registers. The C header ``sw/pys_lpm_regs.h`` holds the offsets, field positions, reset values and access masks of this map.
+
+A transfer is decoded in its setup phase and completes in its first access cycle, with no wait states. A transfer completes with ``pslverr_o`` high when its address is not the word address of a register below (every address with ``paddr_i[1:0]`` not zero is among these), or when it writes a register whose fields are all RO. A transfer with an error changes nothing and reads zero. ``pprot_i`` is ignored. Reserved bits read as zero and ignore writes.
+
+.. list-table:: Access types
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Type
+     - Behaviour
+   * - RO
+     - Read only. A write to a register with only RO fields completes with an error.
+   * - RW
+     - Read and write. Only the bytes enabled by ``pstrb_i`` change.
+   * - W1C
+     - Writing one to a bit in a byte enabled by ``pstrb_i`` clears it, and writing zero has no effect. An event that sets the bit in the cycle of the clear wins over the clear.
+   * - REARM
+     - Reads a low-water mark. Any write sets the mark to the free count, whatever the data and strobes.
+
+.. list-table:: Register map
+   :header-rows: 1
+   :widths: 11 16 16 7 8 9 33
+
+   * - Offset
+     - Register
+     - Field
+     - Bits
+     - Access
+     - Reset
+     - Meaning
+   * - 0x000
+     - STATUS
+     - ENGINE_BUSY
+     - 0
+     - RO
+     - 0
+     - The update engine holds a command, a completion or a free
+   * - 
+     - 
+     - SWEEP_DONE
+     - 1
+     - RO
+     - 0
+     - The allocator sweep after reset is done and commands are accepted
+   * - 
+     - 
+     - ALLOC_IDLE
+     - 2
+     - RO
+     - 0
+     - The allocator has no operation, tail or refill in progress and its reclamation queue is empty
+   * - 
+     - 
+     - CMD_LEVEL
+     - 6:4
+     - RO
+     - 0
+     - Commands waiting in the command queue, 0 to 4
+   * - 
+     - 
+     - CPL_LEVEL
+     - 11:8
+     - RO
+     - 0
+     - Completions waiting in the completion queue, 0 to 8
+   * - 
+     - 
+     - RECLAIM_LEVEL
+     - 21:16
+     - RO
+     - 0
+     - Deferred frees waiting in the reclamation queue, 0 to 32. Reads zero, see the note below.
+   * - 0x004
+     - VERSION
+     - VALUE
+     - 31:0
+     - RO
+     - 0
+     - Table version, the value of ``table_version_o``
+   * - 0x008
+     - ERR_STATUS
+     - NO_MEMORY
+     - 0
+     - W1C
+     - 0
+     - A command completed with status no-memory
+   * - 
+     - 
+     - MALFORMED
+     - 1
+     - W1C
+     - 0
+     - A command completed with status malformed
+   * - 
+     - 
+     - ENGINE
+     - 2
+     - W1C
+     - 0
+     - The update engine detected an internal error. Reads zero, see the note below.
+   * - 
+     - 
+     - ALLOC
+     - 3
+     - W1C
+     - 0
+     - The allocator detected an internal error. Reads zero, see the note below.
+   * - 0x00C
+     - IRQ_ENABLE
+     - same as ERR_STATUS
+     - 3:0
+     - RW
+     - 0
+     - Interrupt enable of each ERR_STATUS bit
+   * - 0x010
+     - IRQ_STATUS
+     - same as ERR_STATUS
+     - 3:0
+     - RO
+     - 0
+     - ERR_STATUS and IRQ_ENABLE, bit by bit
+   * - 0x014
+     - ERR_FIRST
+     - TAG
+     - 15:0
+     - RO
+     - 0
+     - Command tag of a no-memory or malformed error, zero for ENGINE and ALLOC
+   * - 
+     - 
+     - KIND
+     - 18:16
+     - RO
+     - 0
+     - 0 none, 1 no-memory, 2 malformed, 3 engine, 4 allocator
+   * - 
+     - 
+     - VALID
+     - 31
+     - W1C
+     - 0
+     - The record holds an error. Writing one clears the whole record.
+   * - 0x018
+     - ERR_LAST
+     - TAG, KIND, VALID
+     - as ERR_FIRST
+     - as ERR_FIRST
+     - 0
+     - The latest error, in the format of ERR_FIRST
+   * - 0x100 + 4n
+     - BANK_FREE[n], n = 0 to 19
+     - UNITS
+     - 15:0
+     - RO
+     - 32,768
+     - Free 64-bit units in node bank n
+   * - 0x180 + 4n
+     - BANK_LOW[n], n = 0 to 19
+     - UNITS
+     - 15:0
+     - REARM
+     - 32,768
+     - Lowest BANK_FREE[n] since reset or since the last write
+   * - 0x200
+     - RESULT_FREE
+     - ENTRIES
+     - 18:0
+     - RO
+     - 393,216
+     - Free entries in the result memory
+   * - 0x204
+     - RESULT_LOW
+     - ENTRIES
+     - 18:0
+     - REARM
+     - 393,216
+     - Lowest RESULT_FREE since reset or since the last write
+   * - 0x300 + 8c
+     - CNT_*_LO, c = 0 to 12
+     - VALUE
+     - 31:0
+     - RO
+     - 0
+     - Bits 31:0 of counter c. The read latches bits 47:32 of the same counter.
+   * - 0x304 + 8c
+     - CNT_*_HI, c = 0 to 12
+     - VALUE
+     - 15:0
+     - RO
+     - 0
+     - Bits 47:32 of counter c as latched by the last read of its CNT_*_LO
+
+Status, version and free counts
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+STATUS, VERSION and the free counts are registered once on their way to the APB4 port, so a read set up in cycle t returns the values of cycle t-1. A free count leaves out the ready blocks that the allocator holds, so an idle empty block reads slightly below the reset value once the sweep is done. The free counts follow the allocator, which returns the unused tail of an allocation in the background, so they can dip below what the live tables need for a while after an allocation.
+
+A low-water mark takes the free count whenever the count drops below it. A write sets the mark to the count that a read set up in the access cycle of the write would return, and from the next cycle on the mark follows the count down again.
+
+Counters
+~~~~~~~~
+
+The 13 counters are 48 bits wide, count up from zero after reset and wrap to zero. Only reset clears them.
+
+.. list-table:: Counters
+   :header-rows: 1
+   :widths: 6 12 28 54
+
+   * - c
+     - CNT_*_LO
+     - Counter
+     - Event counted
+   * - 0
+     - 0x300
+     - CNT_LKP_IPV4_MISS
+     - An IPv4 lookup result with status miss
+   * - 1
+     - 0x308
+     - CNT_LKP_IPV4_DEFAULT
+     - An IPv4 lookup result with status default
+   * - 2
+     - 0x310
+     - CNT_LKP_IPV4_HIT
+     - An IPv4 lookup result with status hit
+   * - 3
+     - 0x318
+     - CNT_LKP_IPV6_MISS
+     - An IPv6 lookup result with status miss
+   * - 4
+     - 0x320
+     - CNT_LKP_IPV6_DEFAULT
+     - An IPv6 lookup result with status default
+   * - 5
+     - 0x328
+     - CNT_LKP_IPV6_HIT
+     - An IPv6 lookup result with status hit
+   * - 6
+     - 0x330
+     - CNT_CMD_INSERTED
+     - A completion with status inserted
+   * - 7
+     - 0x338
+     - CNT_CMD_REPLACED
+     - A completion with status replaced
+   * - 8
+     - 0x340
+     - CNT_CMD_DELETED
+     - A completion with status deleted
+   * - 9
+     - 0x348
+     - CNT_CMD_NOT_FOUND
+     - A completion with status not-found
+   * - 10
+     - 0x350
+     - CNT_CMD_NO_MEMORY
+     - A completion with status no-memory
+   * - 11
+     - 0x358
+     - CNT_CMD_MALFORMED
+     - A completion with status malformed
+   * - 12
+     - 0x360
+     - CNT_UPD_STALL
+     - A cycle in which the update engine held a request on the update access bus that was not taken
+
+A lookup result presented on ``res_valid_o`` in cycle t is counted by every read set up in cycle t+2 or later, and by none set up earlier. A command is counted when its completion enters the completion queue, which is before the completion is presented at the port, so every completion taken at the port in cycle t is counted by a read set up in cycle t+2 or later. Note that CNT_UPD_STALL also counts cycles in which the engine waits because the copier or the allocator holds the bus, not only cycles lost to lookups.
+
+A wide counter is read low word first. The read of CNT_*_LO returns bits 31:0 and latches bits 47:32 of the same counter from the same cycle, and CNT_*_HI returns the latched bits. The pair is therefore consistent when software reads the low word and then the high word of a counter, whatever the other transfers in between, unless another read of the same low word comes between them.
+
+Errors and interrupt
+~~~~~~~~~~~~~~~~~~~~
+
+An error sets its ERR_STATUS bit, which stays set until software writes one to it. A no-memory or malformed error is raised when the completion enters the completion queue. ``irq_o`` is high while any bit of IRQ_STATUS is set. It comes from a flop, rises in the cycle after the one in which an enabled bit is set, and falls in the cycle after the write that clears or disables the last enabled bit. Enabling a bit that is already set raises ``irq_o`` in the cycle after the write.
+
+ERR_LAST takes every error. ERR_FIRST takes an error only while its VALID bit is clear, so it keeps the first error since reset or since software last cleared it. When a clear of a record meets a new error in the same cycle, the record takes the new error. When several errors arrive in one cycle, both records take the one with the lowest kind, and every ERR_STATUS bit of them is set.
+
+Fields that read zero
+~~~~~~~~~~~~~~~~~~~~~
+
+No unit reports an internal error yet, so ERR_STATUS.ENGINE and ERR_STATUS.ALLOC are never set and kinds 3 and 4 never appear in the records. The allocator does not report the level of its reclamation queue, so STATUS.RECLAIM_LEVEL reads zero. STATUS.ALLOC_IDLE is clear whenever that queue holds a free.
+
 Reset
 -----
 
-While ``rst_ni`` is low the block drops every lookup in flight, ``res_valid_o``, ``m_axis_cpl_tvalid_o``, ``s_axis_cmd_tready_o`` and ``irq_o`` are low, and ``table_version_o`` is zero. Reset empties every table, the command and completion queues and all memory management state. A command that was partly transferred or in progress is lost and gets no completion.
+The block has one reset, and every unit and port is behind it. While ``rst_ni`` is low the block drops every lookup in flight, ``res_valid_o``, ``m_axis_cpl_tvalid_o``, ``s_axis_cmd_tready_o``, ``pready_o``, ``pslverr_o`` and ``irq_o`` are low, and ``table_version_o`` is zero. Reset empties every table, the command and completion queues and all memory management state, and returns every register to its reset value, the counters, error bits, records and interrupt enables included. A command that was partly transferred or in progress is lost and gets no completion. An APB4 transfer that is in its access phase when reset asserts does not complete and changes nothing.
 
-From the first cycle after ``rst_ni`` rises, lookups are accepted and return miss until routes are loaded. ``s_axis_cmd_tready_o`` stays low while the block clears its memory management state, which takes at most 4,096 cycles, and then rises. The contents of the memories before reset do not matter.
+From the first cycle after ``rst_ni`` rises, lookups are accepted and return miss until routes are loaded. ``s_axis_cmd_tready_o`` stays low while the block clears its memory management state, which takes at most 4,096 cycles, and then rises. An APB4 transfer set up in the first cycle after reset completes in the next cycle without wait states, and one whose setup phase falls in the last reset cycle completes in the second cycle after reset, with one wait state. Registers read their reset values until the units report new state (STATUS.SWEEP_DONE rises with ``s_axis_cmd_tready_o``). The contents of the memories before reset do not matter.
+
+.. list-table:: What reset does to each unit
+   :header-rows: 1
+   :widths: 22 40 38
+
+   * - Unit
+     - In reset
+     - After reset
+   * - Intake, walk stages, result stage
+     - Valid, read and pending flags cleared, lookups in flight dropped with no result
+     - A lookup in the first cycle after reset is handled normally
+   * - Root table
+     - Valid flops cleared, so every table is empty. The RAM keeps its contents and is never read through a clear flop.
+     - Lookups return miss until routes are loaded
+   * - Node banks, result memory
+     - Contents kept and unreachable
+     - Only reached through root entries written after reset
+   * - Update access bus
+     - Nothing taken
+     - Nothing taken in the first cycle after reset
+   * - Command intake
+     - Framer back to the header state, queue emptied, partial command lost
+     - ``s_axis_cmd_tready_o`` low until the sweep is done, and always in the first cycle
+   * - Update engine, array copier
+     - Command, copy and commit in progress abandoned, table version zero
+     - Idle, commands taken once the intake passes them on
+   * - Completion queue
+     - Emptied, ``m_axis_cpl_tvalid_o`` low
+     - Completions only for commands accepted after reset
+   * - Allocator
+     - Free lists back to one block per memory, reclamation and tail queues emptied, ready blocks dropped
+     - Sweep of the head bits, ``sweep_done`` after 3,329 cycles when the bus grants at once, ready blocks refilled after it
+   * - Register block
+     - Every register at its reset value, ``pready_o``, ``pslverr_o`` and ``irq_o`` low
+     - Transfers accepted from the first cycle after reset
 
 Capacity
 --------

@@ -201,7 +201,13 @@ void Harness::remove(uint32_t family, uint32_t vrf, u128 prefix, uint32_t length
   send(encode_command(kOpDelete, family, vrf, prefix, length, 0, next_tag()));
 }
 
-void Harness::apb_access(bool write, uint32_t address, uint32_t data) { apb_queue_.push_back({write, address, data}); }
+void Harness::apb_access(bool write, uint32_t address, uint32_t data) { apb_access(write, address, data, 0xf); }
+
+void Harness::apb_access(bool write, uint32_t address, uint32_t data, uint32_t strobes) {
+  apb_queue_.push_back({write, address, data, strobes});
+}
+
+bool Harness::irq() const { return top_->irq_o; }
 
 bool Harness::wants_lookup() {
   if (load_rate_ <= 0 || !generator_) return false;
@@ -285,13 +291,14 @@ void Harness::drive_inputs() {
     apb_queue_.pop_front();
     apb_phase_ = 1;
     apb_wait_ = 0;
+    apb_setup_cycle_ = cycle_;
   }
   top_->psel_i = apb_phase_ != 0;
   top_->penable_i = apb_phase_ == 2;
   top_->pwrite_i = apb_now_.write;
   top_->paddr_i = apb_now_.address & 0xfff;
   top_->pwdata_i = apb_now_.data;
-  top_->pstrb_i = apb_now_.write ? 0xf : 0;
+  top_->pstrb_i = apb_now_.write ? apb_now_.strobes : 0;
   top_->pprot_i = 0;
 }
 
@@ -418,6 +425,10 @@ void Harness::observe_outputs() {
                 std::to_string(top_->prdata_o) + " instead of zero");
         if (apb_wait_ != 0) error("APB access took " + std::to_string(apb_wait_) + " wait cycles");
       }
+      if (on_apb)
+        on_apb({apb_now_.write, apb_now_.address, apb_now_.data, apb_now_.write ? apb_now_.strobes : 0,
+                static_cast<uint32_t>(top_->prdata_o), static_cast<bool>(top_->pslverr_o), apb_wait_,
+                apb_setup_cycle_});
       apb_phase_ = 0;
     } else if (++apb_wait_ > 64) {
       error("APB access to address " + std::to_string(apb_now_.address) + " got no pready_o in 64 cycles");

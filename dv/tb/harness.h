@@ -35,6 +35,18 @@ struct LookupKey {
 
 enum class LoadShape { kRandom, kEven, kBursts };
 
+// One completed APB4 transfer as seen at the ports
+struct ApbResult {
+  bool write = false;
+  uint32_t address = 0;
+  uint32_t data = 0;
+  uint32_t strobes = 0;
+  uint32_t read_data = 0;
+  bool error = false;
+  uint32_t waits = 0;
+  uint64_t setup_cycle = 0;
+};
+
 struct Stats {
   uint64_t lookups_sent = 0;
   uint64_t results_checked = 0;
@@ -100,6 +112,8 @@ class Harness {
 
   // APB
   void apb_access(bool write, uint32_t address, uint32_t data);
+  void apb_access(bool write, uint32_t address, uint32_t data, uint32_t strobes);
+  bool irq() const;
   void check_apb_stub(bool enable) { apb_check_stub_ = enable; }
   bool apb_idle() const { return apb_queue_.empty() && apb_phase_ == 0; }
 
@@ -130,6 +144,7 @@ class Harness {
   uint64_t watchdog_limit = 40000;
   uint64_t cycle_limit = 20000000;
   std::function<void(const Command&, const Completion&)> on_completion;
+  std::function<void(const ApbResult&)> on_apb;
 
  private:
   struct InFlight {
@@ -146,6 +161,7 @@ class Harness {
     bool write;
     uint32_t address;
     uint32_t data;
+    uint32_t strobes;
   };
 
   void drive_inputs();
@@ -205,6 +221,7 @@ class Harness {
   ApbAccess apb_now_{};
   int apb_phase_ = 0;  // 0 idle, 1 setup, 2 access
   uint32_t apb_wait_ = 0;
+  uint64_t apb_setup_cycle_ = 0;
   bool apb_check_stub_ = false;
   bool irq_reported_ = false;
 

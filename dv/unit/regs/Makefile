@@ -1,6 +1,6 @@
 ROOT := $(abspath $(CURDIR)/../../..)
 BUILD ?= $(ROOT)/build/unit/regs
-SEEDS ?= 1 2 3 4 5 6 7 8
+SEEDS ?= regs-first regs-second regs-third regs-fourth regs-fifth regs-sixth regs-seventh regs-eighth
 CYCLES ?= 200000
 JOBS ?= 2
 
@@ -19,7 +19,7 @@ VFLAGS := --cc --exe --build --build-jobs $(JOBS) -j $(JOBS) \
           -CFLAGS "-O2 -std=c++17 -I$(ROOT)/sw" \
           --Mdir $(BUILD)/obj -o $(BUILD)/V$(TOP)
 
-.PHONY: all build run clean
+.PHONY: all build run check-header clean
 
 all: run
 
@@ -29,9 +29,16 @@ $(BUILD)/V$(TOP): $(RTL) $(ROOT)/rtl/pys_lpm_assert.svh $(ROOT)/sw/pys_lpm_regs.
 	mkdir -p $(BUILD)
 	verilator $(VFLAGS) $(RTL) $(CURDIR)/regs_tb.cpp
 
-run: build
+# The committed header and package must match what the register table generates
+check-header:
+	python3 $(ROOT)/sw/gen_regs.py --check
+
+# Seed names hash to a number the same way as in the top-level test list
+run: build check-header
 	@status=0; \
-	for seed in $(SEEDS); do \
+	for name in $(SEEDS); do \
+	  seed=$$(( $$(printf %s $$name | cksum | cut -d ' ' -f 1) % 2147483647 + 1 )); \
+	  echo "seed $$name $$seed"; \
 	  $(BUILD)/V$(TOP) +seed=$$seed +cycles=$(CYCLES) \
 	    +verilator+rand+reset+2 +verilator+seed+$$seed || status=1; \
 	done; \
