@@ -224,6 +224,32 @@ A 64-bit column of two 39-bit macros leaves 14 of every 78 bits unused. ``fakera
 - The result memory stays on ``fakeram7_2048x39``, which has the smallest footprint once the halo is counted. Two entries per word would need 40 bits, one more than the macro holds, and a write mask, because a next-hop change writes one entry. ``fakeregfile_128x64`` has the mask and could hold two entries per word in 1,536 macros (0.431 mm\ :sup:`2` of outline, 0.714 with the halo), which saves 10% for eight times the macros.
 - The allocator head bits would save 0.019 mm\ :sup:`2` (29% of their footprint) with ``fakeram_256x128`` for 10 more macros. The wrapper already tiles any shape, so this needs a second macro in the tiling of ``pys_lpm_ram_sp``, its simulation model and its LEF and Liberty files in the configuration. We leave it until the allocator's memories are settled.
 
+Update side of the memories
+---------------------------
+
+The first full synthesis showed one gate driving the address pins of all 192 result memory macros straight from the update bus. Every memory wrapper now takes its update request into a register and performs it in a later cycle, as its port contract allows, so the bus logic ends at flops and each macro pin is driven from a register through one lookup multiplexer.
+
+.. list-table:: Update register copies
+   :header-rows: 1
+   :widths: 26 26 48
+
+   * - Memory
+     - Copies
+     - Macros behind one copy
+   * - Node bank
+     - one per column (16)
+     - 2, the two macros of the column
+   * - Result memory
+     - one per lane (8)
+     - 24, the macro rows of the lane
+   * - Root table
+     - one
+     - 8, all of the table
+
+Each copy loads only the requests in which its column or lane takes part. Synthesis merges flops with the same inputs, and a plain copy per column would be folded back into one register. The copies differ in their load enables, so they stay apart, and columns that a write does not touch keep their old contents. The lookup address still reaches the same pins through the multiplexer in front of each column or lane. It comes from a lookup pipeline register and now fans out to 16 multiplexers in a bank and 8 in the result memory.
+
+The shared request fields of the bus (row, mask and write data) still fan out to the update registers of every memory, about 330 flops for each row bit. That net ends at flops and gets a buffer tree at placement.
+
 Constraints
 -----------
 
