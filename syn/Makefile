@@ -8,7 +8,7 @@ FLOW_ARGS = -f $(FLOW_HOME)/Makefile \
   WORK_HOME=$(BUILD) \
   NUM_CORES=$(NUM_CORES)
 
-.PHONY: synth check-flow clean
+.PHONY: synth gate-reset check-flow clean
 
 synth: check-flow
 	mkdir -p $(BUILD)
@@ -16,6 +16,19 @@ synth: check-flow
 	cd $(BUILD) && $(MAKE) $(FLOW_ARGS) run \
 	  RUN_SCRIPT=$(CURDIR)/report_timing.tcl \
 	  RUN_LOG_NAME_STEM=1_3_timing
+
+# GATE-LEVEL RESET CHECK
+NETLIST ?= $(BUILD)/results/asap7/$(DESIGN_NAME)/base/1_2_yosys.v
+CELL_MODELS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
+  $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+
+gate-reset: check-flow
+	@test -f $(NETLIST) || { echo "no netlist at $(NETLIST), run synth first" >&2; exit 1; }
+	iverilog -g2012 -o $(BUILD)/gate_reset.vvp -s pys_lpm_gate_reset_tb \
+	  $(CURDIR)/gate_reset_tb.v $(CURDIR)/models/fakeram7_2048x39.v $(CELL_MODELS) $(NETLIST)
+	vvp -n $(BUILD)/gate_reset.vvp > $(BUILD)/gate_reset.log
+	@cat $(BUILD)/gate_reset.log
+	@grep -q '^PASS' $(BUILD)/gate_reset.log
 
 check-flow:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME must name the flow directory of OpenROAD-flow-scripts" >&2; exit 1; }
