@@ -971,7 +971,8 @@ module pys_lpm_alloc_buddy
   `PYS_ASSERT(bus_rsp_expected_a,
               bus_rsp_valid_i && bus_rsp_i.src == UpdSrcAlloc |-> state_q == StBusRsp, clk_i,
               rst_ni)
-  `PYS_ASSERT(bus_rsp_follows_a, bus_req_valid_o && bus_req_ready_i |=> bus_rsp_take, clk_i, rst_ni)
+  `PYS_ASSERT(bus_rsp_awaited_a, bus_req_valid_o && bus_req_ready_i |=> state_q == StBusRsp, clk_i,
+              rst_ni)
   `PYS_ASSERT(pick_exists_a,
               state_q == StAllocPick && !(ready_hit && !refill_q) |-> pick_mask != '0, clk_i,
               rst_ni)
