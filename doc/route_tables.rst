@@ -1,0 +1,170 @@
+Route tables for measurement
+============================
+
+The density, update-rate and capacity figures are measured on route tables that the testbench generates itself. No outside route data is used. The generator is ``dv/tests/route_tables.cpp``, and every parameter below is a constant there. A table is fixed by its name: the name is hashed (64-bit FNV-1a) into the seed of a ``std::mt19937_64``, and only the raw output of that generator is used, so a table comes out the same with any C++ standard library.
+
+BGP-like IPv4 table
+-------------------
+
+We want a table that looks like an Internet BGP table to the trie: mostly /24 prefixes, and prefixes clustered inside the address blocks that registries hand out, because that clustering decides how many prefixes share a node.
+
+Prefix lengths are taken in exact shares of the table size (rounded by largest remainder) and then shuffled.
+
+.. list-table:: Prefix lengths, parts per 10,000
+   :header-rows: 1
+
+   * - Length
+     - Parts
+     - Length
+     - Parts
+   * - /8
+     - 5
+     - /20
+     - 500
+   * - /10, /11
+     - 5 each
+     - /21
+     - 450
+   * - /12
+     - 10
+     - /22
+     - 1,200
+   * - /13
+     - 15
+     - /23
+     - 1,000
+   * - /14, /15
+     - 20 each
+     - /24
+     - 5,970
+   * - /16
+     - 250
+     - /25, /26
+     - 20 each
+   * - /17
+     - 100
+     - /27, /28
+     - 15 each
+   * - /18
+     - 130
+     - /29, /30, /32
+     - 10 each
+   * - /19
+     - 220
+     -
+     -
+
+So 59.7 percent of the prefixes are /24, followed by /22, /23, /20, /21, /16 and /19. One percent are longer than /24 and 0.8 percent shorter than /16. We chose these shares to follow the usual shape of a public BGP table and did not take them from a particular table.
+
+Clustering works through allocated blocks:
+
+- The generator first draws one block for every five prefixes of the table. A block has a length drawn from the second table below and a random base whose first octet is 1 to 223, excluding 10 and 127.
+- Each block gets a weight drawn from a Pareto distribution of shape 1.5, so a few blocks hold many prefixes and most hold one or two.
+- A prefix of /16 or longer is placed in a block no longer than itself, chosen by weight, at random bits below the block length. The block aggregate itself can be drawn in this way.
+- A prefix shorter than /16 is placed alone at a random unicast address. So is a prefix whose blocks gave only duplicates in 64 draws.
+
+.. list-table:: Block lengths, parts per 10,000
+   :header-rows: 1
+
+   * - Length
+     - Parts
+   * - /12, /13, /14
+     - 300, 500, 800
+   * - /15, /16
+     - 1,000, 2,400
+   * - /17, /18, /19
+     - 800, 900, 1,300
+   * - /20, /21, /22
+     - 1,000, 500, 500
+
+Prefixes are loaded in the order they are generated, which is random. Next hops are random 20-bit values. ``BgpTableMaker::another`` draws further prefixes from the same blocks and length shares, never repeating one already made. The update-rate test takes its new prefixes from there.
+
+Evenly spread IPv4 table
+------------------------
+
+The comparison table has the same length shares, but every prefix is drawn uniformly over the whole 32-bit space. This is the least clustered case. At 16,384 prefixes about 14,300 of them are alone in their node region, as the specification's memory arithmetic assumes.
+
+IPv6 profiles
+-------------
+
+These follow the IPv6 capacity cases of the design review. All addresses lie in 2000::/3.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Profile
+     - Routes
+     - Structure
+   * - Customers
+     - 65,536 /64
+     - 16 provider /32s, each with 8 pools of one /48, each pool holding 64 customer /56s at random positions. Every customer announces its /64s 0 to 7, and not the /56 itself.
+   * - Aggregates
+     - 65,536 /48
+     - 16 provider /29s, each with 512 random /41 regions, each region holding eight /48s at random positions
+   * - Hosts
+     - 65,536 /128
+     - Random addresses, no two alike
+
+The routes of the customer and aggregate profiles are shuffled before loading.
+
+Named tables
+------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Name
+     - Generator
+     - Used by
+   * - ``bgp-ipv4-16k``
+     - BGP-like, 16,384 prefixes
+     - ``density_bgp``, ``measure_updates``
+   * - ``even-ipv4-16k``
+     - Evenly spread, 16,384 prefixes
+     - ``density_even``
+   * - ``bgp-ipv4-256k``
+     - BGP-like, 262,144 prefixes
+     - ``capacity_ipv4``
+   * - ``customers-ipv6``
+     - Customer profile
+     - ``capacity_customers``
+   * - ``aggregates-ipv6``
+     - Aggregate profile
+     - ``capacity_aggregates``
+   * - ``hosts-ipv6``
+     - 65,536 host routes
+     - ``capacity_hosts``
+
+Shape of the 16K tables
+-----------------------
+
+A node at level L holds the prefixes of lengths 8L+1 to 8L+8 below one (8L+1)-bit path, so what costs memory is how many prefixes share such a region. For the two 16K tables the counts are these.
+
+.. list-table:: Node regions by the number of prefixes they hold
+   :header-rows: 1
+
+   * - Table
+     - 1
+     - 2
+     - 3
+     - 4 to 16
+     - 17 or more
+   * - ``bgp-ipv4-16k``
+     - 2,676
+     - 1,103
+     - 638
+     - 1,048
+     - 79
+   * - ``even-ipv4-16k``
+     - 14,310
+     - 914
+     - 64
+     - 13
+     - 0
+
+Regions of two prefixes are the costly case (a list node and two results), and the BGP-like table has more of them than the evenly spread one while having far fewer lone prefixes.
+
+Measurement
+-----------
+
+A table is loaded into one VRF through the command port, with no lookups running, and the testbench then waits until the allocator is quiet, which means its free and held counts have not moved for 2,000 cycles. Occupancy is read through the testbench backdoor. Every unit of a node bank and every result entry that is not on a free list counts as occupied, which includes the allocator's ready blocks and anything still held. A unit is 8 bytes and a result entry 20 bits. Root table entries are not counted. The audit then checks that the table in memory equals the model and that reachable, free and held space add up to each memory.
