@@ -7,7 +7,7 @@ YOSYS ?= yosys
 
 UNIT_TESTS := lookup copy alloc cmd engine
 
-.PHONY: all lint test test-unit test-top elab formal mutants model synth clean
+.PHONY: all lint test test-unit test-top elab formal mutants model synth capacity clean
 
 all: lint elab test
 
@@ -45,6 +45,9 @@ mutants:
 
 model:
 	$(MAKE) -C model BUILD=$(BUILD)/model run
+
+capacity:
+	$(MAKE) -C dv BUILD=$(BUILD)/top capacity
 
 synth:
 	$(MAKE) -C syn BUILD=$(BUILD)/syn synth

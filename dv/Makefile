@@ -18,7 +18,7 @@ ifeq ($(TRACE),1)
 VFLAGS += --trace-fst
 endif
 
-.PHONY: build run clean
+.PHONY: build run capacity clean
 
 build: $(SIM)
 
@@ -32,6 +32,14 @@ run: build
 	mkdir -p $(BUILD)/logs
 	sh $(DV)/tests/run_list.sh $(SIM) $(DV)/tests/test_list.txt $(DV)/tests/known_failures.txt \
 	  $(DV)/tests/cases $(BUILD)/logs
+
+# Long loads of the capacity tables, run outside CI
+CAPACITY_TIMEOUT ?= 21600
+
+capacity: build
+	mkdir -p $(BUILD)/capacity_logs
+	TEST_TIMEOUT=$(CAPACITY_TIMEOUT) sh $(DV)/tests/run_list.sh $(SIM) $(DV)/tests/capacity_list.txt \
+	  $(DV)/tests/known_failures.txt $(DV)/tests/cases $(BUILD)/capacity_logs
 
 clean:
 	rm -rf $(BUILD)

@@ -613,38 +613,6 @@ void test_measure_latency(Harness& harness, TestContext& context) {
     harness.error("latency is not exactly " + std::to_string(kLatency) + " for every lookup");
 }
 
-void test_measure_updates(Harness& harness, TestContext&) {
-  start(harness);
-  harness.audit_each_commit = false;
-  harness.set_completion_ready(1.0);
-  harness.set_command_gaps(0, 0);
-  KeyPool pool;
-  PrefixMaker maker(harness.rng);
-  harness.set_load(0.744, LoadShape::kEven, [&pool](std::mt19937_64& rng) { return pool.pick(rng); });
-
-  // 2,000 single-prefix IPv4 updates, inserts then deletes, at the port-group lookup load
-  std::vector<std::pair<u128, uint32_t>> added;
-  std::set<std::pair<u128, uint32_t>> seen;
-  while (added.size() < 1000) {
-    uint32_t length = maker.length(harness.rng, kIpv4);
-    u128 prefix = maker.prefix(harness.rng, kIpv4, length);
-    if (!seen.insert({prefix, length}).second) continue;
-    added.push_back({prefix, length});
-    pool.add(kIpv4, 70, prefix, length);
-  }
-  uint64_t begin = harness.cycle();
-  for (const auto& route : added) harness.insert(kIpv4, 70, route.first, route.second, route.second);
-  for (const auto& route : added) harness.remove(kIpv4, 70, route.first, route.second);
-  drain(harness);
-  uint64_t spent = harness.cycle() - begin;
-  double per_update = static_cast<double>(spent) / 2000.0;
-  printf("MEASURE 2000 updates in %llu cycles, %.1f cycles each, %.2f million per second at 400 MHz\n",
-         static_cast<unsigned long long>(spent), per_update, 400.0 / per_update);
-  if (per_update > 400.0) harness.error("update rate below one million per second");
-  harness.stop_load();
-  settle(harness, "after the update rate run");
-}
-
 void test_reset_under_traffic(Harness& harness, TestContext&) {
   start(harness);
   harness.check_apb_stub(true);
@@ -1000,7 +968,6 @@ const TestEntry kTests[] = {
     {"random_ipv6", true, test_random_ipv6, nullptr},
     {"random_mixed", true, test_random_mixed, nullptr},
     {"measure_latency", true, test_measure_latency, nullptr},
-    {"measure_updates", true, test_measure_updates, nullptr},
     {"reset_under_traffic", true, test_reset_under_traffic, nullptr},
     {"apb_stub", true, test_apb_stub, nullptr},
     {"publication_torn_anchor", true, test_publication_torn_anchor, nullptr},

@@ -1,0 +1,84 @@
+#pragma once
+
+#include <cstdint>
+#include <string>
+#include <vector>
+
+#include "backdoor.h"
+
+namespace pys {
+
+constexpr uint32_t kUnitBits = 64;
+constexpr uint32_t kResultBits = 20;
+
+// Space that is not on the free lists, which includes ready blocks and anything still held
+struct Occupancy {
+  uint32_t bank_units[kStages] = {};
+  uint32_t bank_held[kStages] = {};
+  uint32_t result_entries = 0;
+  uint32_t result_held = 0;
+
+  uint64_t units() const;
+  uint64_t held_units() const;
+  double bytes() const { return (units() * kUnitBits + static_cast<double>(result_entries) * kResultBits) / 8.0; }
+  std::string banks() const;
+};
+
+Occupancy measure_occupancy(const MemoryView& memory);
+
+// Free and held counts of every memory, sampled once a cycle while updates run
+class AllocatorWatch {
+ public:
+  explicit AllocatorWatch(const MemoryView& memory) : memory_(memory) {}
+
+  // Returns true when any count moved since the last sample
+  bool sample(uint64_t cycle);
+
+  uint64_t last_change() const { return last_change_; }
+  uint64_t most_held_units() const { return most_held_units_; }
+  uint32_t most_held_entries() const { return most_held_entries_; }
+
+ private:
+  const MemoryView& memory_;
+  std::vector<uint32_t> counts_;
+  uint64_t last_change_ = 0;
+  uint64_t most_held_units_ = 0;
+  uint32_t most_held_entries_ = 0;
+};
+
+// Cycles from the commit that unlinks a block to the sample that finds it on a free list again. A block that is
+// taken again between two samples counts as returned when it next shows up in a table, so the lag is an upper
+// bound by up to the time to the next commit.
+class ReclaimWatch {
+ public:
+  explicit ReclaimWatch(const MemoryView& memory) : memory_(memory) {}
+
+  void start();
+  void commit(uint64_t cycle);
+  void sample(uint64_t cycle);
+
+  uint64_t unlinked() const { return unlinked_; }
+  uint64_t returned() const { return returned_; }
+  uint64_t most_lag() const { return most_lag_; }
+  size_t pending() const { return pending_.size(); }
+  uint64_t oldest_pending(uint64_t cycle) const;
+  const std::string& problem() const { return problem_; }
+
+ private:
+  struct Pending {
+    Block block;
+    uint64_t commit_cycle;
+  };
+
+  void resolve(std::vector<Block> covering, uint64_t cycle);
+
+  const MemoryView& memory_;
+  std::vector<Block> live_;
+  std::vector<Pending> pending_;
+  uint64_t unlinked_ = 0;
+  uint64_t returned_ = 0;
+  uint64_t most_lag_ = 0;
+  std::string problem_;
+};
+
+}  // namespace pys
