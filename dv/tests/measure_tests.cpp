@@ -79,6 +79,20 @@ Occupancy report_occupancy(Harness& harness, const std::string& name, size_t rou
   return occupancy;
 }
 
+// Free units and the largest free block order of every memory, to show where an allocation could fail
+std::string free_space(const MemoryView& memory) {
+  std::string text;
+  for (uint32_t target = 0; target <= kResultMemory; ++target) {
+    int largest = -1;
+    uint32_t head = 0;
+    for (uint32_t order = 0; order <= 15; ++order)
+      if (memory.free_head(target, order, head)) largest = static_cast<int>(order);
+    text += (target ? ", " : "") + std::string(target == kResultMemory ? "result " : "bank " + std::to_string(target) + " ") +
+            std::to_string(memory.free_units(target)) + " free, order " + std::to_string(largest);
+  }
+  return text;
+}
+
 // DENSITY
 void measure_density(Harness& harness, const std::vector<Route>& routes, const std::string& name, bool judged) {
   start_measure(harness);
@@ -222,6 +236,7 @@ void run_capacity(Harness& harness, const std::vector<Route>& routes, const std:
       printf("MEASURE %s: first no-memory at route %llu, cycle %llu, with %zu routes held\n", name.c_str(),
              static_cast<unsigned long long>(completions), static_cast<unsigned long long>(harness.cycle()),
              harness.model.route_count());
+    if (refusals == 1) printf("INFO %s at the first no-memory: %s\n", name.c_str(), free_space(Backdoor::instance()).c_str());
   };
 
   uint64_t begin = harness.cycle();
