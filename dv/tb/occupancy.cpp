@@ -85,7 +85,7 @@ void ReclaimWatch::commit(uint64_t cycle) {
   resolve(now, cycle);
   std::vector<Block> gone;
   std::set_difference(live_.begin(), live_.end(), now.begin(), now.end(), std::back_inserter(gone), block_less);
-  for (const Block& block : gone) pending_.push_back({block, cycle});
+  for (const Block& block : gone) pending_.push_back({block, cycle, false, false});
   unlinked_ += gone.size();
   live_ = std::move(now);
 }
@@ -99,13 +99,13 @@ void ReclaimWatch::sample(uint64_t cycle) {
   resolve(free, cycle);
 }
 
-void ReclaimWatch::resolve(std::vector<Block> covering, uint64_t cycle) {
+void ReclaimWatch::resolve(const std::vector<Block>& covering, uint64_t cycle) {
   size_t kept = 0;
-  for (const Pending& pending : pending_) {
+  for (Pending& pending : pending_) {
     const Block& block = pending.block;
-    bool back = covered(covering, block.memory, block.first) &&
-                covered(covering, block.memory, block.first + block.count - 1);
-    if (back) {
+    pending.first_seen = pending.first_seen || covered(covering, block.memory, block.first);
+    pending.last_seen = pending.last_seen || covered(covering, block.memory, block.first + block.count - 1);
+    if (pending.first_seen && pending.last_seen) {
       ++returned_;
       most_lag_ = std::max(most_lag_, cycle - pending.commit_cycle);
     } else {

@@ -46,9 +46,9 @@ class AllocatorWatch {
   uint32_t most_held_entries_ = 0;
 };
 
-// Cycles from the commit that unlinks a block to the sample that finds it on a free list again. A block that is
-// taken again between two samples counts as returned when it next shows up in a table, so the lag is an upper
-// bound by up to the time to the next commit.
+// Cycles from the commit that unlinks a block until its first and its last unit have each been seen on a free
+// list or in a table again. Units taken again between two samples are seen only at the next commit, and units
+// parked in a ready block not at all, so the lag is an upper bound.
 class ReclaimWatch {
  public:
   explicit ReclaimWatch(const MemoryView& memory) : memory_(memory) {}
@@ -68,9 +68,11 @@ class ReclaimWatch {
   struct Pending {
     Block block;
     uint64_t commit_cycle;
+    bool first_seen;
+    bool last_seen;
   };
 
-  void resolve(std::vector<Block> covering, uint64_t cycle);
+  void resolve(const std::vector<Block>& covering, uint64_t cycle);
 
   const MemoryView& memory_;
   std::vector<Block> live_;

@@ -1,6 +1,7 @@
 #include <algorithm>
 #include <cstdio>
 
+#include "../../sw/pys_lpm_regs.h"
 #include "occupancy.h"
 #include "route_tables.h"
 #include "test_util.h"
@@ -79,6 +80,26 @@ Occupancy report_occupancy(Harness& harness, const std::string& name, size_t rou
   return occupancy;
 }
 
+uint32_t apb_read(Harness& harness, uint32_t address) {
+  bool done = false;
+  ApbResult result;
+  harness.on_apb = [&](const ApbResult& answer) {
+    done = true;
+    result = answer;
+  };
+  harness.apb_access(false, address, 0);
+  if (!harness.run_until([&done] { return done; }, 100, "APB read")) harness.fatal("APB read never completed");
+  harness.on_apb = nullptr;
+  if (result.error) harness.error("APB read of " + std::to_string(address) + " completed with pslverr_o");
+  return result.read_data;
+}
+
+// The low word latches the high word, so the two reads need not be back to back
+uint64_t stall_count(Harness& harness) {
+  uint64_t low = apb_read(harness, PYS_LPM_CNT_UPD_STALL_LO_OFFSET);
+  return low | static_cast<uint64_t>(apb_read(harness, PYS_LPM_CNT_UPD_STALL_HI_OFFSET)) << 32;
+}
+
 // Free units and the largest free block order of every memory, to show where an allocation could fail
 std::string free_space(const MemoryView& memory) {
   std::string text;
@@ -147,6 +168,7 @@ void test_measure_updates(Harness& harness, TestContext&) {
     if (update.first) pool.add(kIpv4, kTableVrf, update.second.prefix, update.second.length);
   harness.set_load(kPortGroupLoad, LoadShape::kEven, [&pool](std::mt19937_64& rng) { return pool.pick(rng); });
   harness.run(2 * kLatency);
+  uint64_t stalls_before = stall_count(harness);
 
   // The clock runs from the first command beat to the last move of the allocator counts
   AllocatorWatch watch(backdoor);
@@ -189,6 +211,7 @@ void test_measure_updates(Harness& harness, TestContext&) {
   }
   uint64_t quiet = std::max(last_completion, watch.last_change());
   reclaim.sample(harness.cycle());
+  uint64_t stalls = stall_count(harness) - stalls_before;
 
   uint64_t cycles = quiet - begin;
   double per_update = static_cast<double>(cycles) / kUpdates;
@@ -208,8 +231,10 @@ void test_measure_updates(Harness& harness, TestContext&) {
          "cycles\n",
          static_cast<unsigned long long>(reclaim.most_lag()), static_cast<unsigned long long>(reclaim.unlinked()),
          reclaim.pending(), static_cast<unsigned long long>(reclaim.oldest_pending(harness.cycle())));
-  printf("INFO not visible to this test: cycles with updates stalled by lookups, and accesses in flight in the "
-         "engine\n");
+  printf("MEASURE %llu cycles with an engine bus request held (CNT_UPD_STALL), waits for the copier and the allocator "
+         "included\n",
+         static_cast<unsigned long long>(stalls));
+  printf("INFO not visible to this test: accesses in flight in the engine, and stalls caused by lookups alone\n");
   if (!reclaim.problem().empty()) harness.error("reclamation watch: " + reclaim.problem());
   if (per_update > kCyclesPerUpdate)
     harness.error("update rate below one million per second: " + std::to_string(per_update) + " cycles per update");
