@@ -108,11 +108,19 @@ void ReclaimWatch::resolve(const std::vector<Block>& covering, uint64_t cycle) {
     if (pending.first_seen && pending.last_seen) {
       ++returned_;
       most_lag_ = std::max(most_lag_, cycle - pending.commit_cycle);
+      lags_.push_back(cycle - pending.commit_cycle);
     } else {
       pending_[kept++] = pending;
     }
   }
   pending_.resize(kept);
+}
+
+uint64_t ReclaimWatch::lag_quantile(double fraction) const {
+  if (lags_.empty()) return 0;
+  std::vector<uint64_t> sorted = lags_;
+  std::sort(sorted.begin(), sorted.end());
+  return sorted[std::min(sorted.size() - 1, static_cast<size_t>(fraction * sorted.size()))];
 }
 
 uint64_t ReclaimWatch::oldest_pending(uint64_t cycle) const {

@@ -60,6 +60,7 @@ class ReclaimWatch {
   uint64_t unlinked() const { return unlinked_; }
   uint64_t returned() const { return returned_; }
   uint64_t most_lag() const { return most_lag_; }
+  uint64_t lag_quantile(double fraction) const;
   size_t pending() const { return pending_.size(); }
   uint64_t oldest_pending(uint64_t cycle) const;
   const std::string& problem() const { return problem_; }
@@ -80,6 +81,7 @@ class ReclaimWatch {
   uint64_t unlinked_ = 0;
   uint64_t returned_ = 0;
   uint64_t most_lag_ = 0;
+  std::vector<uint64_t> lags_;
   std::string problem_;
 };
 

@@ -227,10 +227,12 @@ void test_measure_updates(Harness& harness, TestContext&) {
   printf("MEASURE most held at once: %llu bank units and %u result entries (reclamation queue, tails on their way "
          "back and ready blocks)\n",
          static_cast<unsigned long long>(watch.most_held_units()), watch.most_held_entries());
-  printf("MEASURE reclamation lag at most %llu cycles over %llu unlinked blocks, %zu not yet seen free, oldest %llu "
-         "cycles\n",
-         static_cast<unsigned long long>(reclaim.most_lag()), static_cast<unsigned long long>(reclaim.unlinked()),
-         reclaim.pending(), static_cast<unsigned long long>(reclaim.oldest_pending(harness.cycle())));
+  printf("MEASURE reclamation lag of %llu unlinked blocks: median %llu, 99th percentile %llu, most %llu cycles, "
+         "%zu not yet seen free, oldest %llu cycles\n",
+         static_cast<unsigned long long>(reclaim.unlinked()), static_cast<unsigned long long>(reclaim.lag_quantile(0.5)),
+         static_cast<unsigned long long>(reclaim.lag_quantile(0.99)),
+         static_cast<unsigned long long>(reclaim.most_lag()), reclaim.pending(),
+         static_cast<unsigned long long>(reclaim.oldest_pending(harness.cycle())));
   printf("MEASURE %llu cycles with an engine bus request held (CNT_UPD_STALL), waits for the copier and the allocator "
          "included\n",
          static_cast<unsigned long long>(stalls));
