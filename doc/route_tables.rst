@@ -167,4 +167,27 @@ Regions of two prefixes are the costly case (a list node and two results), and t
 Measurement
 -----------
 
+Density
+~~~~~~~
+
 A table is loaded into one VRF through the command port, with no lookups running, and the testbench then waits until the allocator is quiet, which means its free and held counts have not moved for 2,000 cycles. Occupancy is read through the testbench backdoor. Every unit of a node bank and every result entry that is not on a free list counts as occupied, which includes the allocator's ready blocks and anything still held. A unit is 8 bytes and a result entry 20 bits. Root table entries are not counted. The audit then checks that the table in memory equals the model and that reachable, free and held space add up to each memory.
+
+``density_bgp`` fails above 16 bytes per prefix. ``density_even`` reports its figure and is not judged.
+
+Update rate
+~~~~~~~~~~~
+
+``measure_updates`` loads ``bgp-ipv4-16k`` as above and starts lookups in 74.4 percent of cycles, evenly spaced, with keys mostly near the table's prefixes. It then queues 2,000 commands at once: 1,000 inserts of new prefixes from ``BgpTableMaker::another`` and 1,000 deletes of loaded prefixes, mixed in an order fixed by the seed name ``update-order``. Every lookup result is checked against the model as in any other test.
+
+The clock starts when the commands are queued and stops in the last cycle in which a free or held count moved after the last completion, confirmed by 2,000 cycles without a move. The test fails above 400 cycles per update. It also reports these, for information:
+
+- the largest number of bank units and result entries held at once (reclamation queue, tails on their way back to the free lists and ready blocks);
+- the reclamation lag, from the cycle after the commit that unlinked a block until both its first and its last unit have been seen on a free list or in a table again;
+- the change of CNT_UPD_STALL over the run, which also counts waits for the copier and the allocator.
+
+The free lists are walked every 32 cycles and the tables at every commit. A unit that is taken again between two walks is seen only at the next commit, and a unit parked in a ready block only when it is used, so the lag is an upper bound.
+
+Capacity
+~~~~~~~~
+
+The capacity tests run outside CI under ``make capacity``. Each loads one table into one VRF with up to 16 commands outstanding and no lookups. A no-memory completion does not stop the load, and the first one is reported with the free space and the largest free block of every memory at that point. The load stops after 1,000 refusals. The test then reports the routes held and the bytes per route held, counted as for density, and fails when any route was refused.
