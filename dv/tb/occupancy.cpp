@@ -107,7 +107,10 @@ void ReclaimWatch::resolve(const std::vector<Block>& covering, uint64_t cycle) {
     pending.last_seen = pending.last_seen || covered(covering, block.memory, block.first + block.count - 1);
     if (pending.first_seen && pending.last_seen) {
       ++returned_;
-      most_lag_ = std::max(most_lag_, cycle - pending.commit_cycle);
+      if (cycle - pending.commit_cycle > most_lag_) {
+        most_lag_ = cycle - pending.commit_cycle;
+        most_lag_block_ = block;
+      }
       lags_.push_back(cycle - pending.commit_cycle);
     } else {
       pending_[kept++] = pending;

@@ -61,6 +61,7 @@ class ReclaimWatch {
   uint64_t returned() const { return returned_; }
   uint64_t most_lag() const { return most_lag_; }
   uint64_t lag_quantile(double fraction) const;
+  const Block& most_lag_block() const { return most_lag_block_; }
   size_t pending() const { return pending_.size(); }
   uint64_t oldest_pending(uint64_t cycle) const;
   const std::string& problem() const { return problem_; }
@@ -81,6 +82,7 @@ class ReclaimWatch {
   uint64_t unlinked_ = 0;
   uint64_t returned_ = 0;
   uint64_t most_lag_ = 0;
+  Block most_lag_block_;
   std::vector<uint64_t> lags_;
   std::string problem_;
 };

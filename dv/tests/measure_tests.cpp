@@ -233,6 +233,10 @@ void test_measure_updates(Harness& harness, TestContext&) {
          static_cast<unsigned long long>(reclaim.lag_quantile(0.99)),
          static_cast<unsigned long long>(reclaim.most_lag()), reclaim.pending(),
          static_cast<unsigned long long>(reclaim.oldest_pending(harness.cycle())));
+  const Block& slowest = reclaim.most_lag_block();
+  printf("INFO slowest block to return: %s %u, %u %s\n",
+         slowest.memory == kResultMemory ? "result entry" : ("bank " + std::to_string(slowest.memory) + " unit").c_str(),
+         slowest.first, slowest.count, slowest.memory == kResultMemory ? "entries" : "units");
   printf("MEASURE %llu cycles with an engine bus request held (CNT_UPD_STALL), waits for the copier and the allocator "
          "included\n",
          static_cast<unsigned long long>(stalls));
