@@ -1,5 +1,7 @@
 #include "model_selftest.h"
 
+#include "trie_shape.h"
+
 #include <cstdio>
 #include <map>
 #include <random>
@@ -216,6 +218,39 @@ void check_random(Checker& check, uint64_t seed) {
   check.expect(routes.size() == history.back().size() && routes.size() == model.route_count(), "random route list");
 }
 
+// Expected trie of the walk-through table, worked by hand from the trie geometry
+void check_shape(Checker& check) {
+  std::vector<Route> routes = {{kIpv4, 9, key(kIpv4, "192.168.0.0"), 16, 1},
+                               {kIpv4, 9, key(kIpv4, "192.168.1.0"), 24, 2},
+                               {kIpv4, 9, key(kIpv4, "192.168.1.128"), 25, 3},
+                               {kIpv4, 9, key(kIpv4, "10.0.0.0"), 8, 4}};
+  std::vector<ShapeNode> nodes = expected_shape(routes);
+  ShapeTotals totals = shape_totals(nodes, kIpv4, 9);
+  check.expect(nodes.size() == 5, "walk-through shape has " + std::to_string(nodes.size()) + " nodes, not 5");
+  check.expect(totals.kinds[kKindLeaf] == 2 && totals.kinds[kKindList] == 3 && totals.kinds[kKindBitmap] == 0,
+               "walk-through shape kinds: " + totals.str());
+  check.expect(totals.node_units == 14 && totals.result_entries == 4, "walk-through shape units: " + totals.str());
+
+  // Seventeen /16s make a level-1 bitmap node below a level-0 list, and a churned node in the gap may stay one
+  std::vector<Route> dense;
+  for (uint32_t i = 0; i < 17; ++i) dense.push_back({kIpv6, 3, static_cast<u128>(0x2001u + i) << 112, 16, i});
+  nodes = expected_shape(dense);
+  check.expect(nodes.size() == 2 && nodes[0].kind == kKindList && nodes[1].kind == kKindBitmap &&
+                   nodes[1].entries() == 17,
+               "17 IPv6 /16s make a level-0 list and a level-1 bitmap node with 17 entries");
+  for (uint32_t size : {kShrinkEntries + 1, kShrinkEntries}) {
+    dense.resize(size);
+    std::vector<ShapeNode> want = expected_shape(dense);
+    std::vector<ShapeNode> kept = want;
+    kept[1].kind = kKindBitmap;
+    bool gap = size > kShrinkEntries;
+    check.expect(compare_shape(kept, want, true).empty() == gap,
+                 "a bitmap node with " + std::to_string(size) + " entries after churn");
+    check.expect(!compare_shape(kept, want, false).empty(), "a bitmap node with " + std::to_string(size) +
+                                                                 " entries on a fresh load");
+  }
+}
+
 }  // namespace
 
 uint64_t model_selftest(uint64_t seed) {
@@ -229,6 +264,7 @@ uint64_t model_selftest(uint64_t seed) {
   check_statuses(check);
   check_framing(check);
   check_random(check, seed);
+  check_shape(check);
   printf("model self-check: %llu errors\n", static_cast<unsigned long long>(check.errors));
   return check.errors;
 }

@@ -132,6 +132,30 @@ bool Backdoor::free_head(uint32_t memory, uint32_t order, uint32_t& addr) const 
   return valid;
 }
 
+uint32_t Backdoor::ready_units(uint32_t memory) const {
+  unsigned int units = 0;
+  svSetScope(alloc_);
+  pys_lpm_alloc_ready_units(memory, &units);
+  return units;
+}
+
+bool Backdoor::head_bit(uint32_t memory, uint32_t addr) const {
+  svBit value = 0;
+  svSetScope(alloc_);
+  pys_lpm_alloc_head_bit(memory, addr, &value);
+  return value;
+}
+
+bool Backdoor::ready_block(uint32_t memory, uint32_t slot, uint32_t& addr, uint32_t& order) const {
+  svBit valid = 0;
+  unsigned int block = 0, block_order = 0;
+  svSetScope(alloc_);
+  pys_lpm_alloc_ready(memory, slot, &valid, &block, &block_order);
+  addr = block;
+  order = block_order;
+  return valid;
+}
+
 // TABLE WALK
 namespace {
 
@@ -322,6 +346,16 @@ class Walker {
     if (own_block && !mark_units(stage, addr, units, here)) return;
     ++report_.nodes;
     ++report_.kinds[code];
+    ShapeNode record;
+    record.family = family;
+    record.vrf = vrf;
+    record.level = level;
+    record.path = path;
+    record.path_length = path_len;
+    record.kind = code;
+    record.prefixes = code == kCodeLeaf ? 1 : 0;
+    shape_index_ = report_.shape.size();
+    report_.shape.push_back(record);
 
     NodeBits node = read(stage, addr, units);
     if (code == kCodeLeaf)
@@ -422,6 +456,8 @@ class Walker {
         bitmap_base[q] = static_cast<uint32_t>(node.bits(29 + 11 * q, 11));
       }
     }
+    report_.shape[shape_index_].prefixes = static_cast<uint32_t>(positions.size());
+    report_.shape[shape_index_].children = static_cast<uint32_t>(children.size());
     uint32_t leaf_stage = static_cast<uint32_t>(node.bits(24, 5));
     uint32_t int_stage = static_cast<uint32_t>(node.bits(19, 5));
     uint32_t result_base = static_cast<uint32_t>(node.bits(0, 19));
@@ -486,6 +522,7 @@ class Walker {
   AuditReport& report_;
   std::vector<uint8_t> bank_marks_[kStages];
   std::vector<uint8_t> result_marks_;
+  size_t shape_index_ = 0;
 };
 
 void compare_routes(const std::vector<Route>& found, const std::vector<Route>& expected,
@@ -522,6 +559,13 @@ std::vector<Block> reachable_blocks(const MemoryView& memory) {
   Walker walker(memory, report);
   for (uint32_t index = 0; index < kRootEntries; ++index)
     if (memory.root_valid(index)) walker.walk_root(index);
+  return report.reachable;
+}
+
+std::vector<Block> reachable_blocks_of_table(const MemoryView& memory, uint32_t root_index) {
+  AuditReport report;
+  Walker walker(memory, report);
+  if (memory.root_valid(root_index)) walker.walk_root(root_index);
   return report.reachable;
 }
 

@@ -5,6 +5,7 @@
 #include <vector>
 
 #include "lpm_model.h"
+#include "trie_shape.h"
 
 namespace pys {
 
@@ -48,6 +49,10 @@ class Backdoor : public MemoryView {
   uint32_t free_units(uint32_t memory) const override;
   uint32_t held_units(uint32_t memory) const override;
   bool free_head(uint32_t memory, uint32_t order, uint32_t& addr) const override;
+  uint32_t ready_units(uint32_t memory) const;
+  bool head_bit(uint32_t memory, uint32_t addr) const;
+  // Ready block in slot 0 to 2, in units or in pairs
+  bool ready_block(uint32_t memory, uint32_t slot, uint32_t& addr, uint32_t& order) const;
 
  private:
   void* bank_[kStages][kColumns] = {};
@@ -75,6 +80,7 @@ struct AuditReport {
   uint32_t result_entries = 0;
   uint32_t free_blocks = 0;
   std::vector<Block> reachable;
+  std::vector<ShapeNode> shape;  // every node and leaf found, in walk order
 };
 
 AuditReport audit_tables(const RouteModel& model, uint32_t design_version, bool check_accounting);
@@ -82,6 +88,7 @@ AuditReport audit_tables(const RouteModel& model, uint32_t design_version, bool 
 // at the first bad link and reports it in problem.
 std::vector<Block> reachable_blocks(const MemoryView& memory);
 std::vector<Block> free_blocks(const MemoryView& memory, std::string& problem);
+std::vector<Block> reachable_blocks_of_table(const MemoryView& memory, uint32_t root_index);
 
 // First free block that overlaps a block of any of the live sets, described in text
 bool reclaim_conflict(const std::vector<Block>& free, const std::vector<const std::vector<Block>*>& live,

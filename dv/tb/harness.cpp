@@ -1,5 +1,6 @@
 #include "harness.h"
 
+#include <algorithm>
 #include <cstdio>
 
 #include "Vpys_lpm_top.h"
@@ -92,6 +93,8 @@ void Harness::tick() {
     audit(false, pending_audit_reason_);
   }
 
+  if (commit_observed_ && lag_tracking_) lag_commit(last_version_);
+  if (lag_tracking_ && cycle_ % 2 == 0) lag_poll();
   if (commit_observed_) {
     commit_observed_ = false;
     if (audit_each_commit && reclaim_check) {
@@ -149,6 +152,9 @@ void Harness::set_reset(bool asserted) {
   unlinked_units_.clear();
   reclaim_until_ = 0;
   commit_observed_ = false;
+  version_table_.clear();
+  table_blocks_.clear();
+  lag_pending_.clear();
   version_floor_ = 0;
   last_version_ = 0;
   version_seen_change_ = false;
@@ -475,6 +481,8 @@ void Harness::accept_beat(const Beat& beat) {
   ++stats.commands;
   Completion completion;
   if (!apply_at_completion) completion = model.apply(command);
+  if (!apply_at_completion && completion.status <= kDeleted)
+    version_table_[completion.version] = (command.family << 12) | command.vrf;
   expected_.push_back({command, completion});
 }
 
@@ -548,6 +556,23 @@ bool Harness::audit(bool accounting, const std::string& when) {
   return report.errors.empty();
 }
 
+bool Harness::check_shape(const std::string& when, bool churned,
+                          const std::vector<std::pair<uint32_t, uint32_t>>& tables) {
+  if (!audit(false, when)) return false;
+  auto wanted = [&tables](const ShapeNode& node) {
+    return tables.empty() ||
+           std::find(tables.begin(), tables.end(), std::make_pair(node.family, node.vrf)) != tables.end();
+  };
+  std::vector<ShapeNode> found, expected;
+  for (const ShapeNode& node : last_audit.shape)
+    if (wanted(node)) found.push_back(node);
+  for (const ShapeNode& node : expected_shape(model.routes(design_version())))
+    if (wanted(node)) expected.push_back(node);
+  std::vector<std::string> problems = compare_shape(found, expected, churned);
+  for (const std::string& problem : problems) error("node shape " + when + ": " + problem);
+  return problems.empty();
+}
+
 // RECLAMATION CHECK
 void Harness::snapshot_reachable() {
   const Backdoor& backdoor = Backdoor::instance();
@@ -610,6 +635,133 @@ void Harness::check_reclaim() {
   if (reclaim_conflict(free, versions, conflict))
     error("reclamation check: " + conflict + ", which a lookup in flight since version " + std::to_string(oldest) +
           " can reach");
+}
+
+// RECLAMATION LAG
+void Harness::start_lag_tracking(uint64_t bound) {
+  const Backdoor& backdoor = Backdoor::instance();
+  std::string missing = backdoor.missing(true);
+  if (!missing.empty()) fatal("reclamation lag cannot be tracked, backdoor incomplete: " + missing);
+  if (bound == 0) fatal("reclamation lag cannot be checked without a bound");
+  if (apply_at_completion) fatal("reclamation lag needs the model to take commands as they are sent");
+  lag_bound_ = bound;
+  lag_pending_.clear();
+  table_blocks_.clear();
+  for (uint32_t index = 0; index < kRootEntries; ++index)
+    if (backdoor.root_valid(index)) table_blocks_[index] = reachable_blocks_of_table(backdoor, index);
+  lag_tracking_ = true;
+}
+
+void Harness::stop_lag_tracking() {
+  lag_tracking_ = false;
+  lag_pending_.clear();
+}
+
+void Harness::lag_commit(uint32_t version) {
+  auto table = version_table_.find(version);
+  if (table == version_table_.end()) {
+    error("reclamation lag: no command known for version " + std::to_string(version));
+    return;
+  }
+  uint32_t index = table->second;
+  version_table_.erase(version_table_.begin(), std::next(table));
+  std::vector<Block> now = reachable_blocks_of_table(Backdoor::instance(), index);
+
+  // A pending block that is live again was freed and taken between two polls
+  auto overlaps = [](const Block& a, const Block& b) {
+    return a.memory == b.memory && a.first < b.first + b.count && b.first < a.first + a.count;
+  };
+  for (size_t i = 0; i < lag_pending_.size();) {
+    bool live = false;
+    for (const Block& block : now) live = live || overlaps(lag_pending_[i].block, block);
+    if (!live) {
+      ++i;
+      continue;
+    }
+    ++stats.lag_reused;
+    ++stats.lag_blocks;
+    stats.max_lag = std::max(stats.max_lag, cycle_ - lag_pending_[i].commit_cycle);
+    lag_pending_.erase(lag_pending_.begin() + i);
+  }
+
+  // Units of the previous blocks that the new ones do not cover
+  std::vector<Block> before = std::move(table_blocks_[index]);
+  table_blocks_[index] = now;
+  auto by_start = [](const Block& a, const Block& b) {
+    return a.memory != b.memory ? a.memory < b.memory : a.first < b.first;
+  };
+  std::sort(now.begin(), now.end(), by_start);
+  for (const Block& old : before) {
+    uint32_t start = old.first;
+    uint32_t end = old.first + old.count;
+    for (const Block& kept : now) {
+      if (kept.memory != old.memory || kept.first + kept.count <= start) continue;
+      if (kept.first >= end) break;
+      if (kept.first > start) lag_pending_.push_back({{old.memory, start, kept.first - start}, cycle_, version});
+      start = std::max(start, kept.first + kept.count);
+    }
+    if (start < end) lag_pending_.push_back({{old.memory, start, end - start}, cycle_, version});
+  }
+}
+
+// A unit, or a result pair, lies in a free block when some aligned block around it starts with a set head bit
+// and holds its own order there. Returns the end of that block, or of the ready block that holds the unit, and
+// zero when the unit is not free.
+uint32_t Harness::free_block_end(uint32_t memory, uint32_t unit) const {
+  const Backdoor& backdoor = Backdoor::instance();
+  for (uint32_t order = 0; order <= 15; ++order) {
+    uint32_t head = unit & ~((1u << order) - 1);
+    if (!backdoor.head_bit(memory, head)) continue;
+    uint32_t stored;
+    if (memory == kResultMemory)
+      stored = (backdoor.result_entry(2 * head + 1) >> 16) & 15;
+    else
+      stored = static_cast<uint32_t>(backdoor.bank_unit(memory, head) >> 32) & 15;
+    if (stored == order) return head + (1u << order);
+  }
+  for (uint32_t slot = 0; slot < 3; ++slot) {
+    uint32_t addr, order;
+    if (backdoor.ready_block(memory, slot, addr, order) && unit >= addr && unit < addr + (1u << order))
+      return addr + (1u << order);
+  }
+  return 0;
+}
+
+void Harness::lag_poll() {
+  const Backdoor& backdoor = Backdoor::instance();
+  uint64_t pending_units = 0;
+  for (size_t i = 0; i < lag_pending_.size();) {
+    Pending& pending = lag_pending_[i];
+    bool result = pending.block.memory == kResultMemory;
+    uint32_t first = result ? pending.block.first / 2 : pending.block.first;
+    uint32_t end = result ? (pending.block.first + pending.block.count + 1) / 2 : first + pending.block.count;
+    bool all_free = true;
+    for (uint32_t unit = first; unit < end && all_free;) {
+      unit = free_block_end(pending.block.memory, unit);
+      all_free = unit != 0;
+    }
+    uint64_t lag = cycle_ - pending.commit_cycle;
+    if (all_free) {
+      ++stats.lag_blocks;
+      stats.max_lag = std::max(stats.max_lag, lag);
+      lag_pending_.erase(lag_pending_.begin() + i);
+      continue;
+    }
+    if (lag == lag_bound_ || lag == lag_bound_ + 1) {
+      ++stats.lag_late;
+      error("reclamation lag: " + std::string(result ? "result memory" : "bank " + std::to_string(pending.block.memory)) +
+            " block " + std::to_string(pending.block.first) + " of " + std::to_string(pending.block.count) +
+            " unlinked by version " + std::to_string(pending.version) + " is not free " + std::to_string(lag) +
+            " cycles after its commit");
+    }
+    if (!result) pending_units += pending.block.count;
+    ++i;
+  }
+  stats.max_units_pending = std::max(stats.max_units_pending, pending_units);
+
+  uint64_t held = 0;
+  for (uint32_t stage = 0; stage < kStages; ++stage) held += backdoor.held_units(stage) - backdoor.ready_units(stage);
+  stats.max_units_held = std::max(stats.max_units_held, held);
 }
 
 }  // namespace pys

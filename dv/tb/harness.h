@@ -57,6 +57,12 @@ struct Stats {
   uint64_t reclaim_checks = 0;
   uint64_t unlinked_blocks = 0;  // commits that took blocks out of the reachable set
   uint64_t reused_blocks = 0;    // blocks built over units that an earlier commit unlinked
+  uint64_t lag_blocks = 0;        // unlinked blocks followed to the free lists
+  uint64_t lag_reused = 0;        // of those, taken again before a poll saw them free
+  uint64_t lag_late = 0;          // still off the free lists when the bound ran out
+  uint64_t max_lag = 0;           // cycles from a commit to the last of its blocks on the free lists
+  uint64_t max_units_pending = 0; // bank units unlinked and not yet on the free lists
+  uint64_t max_units_held = 0;    // bank units held by the allocator outside its ready blocks
 };
 
 class Harness {
@@ -108,8 +114,18 @@ class Harness {
   [[noreturn]] void fatal(const std::string& text);
   uint64_t errors() const { return errors_; }
   bool audit(bool accounting, const std::string& when);
+  // Audits, then compares the nodes of the given tables ({family, vrf}, all when empty) with the trie the
+  // specification builds for the model's routes. Churned tables may keep bitmap nodes in the hysteresis gap.
+  bool check_shape(const std::string& when, bool churned, const std::vector<std::pair<uint32_t, uint32_t>>& tables = {});
   void check_reclaim();
   bool wait_allocator_quiet(uint64_t limit);
+
+  // RECLAMATION LAG
+  // Follows every block that a commit unlinks until it lies in a free block or a ready block. A bound of zero
+  // fails, because the check cannot decide anything without one.
+  void start_lag_tracking(uint64_t bound);
+  void stop_lag_tracking();
+  bool lag_idle() const { return lag_pending_.empty(); }
   uint32_t design_version() const;
 
   RouteModel model;
@@ -214,6 +230,21 @@ class Harness {
   uint64_t reclaim_until_ = 0;
   bool commit_observed_ = false;
   void snapshot_reachable();
+
+  // Reclamation lag
+  struct Pending {
+    Block block;  // units, or entries in the result memory
+    uint64_t commit_cycle;
+    uint32_t version;
+  };
+  bool lag_tracking_ = false;
+  uint64_t lag_bound_ = 0;
+  std::map<uint32_t, uint32_t> version_table_;             // committed version to {family, vrf} index
+  std::map<uint32_t, std::vector<Block>> table_blocks_;   // last blocks seen per table
+  std::vector<Pending> lag_pending_;
+  void lag_commit(uint32_t version);
+  void lag_poll();
+  uint32_t free_block_end(uint32_t memory, uint32_t unit) const;
 
   // Versions and watchdog
   uint32_t last_version_ = 0;

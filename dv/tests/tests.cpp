@@ -277,64 +277,121 @@ void test_first_cycle(Harness& harness, TestContext&) {
   settle(harness, "after commands in the first cycles");
 }
 
-void run_steps_with_probes(Harness& harness, uint32_t family, uint32_t vrf, const std::vector<u128>& prefixes,
-                           uint32_t length, bool insert) {
-  for (size_t i = 0; i < prefixes.size(); ++i) {
-    if (insert)
-      harness.insert(family, vrf, prefixes[i], length, 3000 + static_cast<uint32_t>(i));
-    else
-      harness.remove(family, vrf, prefixes[i], length);
-    drain(harness);
-    for (size_t j = 0; j < prefixes.size(); ++j) probe(harness, family, vrf, prefixes[j], length);
-    flush_lookups(harness);
+// One region of a table grows through every node kind and shrinks back, checked against the expected trie
+// after every command. With an anchor, the region hangs below a level-0 node instead of a root pointer.
+struct TransitionPlan {
+  uint32_t family;
+  uint32_t vrf;
+  bool anchored;
+};
+
+void transition_step(Harness& harness, const TransitionPlan& plan, const std::string& when) {
+  drain(harness);
+  harness.check_shape(when, true, {{plan.family, plan.vrf}});
+}
+
+void run_transitions(Harness& harness, KeyPool& pool, const TransitionPlan& plan) {
+  const bool v6 = plan.family == kIpv6;
+  const std::string table = std::string(v6 ? "ipv6" : "ipv4") + " vrf " + std::to_string(plan.vrf);
+  u128 region = v6 ? address(harness, kIpv6, "2001:db8:1::") : address(harness, kIpv4, "10.1.0.0");
+  const uint32_t length = v6 ? 56 : 24;
+  const uint32_t shift = 128 - length;
+
+  // Anchor routes that make a level-0 list above the region
+  if (plan.anchored) {
+    u128 first = v6 ? address(harness, kIpv6, "2000::") : address(harness, kIpv4, "10.0.0.0");
+    u128 second = v6 ? address(harness, kIpv6, "2100::") : address(harness, kIpv4, "11.0.0.0");
+    harness.insert(plan.family, plan.vrf, first, 8, 70);
+    harness.insert(plan.family, plan.vrf, second, 8, 71);
+    pool.add(plan.family, plan.vrf, first, 8);
+    pool.add(plan.family, plan.vrf, second, 8);
+    transition_step(harness, plan, table + " with its anchor");
   }
+
+  std::vector<u128> prefixes;
+  for (uint32_t i = 0; i < 20; ++i) {
+    prefixes.push_back(region | (static_cast<u128>(2 * i + 1) << shift));
+    pool.add(plan.family, plan.vrf, prefixes.back(), length);
+  }
+  auto insert = [&](uint32_t i) {
+    harness.insert(plan.family, plan.vrf, prefixes[i], length, 5000 + 32 * plan.vrf + i);
+    transition_step(harness, plan, table + " after inserting route " + std::to_string(i));
+  };
+  auto remove = [&](uint32_t i) {
+    harness.remove(plan.family, plan.vrf, prefixes[i], length);
+    transition_step(harness, plan, table + " after deleting route " + std::to_string(i));
+  };
+  auto region_node = [&]() -> const ShapeNode* {
+    const ShapeNode* deepest = nullptr;
+    for (const ShapeNode& node : harness.last_audit.shape)
+      if (node.family == plan.family && node.vrf == plan.vrf && node.kind != kKindLeaf && node.prefixes > 0)
+        deepest = &node;
+    return deepest;
+  };
+
+  // None to leaf, leaf to list, list to bitmap
+  for (uint32_t i = 0; i < 17; ++i) insert(i);
+  const ShapeNode* node = region_node();
+  cover(harness, node && node->kind == kKindBitmap, table + ": a bitmap node after 17 routes");
+
+  // At the boundary the bitmap node must stay, then shrink below the gap
+  remove(16);
+  node = region_node();
+  cover(harness, node && node->kind == kKindBitmap, table + ": the bitmap node kept at 16 entries");
+  insert(16);
+  for (uint32_t i = 16; i >= kShrinkEntries; --i) remove(i);
+  node = region_node();
+  cover(harness, node && node->kind == kKindList, table + ": a list again at " + std::to_string(kShrinkEntries) + " entries");
+
+  // List to leaf, leaf to none, then up again from a leaf
+  for (uint32_t i = kShrinkEntries - 1; i >= 1; --i) remove(i);
+  remove(0);
+  insert(3);
+  insert(4);
+  remove(3);
+  remove(4);
 }
 
 void test_node_transitions(Harness& harness, TestContext&) {
   start(harness);
+  KeyPool pool;
+  harness.set_load(0.6, LoadShape::kRandom, [&pool](std::mt19937_64& rng) { return pool.pick(rng); });
+  const TransitionPlan plans[] = {{kIpv4, 50, false}, {kIpv4, 51, true}, {kIpv6, 52, false}, {kIpv6, 53, true}};
+  for (const TransitionPlan& plan : plans) run_transitions(harness, pool, plan);
 
-  // Leaf to list, list to bitmap and back down to nothing
-  for (uint32_t family = 0; family < 2; ++family) {
-    uint32_t vrf = 50 + family;
-    u128 region = family == kIpv4 ? address(harness, kIpv4, "10.0.0.0") : address(harness, kIpv6, "2001:db8::");
-    uint32_t length = family == kIpv4 ? 16 : 40;
-    std::vector<u128> prefixes;
-    for (uint32_t i = 1; i <= 20; ++i) prefixes.push_back(region | (static_cast<u128>(i) << (128 - length)));
-    run_steps_with_probes(harness, family, vrf, prefixes, length, true);
-    harness.audit(false, "with 20 routes in one node");
-
-    // Children of the dense node
-    std::vector<u128> deeper;
-    for (uint32_t i = 1; i <= 18; ++i) deeper.push_back(prefixes[i % 3] | (static_cast<u128>(i) << (120 - length)));
-    run_steps_with_probes(harness, family, vrf, deeper, length + 8, true);
-    run_steps_with_probes(harness, family, vrf, deeper, length + 8, false);
-    std::reverse(prefixes.begin(), prefixes.end());
-    run_steps_with_probes(harness, family, vrf, prefixes, length, false);
-    settle(harness, "after a node emptied");
+  // Chains of lists under one root, and a chain that a leaf can cover again
+  const TransitionPlan chain{kIpv6, 54, false};
+  for (const char* text : {"::1", "::2", "::1:0:0:2"}) {
+    pool.add(kIpv6, 54, address(harness, kIpv6, text), 128);
+    harness.insert(kIpv6, 54, address(harness, kIpv6, text), 128, 61);
+    transition_step(harness, chain, std::string("ipv6 vrf 54 after inserting ") + text);
   }
-
-  // Chains of lists under one root
-  harness.insert(kIpv6, 52, address(harness, kIpv6, "::1"), 128, 61);
-  drain(harness);
-  harness.insert(kIpv6, 52, address(harness, kIpv6, "::2"), 128, 62);
-  drain(harness);
-  harness.insert(kIpv6, 52, address(harness, kIpv6, "::1:0:0:2"), 128, 63);
-  harness.insert(kIpv6, 52, address(harness, kIpv6, "::3"), 127, 64);
-  drain(harness);
-  for (const char* text : {"::1", "::2", "::3", "::1:0:0:2", "::1:0:0:3", "8000::2"})
-    probe(harness, kIpv6, 52, address(harness, kIpv6, text), 128);
-  flush_lookups(harness);
-  harness.remove(kIpv6, 52, address(harness, kIpv6, "::1"), 128);
-  harness.remove(kIpv6, 52, address(harness, kIpv6, "::2"), 128);
-  drain(harness);
-  for (const char* text : {"::1", "::2", "::3", "::1:0:0:2"}) probe(harness, kIpv6, 52, address(harness, kIpv6, text), 128);
-  flush_lookups(harness);
+  for (const char* text : {"::1", "::2"}) {
+    harness.remove(kIpv6, 54, address(harness, kIpv6, text), 128);
+    transition_step(harness, chain, std::string("ipv6 vrf 54 after deleting ") + text);
+  }
+  cover(harness, harness.last_audit.kinds[kKindLeaf] > 0, "a leaf left after a chain emptied");
 
   // IPv4 host routes in one /24, a list that fills and turns into a bitmap
+  const TransitionPlan hosts_plan{kIpv4, 55, false};
   std::vector<u128> hosts;
-  for (uint32_t i = 0; i < 24; ++i) hosts.push_back(address(harness, kIpv4, "192.0.2.0") | (static_cast<u128>(i * 9) << 96));
-  run_steps_with_probes(harness, kIpv4, 53, hosts, 32, true);
-  run_steps_with_probes(harness, kIpv4, 53, hosts, 32, false);
+  for (uint32_t i = 0; i < 24; ++i) {
+    hosts.push_back(address(harness, kIpv4, "192.0.2.0") | (static_cast<u128>(i * 9) << 96));
+    pool.add(kIpv4, 55, hosts.back(), 32);
+  }
+  for (size_t i = 0; i < hosts.size(); ++i) {
+    harness.insert(kIpv4, 55, hosts[i], 32, 3000 + static_cast<uint32_t>(i));
+    transition_step(harness, hosts_plan, "ipv4 vrf 55 after inserting host " + std::to_string(i));
+  }
+  for (size_t i = 0; i < hosts.size(); ++i) {
+    harness.remove(kIpv4, 55, hosts[i], 32);
+    transition_step(harness, hosts_plan, "ipv4 vrf 55 after deleting host " + std::to_string(i));
+  }
+  harness.stop_load();
+  flush_lookups(harness);
+  for (const Route& route : pool.prefixes) probe(harness, route.family, route.vrf, route.prefix, route.length);
+  flush_lookups(harness);
+  cover(harness, harness.stats.newer_version_results > 0, "a lookup that reflects a commit made during its flight");
   settle(harness, "after node kind transitions");
 }
 

@@ -1,0 +1,322 @@
+#include <algorithm>
+#include <cstdio>
+#include <set>
+
+#include "test_util.h"
+#include "tests.h"
+
+namespace pys {
+
+namespace {
+
+// The allocator section of the specification bounds the time from a commit to the last of its unlinked
+// blocks on the free lists, with lookups in 74.4 percent of cycles
+constexpr uint64_t kReclaimLagBound = 5000;
+constexpr double kPortGroupLoad = 0.744;
+
+// TABLES
+// Prefixes clustered in allocated blocks, with a length mix close to a BGP table
+std::vector<Route> clustered_table(std::mt19937_64& rng, uint32_t family, uint32_t vrf, size_t count) {
+  static const uint32_t v4_lengths[] = {24, 24, 24, 24, 24, 24, 24, 24, 24, 24, 24, 22, 22, 23, 23, 20,
+                                        21, 16, 19, 18, 17, 12, 15, 25, 26, 28, 32};
+  static const uint32_t v6_lengths[] = {48, 48, 48, 48, 48, 48, 48, 48, 32, 32, 44, 40, 36, 29,
+                                        47, 46, 56, 64, 64, 128, 128, 52};
+  const bool v6 = family == kIpv6;
+  const uint32_t block_length = v6 ? 29 : 12;
+  std::vector<u128> blocks;
+  for (size_t i = 0; i < count / 24 + 1; ++i) blocks.push_back(random_bits(rng) & prefix_mask(block_length));
+
+  std::set<std::pair<u128, uint32_t>> seen;
+  std::vector<Route> routes;
+  while (routes.size() < count) {
+    // A few blocks carry most of the routes
+    size_t pick = rng() % blocks.size();
+    if (rng() % 2) pick = pick % (blocks.size() / 8 + 1);
+    uint32_t length = v6 ? v6_lengths[rng() % (sizeof v6_lengths / 4)] : v4_lengths[rng() % (sizeof v4_lengths / 4)];
+    uint32_t shared = std::min(length, block_length + static_cast<uint32_t>(rng() % 5));
+    u128 prefix = (blocks[pick] & prefix_mask(shared)) | (random_bits(rng) & ~prefix_mask(shared));
+    prefix &= prefix_mask(length);
+    if (!seen.insert({prefix, length}).second) continue;
+    routes.push_back({family, vrf, prefix, length, static_cast<uint32_t>(1 + rng() % 0xffffe)});
+  }
+  return routes;
+}
+
+void load(Harness& harness, const std::vector<Route>& routes, uint32_t vrf) {
+  for (size_t i = 0; i < routes.size(); ++i) {
+    harness.insert(routes[i].family, vrf, routes[i].prefix, routes[i].length, routes[i].next_hop);
+    harness.run_until([&harness] { return harness.commands_outstanding() + harness.beats_queued() / 3 < 6; }, 100000,
+                      "commands of the load");
+  }
+  drain(harness);
+}
+
+void quiet_load(Harness& harness) {
+  harness.audit_each_commit = false;
+  harness.set_command_gaps(0, 0);
+  harness.set_completion_ready(1.0);
+}
+
+// CHURN
+// Random inserts and deletes that leave the starting table in place at the end. Starting routes are deleted
+// and put back with their own next hop, new routes are added and taken away again.
+struct Churn {
+  std::vector<Route> start;
+  std::vector<Route> fresh;  // candidates for new routes
+  std::vector<size_t> out;   // starting routes deleted for now
+  std::vector<size_t> added; // fresh routes present for now
+  std::vector<bool> is_out;
+  std::vector<bool> is_added;
+  size_t limit = 64;
+
+  void run(Harness& harness, uint32_t vrf, uint32_t commands, const std::function<void()>& between) {
+    std::mt19937_64& rng = harness.rng;
+    is_out.assign(start.size(), false);
+    is_added.assign(fresh.size(), false);
+    uint32_t sent = 0;
+    auto send = [&](const Route& route, bool insert) {
+      if (insert)
+        harness.insert(route.family, vrf, route.prefix, route.length, route.next_hop);
+      else
+        harness.remove(route.family, vrf, route.prefix, route.length);
+      ++sent;
+      harness.run_until([&harness] { return harness.commands_outstanding() + harness.beats_queued() / 3 < 4; },
+                        100000, "churn commands");
+      if (between) between();
+    };
+    auto take = [&rng](std::vector<size_t>& from) {
+      size_t at = rng() % from.size();
+      size_t value = from[at];
+      from[at] = from.back();
+      from.pop_back();
+      return value;
+    };
+
+    while (sent + out.size() + added.size() < commands) {
+      uint32_t choice = rng() % 4;
+      if (choice == 0 && out.size() < limit) {
+        size_t index = rng() % start.size();
+        if (is_out[index]) continue;
+        is_out[index] = true;
+        out.push_back(index);
+        send(start[index], false);
+      } else if (choice == 1 && !out.empty()) {
+        size_t index = take(out);
+        is_out[index] = false;
+        send(start[index], true);
+      } else if (choice == 2 && added.size() < limit && !fresh.empty()) {
+        size_t index = rng() % fresh.size();
+        if (is_added[index]) continue;
+        is_added[index] = true;
+        added.push_back(index);
+        send(fresh[index], true);
+      } else if (choice == 3 && !added.empty()) {
+        size_t index = take(added);
+        is_added[index] = false;
+        send(fresh[index], false);
+      }
+    }
+    while (!out.empty()) {
+      size_t index = take(out);
+      is_out[index] = false;
+      send(start[index], true);
+    }
+    while (!added.empty()) {
+      size_t index = take(added);
+      is_added[index] = false;
+      send(fresh[index], false);
+    }
+    drain(harness);
+    printf("INFO churn: %u commands on vrf %u\n", sent, vrf);
+  }
+};
+
+// Fresh routes of the same family that are not in the table
+std::vector<Route> fresh_routes(std::mt19937_64& rng, const std::vector<Route>& table, size_t count) {
+  std::set<std::pair<u128, uint32_t>> present;
+  for (const Route& route : table) present.insert({route.prefix, route.length});
+  std::vector<Route> more = clustered_table(rng, table.front().family, table.front().vrf, count + table.size() / 4);
+  std::vector<Route> out;
+  for (const Route& route : more)
+    if (!present.count({route.prefix, route.length}) && out.size() < count) out.push_back(route);
+  return out;
+}
+
+// Same table churned in one VRF and loaded fresh in another
+void churn_against_fresh(Harness& harness, uint32_t family, size_t table_size, uint32_t commands) {
+  start(harness);
+  quiet_load(harness);
+  const uint32_t churned_vrf = 100;
+  const uint32_t fresh_vrf = 101;
+  std::vector<Route> table = clustered_table(harness.rng, family, churned_vrf, table_size);
+
+  load(harness, table, churned_vrf);
+  Churn churn;
+  churn.start = table;
+  churn.fresh = fresh_routes(harness.rng, table, 4096);
+  churn.run(harness, churned_vrf, commands, nullptr);
+  load(harness, table, fresh_vrf);
+  settle(harness, "after the churn and the fresh load");
+
+  // Each table against the trie the specification builds, then the two against each other
+  harness.check_shape("of the churned table", true, {{family, churned_vrf}});
+  harness.check_shape("of the fresh table", false, {{family, fresh_vrf}});
+  ShapeTotals churned = shape_totals(harness.last_audit.shape, family, churned_vrf);
+  ShapeTotals fresh = shape_totals(harness.last_audit.shape, family, fresh_vrf);
+  ShapeTotals expected = shape_totals(expected_shape(harness.model.routes()), family, fresh_vrf);
+  printf("MEASURE churned table: %s\n", churned.str().c_str());
+  printf("MEASURE fresh table:   %s\n", fresh.str().c_str());
+  printf("INFO expected fresh:   %s, %u nodes in the hysteresis gap\n", expected.str().c_str(), expected.gap_nodes);
+
+  // A gap node may stay a bitmap node after deletes, 12 units more than the list it would be when loaded fresh
+  uint32_t slack = expected.gap_nodes * (node_units(kKindBitmap, family) - node_units(kKindList, family));
+  bool kinds_ok = churned.kinds[kKindLeaf] == fresh.kinds[kKindLeaf] &&
+                  churned.kinds[kKindList] + churned.kinds[kKindBitmap] ==
+                      fresh.kinds[kKindList] + fresh.kinds[kKindBitmap] &&
+                  churned.kinds[kKindBitmap] >= fresh.kinds[kKindBitmap] &&
+                  churned.kinds[kKindBitmap] - fresh.kinds[kKindBitmap] <= expected.gap_nodes;
+  bool units_ok = churned.node_units >= fresh.node_units && churned.node_units - fresh.node_units <= slack;
+  if (!kinds_ok) harness.error("node kinds after churn differ from the fresh load beyond the hysteresis gap");
+  if (!units_ok)
+    harness.error("node units after churn " + std::to_string(churned.node_units) + ", fresh " +
+                  std::to_string(fresh.node_units) + ", allowed difference " + std::to_string(slack));
+  if (churned.result_entries != fresh.result_entries)
+    harness.error("result entries after churn " + std::to_string(churned.result_entries) + ", fresh " +
+                  std::to_string(fresh.result_entries));
+}
+
+void test_churn_ipv4(Harness& harness, TestContext&) { churn_against_fresh(harness, kIpv4, 16384, 10000); }
+void test_churn_ipv6(Harness& harness, TestContext&) { churn_against_fresh(harness, kIpv6, 4096, 4000); }
+
+// FULL BANK CHURN
+// Pairs of /24s in /17 regions below 32 /9 blocks. Every /9 is a level-1 bitmap node whose list array takes
+// the earliest bank with headroom, and random order places all 32 of those groups before that bank fills.
+std::vector<Route> bank_group_table(std::mt19937_64& rng, uint32_t vrf, uint32_t regions_per_block) {
+  std::vector<Route> routes;
+  for (uint32_t block = 0; block < 32; ++block) {
+    std::vector<uint32_t> regions(256);
+    for (uint32_t i = 0; i < 256; ++i) regions[i] = i;
+    std::shuffle(regions.begin(), regions.end(), rng);
+    for (uint32_t i = 0; i < regions_per_block; ++i) {
+      // A /17 region is the low seven bits of the second octet and the top bit of the third
+      uint32_t second = ((block & 1) << 7) | (regions[i] >> 1);
+      uint32_t third_top = (regions[i] & 1) << 7;
+      for (uint32_t member = 0; member < 2; ++member) {
+        uint32_t third = third_top | (member << 6) | static_cast<uint32_t>(rng() % 64);
+        uint32_t word = ((2 + block / 2) << 24) | (second << 16) | (third << 8);
+        routes.push_back({kIpv4, vrf, static_cast<u128>(word) << 96, 24, static_cast<uint32_t>(1 + rng() % 0xffffe)});
+      }
+    }
+  }
+  std::shuffle(routes.begin(), routes.end(), rng);
+  return routes;
+}
+
+void test_churn_bank_full(Harness& harness, TestContext&) {
+  start(harness);
+  quiet_load(harness);
+  const uint32_t vrf = 110;
+  std::vector<Route> table = bank_group_table(harness.rng, vrf, 230);
+  load(harness, table, vrf);
+  settle(harness, "after loading the table");
+
+  // The fullest bank is the one this test is about
+  uint32_t bank = 0;
+  for (uint32_t stage = 1; stage < kStages; ++stage)
+    if (harness.last_audit.bank_units[stage] > harness.last_audit.bank_units[bank]) bank = stage;
+  double fill = 100.0 * harness.last_audit.bank_units[bank] / kBankUnits;
+  printf("MEASURE %zu routes, bank %u holds %u units (%.1f percent)\n", table.size(), bank,
+         harness.last_audit.bank_units[bank], fill);
+  cover(harness, fill >= 85.0, "a bank filled to about 90 percent");
+  const Backdoor& backdoor = Backdoor::instance();
+  std::vector<uint32_t> free_before;
+  for (uint32_t memory = 0; memory <= kResultMemory; ++memory) free_before.push_back(backdoor.free_units(memory));
+
+  // New pairs of /24s in regions of the same blocks, and single /24s added to existing regions
+  std::vector<Route> more = bank_group_table(harness.rng, vrf, 256);
+  std::set<std::pair<u128, uint32_t>> present;
+  for (const Route& route : table) present.insert({route.prefix, route.length});
+  Churn churn;
+  churn.start = table;
+  for (const Route& route : more)
+    if (!present.count({route.prefix, route.length})) churn.fresh.push_back(route);
+
+  KeyPool pool;
+  for (const Route& route : table) pool.add(kIpv4, vrf, route.prefix, route.length);
+  harness.set_load(kPortGroupLoad, LoadShape::kEven, [&pool](std::mt19937_64& rng) { return pool.pick(rng); });
+  harness.set_completion_ready(0.9);
+  uint64_t polls = 0;
+  auto between = [&]() {
+    if (++polls % 8) return;
+    uint64_t held = 0;
+    for (uint32_t stage = 0; stage < kStages; ++stage) held += backdoor.held_units(stage) - backdoor.ready_units(stage);
+    harness.stats.max_units_held = std::max(harness.stats.max_units_held, held);
+  };
+  uint64_t begin = harness.cycle();
+  churn.run(harness, vrf, 20000, between);
+  uint64_t spent = harness.cycle() - begin;
+  harness.stop_load();
+  printf("MEASURE 20000 commands in %llu cycles, %.1f cycles each, bank units held outside ready blocks at most %llu\n",
+         static_cast<unsigned long long>(spent), spent / 20000.0,
+         static_cast<unsigned long long>(harness.stats.max_units_held));
+  if (harness.stats.status_count[kNoMemory]) harness.error("a churn command completed with no-memory");
+
+  settle(harness, "after the churn");
+  for (uint32_t memory = 0; memory <= kResultMemory; ++memory) {
+    uint32_t now = backdoor.free_units(memory);
+    if (now != free_before[memory])
+      harness.error(std::string(memory == kResultMemory ? "result memory" : "bank " + std::to_string(memory)) +
+                    " has " + std::to_string(now) + " free, " + std::to_string(free_before[memory]) +
+                    " before the churn");
+  }
+  harness.check_shape("after the churn", true);
+}
+
+// RECLAMATION LAG
+void test_reclaim_lag(Harness& harness, TestContext&) {
+  start(harness);
+  quiet_load(harness);
+  std::vector<Route> tables[4];
+  KeyPool pool;
+  for (uint32_t vrf = 0; vrf < 4; ++vrf) {
+    tables[vrf] = clustered_table(harness.rng, vrf % 2 ? kIpv6 : kIpv4, 120 + vrf, 300);
+    load(harness, tables[vrf], 120 + vrf);
+    for (const Route& route : tables[vrf]) pool.add(route.family, route.vrf, route.prefix, route.length);
+  }
+  settle(harness, "after loading four tables");
+
+  harness.set_load(kPortGroupLoad, LoadShape::kEven, [&pool](std::mt19937_64& rng) { return pool.pick(rng); });
+  harness.start_lag_tracking(kReclaimLagBound);
+  for (uint32_t vrf = 0; vrf < 4; ++vrf) {
+    Churn churn;
+    churn.start = tables[vrf];
+    churn.fresh = fresh_routes(harness.rng, tables[vrf], 512);
+    churn.limit = 24;
+    churn.run(harness, 120 + vrf, 500, nullptr);
+  }
+  harness.run_until([&harness] { return harness.lag_idle(); }, 4 * kReclaimLagBound, "unlinked blocks to be freed");
+  harness.stop_lag_tracking();
+  harness.stop_load();
+  const Stats& stats = harness.stats;
+  printf("MEASURE reclamation lag: %llu blocks, at most %llu cycles (bound %llu), %llu taken again before a poll, "
+         "bank units unlinked and not free at most %llu, held outside ready blocks at most %llu\n",
+         static_cast<unsigned long long>(stats.lag_blocks), static_cast<unsigned long long>(stats.max_lag),
+         static_cast<unsigned long long>(kReclaimLagBound), static_cast<unsigned long long>(stats.lag_reused),
+         static_cast<unsigned long long>(stats.max_units_pending),
+         static_cast<unsigned long long>(stats.max_units_held));
+  cover(harness, stats.lag_blocks > 1000, "more than 1,000 unlinked blocks followed to the free lists");
+  settle(harness, "after the lag run");
+}
+
+const TestEntry kChurnTests[] = {
+    {"churn_ipv4", true, test_churn_ipv4, nullptr},
+    {"churn_ipv6", true, test_churn_ipv6, nullptr},
+    {"churn_bank_full", true, test_churn_bank_full, nullptr},
+    {"reclaim_lag", true, test_reclaim_lag, nullptr},
+};
+
+TestRegistration registration(kChurnTests);
+
+}  // namespace
+
+}  // namespace pys

@@ -1,0 +1,373 @@
+#include <algorithm>
+#include <cstdio>
+#include <set>
+
+#include "test_util.h"
+#include "tests.h"
+
+namespace pys {
+
+namespace {
+
+constexpr double kBytesPerUnit = 8.0;
+constexpr double kBytesPerResult = 2.5;  // one 20-bit next hop
+constexpr double kDensityTarget = 16.0;
+
+void quiet_commands(Harness& harness) {
+  harness.audit_each_commit = false;
+  harness.set_command_gaps(0, 0);
+  harness.set_completion_ready(1.0);
+}
+
+// Keeps a few commands in flight, so that a long load runs at the rate of the engine
+void send_paced(Harness& harness, const Route& route, uint32_t depth = 6) {
+  harness.insert(route.family, route.vrf, route.prefix, route.length, route.next_hop);
+  harness.run_until([&] { return harness.commands_outstanding() + harness.beats_queued() / 3 < depth; }, 200000,
+                    "commands in flight to complete");
+}
+
+// Loads every route and keeps the ones the block refused. The model then holds exactly the accepted routes.
+struct FillResult {
+  size_t sent = 0;
+  size_t refused = 0;
+  size_t first_refused = 0;  // 1-based command number of the first no-memory, zero when none
+};
+
+FillResult fill(Harness& harness, const std::vector<Route>& routes) {
+  FillResult result;
+  harness.allow_no_memory = true;
+  harness.apply_at_completion = true;
+  size_t completed = 0;
+  harness.on_completion = [&](const Command&, const Completion& completion) {
+    ++completed;
+    if (completion.status != kNoMemory) return;
+    if (!result.refused) result.first_refused = completed;
+    ++result.refused;
+  };
+  for (const Route& route : routes) {
+    send_paced(harness, route);
+    if (++result.sent % 8192 == 0)
+      printf("INFO cycle %llu: %zu inserts sent, %zu refused\n", static_cast<unsigned long long>(harness.cycle()),
+             result.sent, result.refused);
+  }
+  drain(harness);
+  harness.on_completion = nullptr;
+  harness.apply_at_completion = false;
+  harness.allow_no_memory = false;
+  return result;
+}
+
+void print_banks(Harness& harness, const std::string& what) {
+  std::string usage;
+  for (uint32_t stage = 0; stage < kStages; ++stage) usage += " " + std::to_string(harness.last_audit.bank_units[stage]);
+  printf("INFO %s, reachable units per bank:%s\n", what.c_str(), usage.c_str());
+}
+
+// CASE 1, IPV6 HOST PAIRS BELOW /64S
+// Pair i sits in its own /64 and holds ::1/128 and ::2/128, which first differ at bit 126
+std::vector<Route> host_pairs(uint32_t vrf, uint32_t pairs) {
+  std::vector<Route> routes;
+  for (uint32_t i = 0; i < pairs; ++i) {
+    u128 region = (static_cast<u128>(0x20010db8u) << 96) | (static_cast<u128>(2 * i) << 64);
+    routes.push_back({kIpv6, vrf, region | 1, 128, 2 * i + 1});
+    routes.push_back({kIpv6, vrf, region | 2, 128, 2 * i + 2});
+  }
+  return routes;
+}
+
+constexpr uint32_t kFullPairs = 32768;
+constexpr uint32_t kDeepLevel = 8;          // levels 8 to 15 lie below the /64
+constexpr uint32_t kDeepFirstStage = 8;     // a level-8 node sits in stage 8 or later
+constexpr uint32_t kDeepBanks = kStages - kDeepFirstStage;
+
+void test_review_ipv6_pairs(Harness& harness, TestContext&) {
+  start(harness);
+  quiet_commands(harness);
+  const uint32_t vrf = 130;
+  const uint32_t pairs = 1024;
+  std::vector<Route> routes = host_pairs(vrf, pairs);
+  for (const Route& route : routes) send_paced(harness, route);
+  drain(harness);
+  settle(harness, "after the host pairs");
+  harness.check_shape("of the host pairs", false, {{kIpv6, vrf}});
+
+  // Units on the levels below the /64, measured, then taken to 32,768 pairs
+  uint64_t deep_units = 0, all_units = 0;
+  for (const ShapeNode& node : harness.last_audit.shape) {
+    if (node.family != kIpv6 || node.vrf != vrf) continue;
+    uint32_t units = node_units(node.kind, node.family);
+    all_units += units;
+    if (node.level >= kDeepLevel) deep_units += units;
+  }
+  double deep_per_pair = static_cast<double>(deep_units) / pairs;
+  double projected_deep = deep_per_pair * kFullPairs;
+  double deep_capacity = static_cast<double>(kDeepBanks) * kBankUnits;
+  double projected_pairs = deep_capacity / deep_per_pair;
+  printf("MEASURE %u pairs: %llu units on levels 8 to 15 (%.1f per pair, %.0f bytes), %llu units in all\n", pairs,
+         static_cast<unsigned long long>(deep_units), deep_per_pair, deep_per_pair * kBytesPerUnit,
+         static_cast<unsigned long long>(all_units));
+  printf("MEASURE projected for %u pairs: %.1f per pair x %u = %.0f units on levels 8 to 15, against %u banks x %u = "
+         "%.0f units in stages 8 to 19, enough for %.0f pairs (%.0f routes)\n",
+         kFullPairs, deep_per_pair, kFullPairs, projected_deep, kDeepBanks, kBankUnits, deep_capacity,
+         projected_pairs, 2 * projected_pairs);
+  if (projected_deep > deep_capacity)
+    harness.error("64K IPv6 routes as /128 pairs below /64s do not fit: levels 8 to 15 would need " +
+                  std::to_string(static_cast<uint64_t>(projected_deep)) + " units of the " +
+                  std::to_string(static_cast<uint64_t>(deep_capacity)) + " in stages 8 to 19");
+}
+
+void test_capacity_ipv6_pairs(Harness& harness, TestContext&) {
+  start(harness);
+  quiet_commands(harness);
+  FillResult result = fill(harness, host_pairs(131, kFullPairs));
+  settle(harness, "after the full host pair load");
+  print_banks(harness, "after the full host pair load");
+  printf("MEASURE %zu routes sent, %zu held, %zu refused, first no-memory at command %zu\n", result.sent,
+         harness.model.route_count(), result.refused, result.first_refused);
+  if (result.refused) harness.error("the block holds only " + std::to_string(harness.model.route_count()) +
+                                    " of 65,536 IPv6 routes");
+}
+
+// CASE 2, A LARGE IPV4 TABLE AFTER SMALL EARLY TABLES
+// Four /24s in each /17 region of the given /9 blocks below 0.0.0.0/1, in random order
+std::vector<Route> quad_table(std::mt19937_64& rng, uint32_t vrf, uint32_t blocks) {
+  std::vector<Route> routes;
+  for (uint32_t block = 0; block < blocks; ++block) {
+    for (uint32_t region = 0; region < 256; ++region) {
+      uint32_t word = (block << 23) | (region << 15);
+      for (uint32_t member = 0; member < 4; ++member) {
+        uint32_t third_low = member * 32 + static_cast<uint32_t>(rng() % 32);
+        routes.push_back({kIpv4, vrf, static_cast<u128>(word | (third_low << 8)) << 96, 24,
+                          static_cast<uint32_t>(1 + rng() % 0xffffe)});
+      }
+    }
+  }
+  std::shuffle(routes.begin(), routes.end(), rng);
+  return routes;
+}
+
+constexpr uint32_t kFullBlocks = 128;  // 32,768 /17 regions, 131,072 routes
+
+void early_tables(Harness& harness) {
+  for (uint32_t vrf = 140; vrf < 143; ++vrf) prefill_early_banks(harness, vrf);
+  harness.insert(kIpv4, 143, address(harness, kIpv4, "10.0.0.0"), 8, 1);
+  harness.insert(kIpv4, 143, address(harness, kIpv4, "10.1.2.0"), 24, 2);
+  drain(harness);
+}
+
+void test_review_early_bank(Harness& harness, TestContext&) {
+  start(harness);
+  early_tables(harness);
+  settle(harness, "after the small early tables");
+  std::vector<uint32_t> before(harness.last_audit.bank_units, harness.last_audit.bank_units + kStages);
+  print_banks(harness, "after the small early tables");
+
+  quiet_commands(harness);
+  const uint32_t blocks = 8;
+  const uint32_t vrf = 144;
+  std::vector<Route> routes = quad_table(harness.rng, vrf, blocks);
+  for (const Route& route : routes) send_paced(harness, route);
+  drain(harness);
+  settle(harness, "after the quad table");
+  print_banks(harness, "after the quad table");
+  uint32_t root = static_cast<uint32_t>(Backdoor::instance().root_entry(vrf) >> 21) & 0x3fffff;
+  printf("INFO level-0 node of vrf %u in stage %u\n", vrf, (root >> 15) & 31);
+
+  // Arrays keep their bank while they have elements, so each bank's share of the table grows with it
+  const double scale = static_cast<double>(kFullBlocks) / blocks;
+  uint32_t worst = 0;
+  double worst_units = 0;
+  for (uint32_t stage = 0; stage < kStages; ++stage) {
+    double table_units = harness.last_audit.bank_units[stage] - before[stage];
+    double projected = before[stage] + table_units * scale;
+    if (projected > worst_units) {
+      worst_units = projected;
+      worst = stage;
+    }
+  }
+  printf("MEASURE projected for %u routes: bank %u would hold %u + (%u - %u) x %.0f = %.0f units of %u\n",
+         kFullBlocks * 1024, worst, before[worst], harness.last_audit.bank_units[worst], before[worst], scale,
+         worst_units, kBankUnits);
+  if (worst_units > kBankUnits) {
+    double at = kFullBlocks * 1024.0 * (kBankUnits - before[worst]) / (worst_units - before[worst]);
+    harness.error("131,072 /24 routes below 0.0.0.0/1 would overflow bank " + std::to_string(worst) + " at about " +
+                  std::to_string(static_cast<uint64_t>(at)) + " routes");
+  }
+}
+
+void test_capacity_early_bank(Harness& harness, TestContext&) {
+  start(harness);
+  early_tables(harness);
+  quiet_commands(harness);
+  FillResult result = fill(harness, quad_table(harness.rng, 145, kFullBlocks));
+  settle(harness, "after the full quad table");
+  print_banks(harness, "after the full quad table");
+  printf("MEASURE %zu routes sent, %zu held in all tables, %zu refused, first no-memory at command %zu\n",
+         result.sent, harness.model.route_count(), result.refused, result.first_refused);
+  if (result.refused) harness.error(std::to_string(result.refused) + " of 131,072 /24 routes refused");
+}
+
+// CASE 4, PAIRS OF PREFIXES IN /17 REGIONS
+// 8,192 regions, half with two /24s and half with a /23 and a /24 inside it
+void test_review_pair_density(Harness& harness, TestContext&) {
+  start(harness);
+  quiet_commands(harness);
+  const uint32_t vrf = 150;
+  std::vector<Route> routes;
+  for (uint32_t region = 0; region < 8192; ++region) {
+    uint32_t word = (1u << 31) | (region << 15);
+    uint32_t third = static_cast<uint32_t>(harness.rng() % 32) * 2;
+    if (region % 2) {
+      routes.push_back({kIpv4, vrf, static_cast<u128>(word | (third << 8)) << 96, 23, region + 1});
+      routes.push_back({kIpv4, vrf, static_cast<u128>(word | ((third + 1) << 8)) << 96, 24, region + 2});
+    } else {
+      routes.push_back({kIpv4, vrf, static_cast<u128>(word | (third << 8)) << 96, 24, region + 1});
+      routes.push_back({kIpv4, vrf, static_cast<u128>(word | ((third + 64) << 8)) << 96, 24, region + 2});
+    }
+  }
+  std::shuffle(routes.begin(), routes.end(), harness.rng);
+  FillResult result = fill(harness, routes);
+  settle(harness, "after the region pairs");
+  print_banks(harness, "after the region pairs");
+  harness.check_shape("of the region pairs", false, {{kIpv4, vrf}});
+  if (result.refused)
+    harness.error(std::to_string(result.refused) + " of " + std::to_string(routes.size()) +
+                  " routes refused, the first at command " + std::to_string(result.first_refused));
+
+  // Bytes per prefix of the routes held
+  size_t held = harness.model.route_count();
+  ShapeTotals found = shape_totals(harness.last_audit.shape, kIpv4, vrf);
+  ShapeTotals expected = shape_totals(expected_shape(harness.model.routes()), kIpv4, vrf);
+  auto bytes = [&](const ShapeTotals& totals) {
+    return (totals.node_units * kBytesPerUnit + totals.result_entries * kBytesPerResult) / std::max<size_t>(held, 1);
+  };
+  printf("MEASURE %zu of %zu routes held: %s, %.2f bytes per prefix (specification arithmetic %.2f), target %.0f\n",
+         held, routes.size(), found.str().c_str(), bytes(found), bytes(expected), kDensityTarget);
+  if (bytes(found) > kDensityTarget)
+    harness.error("pairs in /17 regions cost " + std::to_string(bytes(found)) + " bytes per prefix");
+}
+
+// CASE 3, THE DELETE RESERVE IN A FULL BANK
+// The bank that holds the level-3 arrays of one IPv4 table is filled until only its reserve (one block of
+// order 10) is left. A delete that empties a bitmap child in the middle of an 18-node array needs 272 units,
+// which only the reserve holds. A later delete in the same way from a 34-node array needs 528 units, a block of
+// the reserve order, so it succeeds only if the first delete gave the reserve back.
+constexpr uint32_t kReserveOrder = 10;
+constexpr uint32_t kBitmapChildEntries = 17;
+
+u128 reserve_host(uint32_t region, uint32_t index, uint32_t host) {
+  uint32_t word = (30u << 24) | (region << 15) | (index << 7) | host;
+  return static_cast<u128>(word) << 96;
+}
+
+void add_bitmap_children(Harness& harness, uint32_t vrf, uint32_t region, uint32_t count) {
+  for (uint32_t index = 0; index < count; ++index)
+    for (uint32_t host = 0; host < kBitmapChildEntries; ++host)
+      send_paced(harness, {kIpv4, vrf, reserve_host(region, index, 3 * host), 32, 1 + index * 32 + host});
+  drain(harness);
+}
+
+// Free blocks of one bank by order, from the free lists
+std::vector<uint32_t> free_orders(Harness& harness, uint32_t bank) {
+  std::string problem;
+  std::vector<uint32_t> count(16, 0);
+  for (const Block& block : free_blocks(Backdoor::instance(), problem))
+    if (block.memory == bank) ++count[31 - __builtin_clz(block.count)];
+  if (!problem.empty()) harness.error("free lists: " + problem);
+  return count;
+}
+
+std::string orders_text(const std::vector<uint32_t>& count) {
+  std::string text;
+  for (uint32_t order = 0; order < count.size(); ++order)
+    if (count[order]) text += " " + std::to_string(count[order]) + "x" + std::to_string(order);
+  return text.empty() ? " none" : text;
+}
+
+uint32_t blocks_from(const std::vector<uint32_t>& count, uint32_t order) {
+  uint32_t total = 0;
+  for (uint32_t k = order; k < count.size(); ++k) total += count[k];
+  return total;
+}
+
+void delete_bitmap_child(Harness& harness, uint32_t vrf, uint32_t region, uint32_t index, uint32_t bank,
+                         uint32_t& lost) {
+  for (uint32_t host = 0; host < kBitmapChildEntries; ++host) {
+    u128 prefix = reserve_host(region, index, 3 * host);
+    harness.remove(kIpv4, vrf, prefix, 32);
+    drain(harness);
+    probe(harness, kIpv4, vrf, prefix, 32);
+    flush_lookups(harness);
+    harness.wait_allocator_quiet(50000);
+    std::vector<uint32_t> count = free_orders(harness, bank);
+    if (blocks_from(count, kReserveOrder) == 0) {
+      if (!lost)
+        harness.error("bank " + std::to_string(bank) + " has no free block of the reserve order after deleting " +
+                      route_string(kIpv4, vrf, prefix, 32) + ", free blocks by order:" + orders_text(count));
+      ++lost;
+    }
+  }
+}
+
+void test_review_reserve_restore(Harness& harness, TestContext&) {
+  start(harness);
+  quiet_commands(harness);
+  const uint32_t vrf = 160;
+  const uint32_t small = 0, large = 1;
+  add_bitmap_children(harness, vrf, small, 18);
+  add_bitmap_children(harness, vrf, large, 34);
+  settle(harness, "after the two bitmap arrays");
+  uint32_t bank = 0;
+  for (uint32_t stage = 1; stage < kStages; ++stage)
+    if (harness.last_audit.bank_units[stage] > harness.last_audit.bank_units[bank]) bank = stage;
+  printf("INFO bitmap arrays in bank %u (%u units)\n", bank, harness.last_audit.bank_units[bank]);
+
+  // Regions whose list arrays share that bank, opened while it still has headroom, then grown in turn
+  const uint32_t regions = 40;
+  std::vector<Route> opening, growth;
+  for (uint32_t region = 2; region < 2 + regions; ++region) {
+    for (uint32_t index = 0; index < 256; ++index) {
+      std::vector<Route>& into = index == 0 ? opening : growth;
+      into.push_back({kIpv4, vrf, reserve_host(region, index, 1), 32, 7});
+      into.push_back({kIpv4, vrf, reserve_host(region, index, 2), 32, 8});
+    }
+  }
+  std::stable_sort(growth.begin(), growth.end(), [](const Route& a, const Route& b) {
+    return ((a.prefix >> 103) & 255) < ((b.prefix >> 103) & 255);
+  });
+  FillResult opened = fill(harness, opening);
+  FillResult grown = fill(harness, growth);
+  settle(harness, "after filling the bank");
+  print_banks(harness, "after filling the bank");
+  std::vector<uint32_t> count = free_orders(harness, bank);
+  printf("INFO fill: %zu routes sent, %zu refused, bank %u free blocks by order:%s\n", opened.sent + grown.sent,
+         opened.refused + grown.refused, bank, orders_text(count).c_str());
+  bool full = grown.refused > 0 && blocks_from(count, kReserveOrder) == 1 && blocks_from(count, 9) == 1 &&
+              count[kReserveOrder] == 1;
+  cover(harness, full, "bank " + std::to_string(bank) + " full except for one block of the reserve order");
+  if (!full) return;
+
+  // The first delete must take the reserve, the second needs a block of its order again
+  uint32_t lost = 0;
+  delete_bitmap_child(harness, vrf, small, 8, bank, lost);
+  delete_bitmap_child(harness, vrf, large, 17, bank, lost);
+  printf("MEASURE deletes that left bank %u without a block of the reserve order: %u of %u\n", bank, lost,
+         2 * kBitmapChildEntries);
+  cover_statuses(harness, {kDeleted});
+  settle(harness, "after the deletes on a full bank");
+}
+
+const TestEntry kReviewTests[] = {
+    {"review_ipv6_pairs", true, test_review_ipv6_pairs, nullptr},
+    {"capacity_ipv6_pairs", true, test_capacity_ipv6_pairs, nullptr},
+    {"review_early_bank", true, test_review_early_bank, nullptr},
+    {"capacity_early_bank", true, test_capacity_early_bank, nullptr},
+    {"review_pair_density", true, test_review_pair_density, nullptr},
+    {"review_reserve_restore", true, test_review_reserve_restore, nullptr},
+};
+
+TestRegistration registration(kReviewTests);
+
+}  // namespace
+
+}  // namespace pys
