@@ -47,8 +47,26 @@ void load(Harness& harness, const std::vector<Route>& routes, uint32_t vrf) {
     harness.insert(routes[i].family, vrf, routes[i].prefix, routes[i].length, routes[i].next_hop);
     harness.run_until([&harness] { return harness.commands_outstanding() + harness.beats_queued() / 3 < 6; }, 100000,
                       "commands of the load");
+    if ((i + 1) % 4096 == 0)
+      printf("INFO cycle %llu: %zu routes sent to vrf %u\n", static_cast<unsigned long long>(harness.cycle()), i + 1,
+             vrf);
   }
   drain(harness);
+}
+
+// The model keeps only the routes the block accepted
+size_t load_allowing_refusal(Harness& harness, const std::vector<Route>& routes) {
+  size_t refused = 0;
+  harness.allow_no_memory = true;
+  harness.apply_at_completion = true;
+  harness.on_completion = [&refused](const Command&, const Completion& completion) {
+    refused += completion.status == kNoMemory;
+  };
+  load(harness, routes, routes.front().vrf);
+  harness.on_completion = nullptr;
+  harness.apply_at_completion = false;
+  harness.allow_no_memory = false;
+  return refused;
 }
 
 void quiet_load(Harness& harness) {
@@ -185,15 +203,19 @@ void churn_against_fresh(Harness& harness, uint32_t family, size_t table_size, u
                   std::to_string(fresh.result_entries));
 }
 
-void test_churn_ipv4(Harness& harness, TestContext&) { churn_against_fresh(harness, kIpv4, 16384, 10000); }
-void test_churn_ipv6(Harness& harness, TestContext&) { churn_against_fresh(harness, kIpv6, 4096, 4000); }
+void test_churn_ipv4(Harness& harness, TestContext&) { churn_against_fresh(harness, kIpv4, 3072, 2500); }
+void test_churn_ipv6(Harness& harness, TestContext&) { churn_against_fresh(harness, kIpv6, 2048, 2000); }
+void test_churn_ipv4_full(Harness& harness, TestContext&) { churn_against_fresh(harness, kIpv4, 16384, 10000); }
+void test_churn_ipv6_full(Harness& harness, TestContext&) { churn_against_fresh(harness, kIpv6, 16384, 10000); }
 
 // FULL BANK CHURN
-// Pairs of /24s in /17 regions below 32 /9 blocks. Every /9 is a level-1 bitmap node whose list array takes
-// the earliest bank with headroom, and random order places all 32 of those groups before that bank fills.
-std::vector<Route> bank_group_table(std::mt19937_64& rng, uint32_t vrf, uint32_t regions_per_block) {
+// Pairs of /24s in 16 /17 regions of each of 460 /9 blocks. Each /9 is a level-1 list whose list array of 16
+// lists takes the earliest bank with headroom, so in random order most of those arrays share one bank.
+// Blocks with a first octet of 2 to 19 stay empty for new routes.
+std::vector<Route> bank_group_table(std::mt19937_64& rng, uint32_t vrf, uint32_t first_octet_low,
+                                    uint32_t first_octet_high, uint32_t regions_per_block) {
   std::vector<Route> routes;
-  for (uint32_t block = 0; block < 32; ++block) {
+  for (uint32_t block = 2 * first_octet_low; block < 2 * first_octet_high + 2; ++block) {
     std::vector<uint32_t> regions(256);
     for (uint32_t i = 0; i < 256; ++i) regions[i] = i;
     std::shuffle(regions.begin(), regions.end(), rng);
@@ -203,7 +225,7 @@ std::vector<Route> bank_group_table(std::mt19937_64& rng, uint32_t vrf, uint32_t
       uint32_t third_top = (regions[i] & 1) << 7;
       for (uint32_t member = 0; member < 2; ++member) {
         uint32_t third = third_top | (member << 6) | static_cast<uint32_t>(rng() % 64);
-        uint32_t word = ((2 + block / 2) << 24) | (second << 16) | (third << 8);
+        uint32_t word = ((block >> 1) << 24) | (second << 16) | (third << 8);
         routes.push_back({kIpv4, vrf, static_cast<u128>(word) << 96, 24, static_cast<uint32_t>(1 + rng() % 0xffffe)});
       }
     }
@@ -216,8 +238,10 @@ void test_churn_bank_full(Harness& harness, TestContext&) {
   start(harness);
   quiet_load(harness);
   const uint32_t vrf = 110;
-  std::vector<Route> table = bank_group_table(harness.rng, vrf, 230);
-  load(harness, table, vrf);
+  std::vector<Route> table = bank_group_table(harness.rng, vrf, 20, 249, 16);
+  size_t refused = load_allowing_refusal(harness, table);
+  if (refused) harness.error(std::to_string(refused) + " of " + std::to_string(table.size()) + " routes refused in the load");
+  table = harness.model.routes();
   settle(harness, "after loading the table");
 
   // The fullest bank is the one this test is about
@@ -232,14 +256,18 @@ void test_churn_bank_full(Harness& harness, TestContext&) {
   std::vector<uint32_t> free_before;
   for (uint32_t memory = 0; memory <= kResultMemory; ++memory) free_before.push_back(backdoor.free_units(memory));
 
-  // New pairs of /24s in regions of the same blocks, and single /24s added to existing regions
-  std::vector<Route> more = bank_group_table(harness.rng, vrf, 256);
+  // Third /24s in the loaded regions, and pairs in the empty blocks
   std::set<std::pair<u128, uint32_t>> present;
   for (const Route& route : table) present.insert({route.prefix, route.length});
   Churn churn;
   churn.start = table;
-  for (const Route& route : more)
-    if (!present.count({route.prefix, route.length})) churn.fresh.push_back(route);
+  for (const Route& route : table) {
+    Route third = route;
+    third.prefix ^= static_cast<u128>(0x20) << 104;
+    if (!present.count({third.prefix, third.length}) && harness.rng() % 4 == 0) churn.fresh.push_back(third);
+  }
+  for (const Route& route : bank_group_table(harness.rng, vrf, 2, 19, 16)) churn.fresh.push_back(route);
+  std::shuffle(churn.fresh.begin(), churn.fresh.end(), harness.rng);
 
   KeyPool pool;
   for (const Route& route : table) pool.add(kIpv4, vrf, route.prefix, route.length);
@@ -311,6 +339,8 @@ void test_reclaim_lag(Harness& harness, TestContext&) {
 const TestEntry kChurnTests[] = {
     {"churn_ipv4", true, test_churn_ipv4, nullptr},
     {"churn_ipv6", true, test_churn_ipv6, nullptr},
+    {"churn_ipv4_full", true, test_churn_ipv4_full, nullptr},
+    {"churn_ipv6_full", true, test_churn_ipv6_full, nullptr},
     {"churn_bank_full", true, test_churn_bank_full, nullptr},
     {"reclaim_lag", true, test_reclaim_lag, nullptr},
 };
