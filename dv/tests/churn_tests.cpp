@@ -205,40 +205,43 @@ void churn_against_fresh(Harness& harness, uint32_t family, size_t table_size, u
 
 void test_churn_ipv4(Harness& harness, TestContext&) { churn_against_fresh(harness, kIpv4, 3072, 2500); }
 void test_churn_ipv6(Harness& harness, TestContext&) { churn_against_fresh(harness, kIpv6, 2048, 2000); }
-void test_churn_ipv4_full(Harness& harness, TestContext&) { churn_against_fresh(harness, kIpv4, 16384, 10000); }
-void test_churn_ipv6_full(Harness& harness, TestContext&) { churn_against_fresh(harness, kIpv6, 16384, 10000); }
+// Full-size runs take more cycles than the harness allows a CI test
+void test_churn_ipv4_full(Harness& harness, TestContext&) {
+  harness.cycle_limit = 200000000;
+  churn_against_fresh(harness, kIpv4, 16384, 10000);
+}
+
+void test_churn_ipv6_full(Harness& harness, TestContext&) {
+  harness.cycle_limit = 200000000;
+  churn_against_fresh(harness, kIpv6, 16384, 10000);
+}
 
 // FULL BANK CHURN
-// Pairs of /24s in 16 /17 regions of each of 460 /9 blocks. Each /9 is a level-1 list whose list array of 16
-// lists takes the earliest bank with headroom, so in random order most of those arrays share one bank.
-// Blocks with a first octet of 2 to 19 stay empty for new routes.
-std::vector<Route> bank_group_table(std::mt19937_64& rng, uint32_t vrf, uint32_t first_octet_low,
-                                    uint32_t first_octet_high, uint32_t regions_per_block) {
+// Pairs of /24s in /17 regions of 32 /9 blocks. Each /9 is a level-1 bitmap node, and its list arrays take the
+// earliest bank with headroom. Loaded one region after another, the blocks fill that bank to about 90 percent
+// before a later block has to open its arrays in the next bank.
+std::vector<Route> bank_group_table(std::mt19937_64& rng, uint32_t vrf, uint32_t first_region, uint32_t last_region) {
   std::vector<Route> routes;
-  for (uint32_t block = 2 * first_octet_low; block < 2 * first_octet_high + 2; ++block) {
-    std::vector<uint32_t> regions(256);
-    for (uint32_t i = 0; i < 256; ++i) regions[i] = i;
-    std::shuffle(regions.begin(), regions.end(), rng);
-    for (uint32_t i = 0; i < regions_per_block; ++i) {
+  for (uint32_t block = 0; block < 32; ++block) {
+    for (uint32_t region = first_region; region < last_region; ++region) {
       // A /17 region is the low seven bits of the second octet and the top bit of the third
-      uint32_t second = ((block & 1) << 7) | (regions[i] >> 1);
-      uint32_t third_top = (regions[i] & 1) << 7;
+      uint32_t second = ((block & 1) << 7) | (region >> 1);
+      uint32_t third_top = (region & 1) << 7;
       for (uint32_t member = 0; member < 2; ++member) {
         uint32_t third = third_top | (member << 6) | static_cast<uint32_t>(rng() % 64);
-        uint32_t word = ((block >> 1) << 24) | (second << 16) | (third << 8);
+        uint32_t word = ((2 + block / 2) << 24) | (second << 16) | (third << 8);
         routes.push_back({kIpv4, vrf, static_cast<u128>(word) << 96, 24, static_cast<uint32_t>(1 + rng() % 0xffffe)});
       }
     }
   }
-  std::shuffle(routes.begin(), routes.end(), rng);
   return routes;
 }
 
-void test_churn_bank_full(Harness& harness, TestContext&) {
+void churn_bank_full(Harness& harness, uint32_t commands) {
   start(harness);
   quiet_load(harness);
   const uint32_t vrf = 110;
-  std::vector<Route> table = bank_group_table(harness.rng, vrf, 20, 249, 16);
+  std::vector<Route> table = bank_group_table(harness.rng, vrf, 0, 230);
   size_t refused = load_allowing_refusal(harness, table);
   if (refused) harness.error(std::to_string(refused) + " of " + std::to_string(table.size()) + " routes refused in the load");
   table = harness.model.routes();
@@ -266,7 +269,7 @@ void test_churn_bank_full(Harness& harness, TestContext&) {
     third.prefix ^= static_cast<u128>(0x20) << 104;
     if (!present.count({third.prefix, third.length}) && harness.rng() % 4 == 0) churn.fresh.push_back(third);
   }
-  for (const Route& route : bank_group_table(harness.rng, vrf, 2, 19, 16)) churn.fresh.push_back(route);
+  for (const Route& route : bank_group_table(harness.rng, vrf, 230, 256)) churn.fresh.push_back(route);
   std::shuffle(churn.fresh.begin(), churn.fresh.end(), harness.rng);
 
   KeyPool pool;
@@ -281,11 +284,11 @@ void test_churn_bank_full(Harness& harness, TestContext&) {
     harness.stats.max_units_held = std::max(harness.stats.max_units_held, held);
   };
   uint64_t begin = harness.cycle();
-  churn.run(harness, vrf, 20000, between);
+  churn.run(harness, vrf, commands, between);
   uint64_t spent = harness.cycle() - begin;
   harness.stop_load();
-  printf("MEASURE 20000 commands in %llu cycles, %.1f cycles each, bank units held outside ready blocks at most %llu\n",
-         static_cast<unsigned long long>(spent), spent / 20000.0,
+  printf("MEASURE %u commands in %llu cycles, %.1f cycles each, bank units held outside ready blocks at most %llu\n",
+         commands, static_cast<unsigned long long>(spent), static_cast<double>(spent) / commands,
          static_cast<unsigned long long>(harness.stats.max_units_held));
   if (harness.stats.status_count[kNoMemory]) harness.error("a churn command completed with no-memory");
 
@@ -298,6 +301,13 @@ void test_churn_bank_full(Harness& harness, TestContext&) {
                     " before the churn");
   }
   harness.check_shape("after the churn", true);
+}
+
+void test_churn_bank_full(Harness& harness, TestContext&) { churn_bank_full(harness, 3000); }
+
+void test_churn_bank_full_long(Harness& harness, TestContext&) {
+  harness.cycle_limit = 200000000;
+  churn_bank_full(harness, 20000);
 }
 
 // RECLAMATION LAG
@@ -342,6 +352,7 @@ const TestEntry kChurnTests[] = {
     {"churn_ipv4_full", true, test_churn_ipv4_full, nullptr},
     {"churn_ipv6_full", true, test_churn_ipv6_full, nullptr},
     {"churn_bank_full", true, test_churn_bank_full, nullptr},
+    {"churn_bank_full_long", true, test_churn_bank_full_long, nullptr},
     {"reclaim_lag", true, test_reclaim_lag, nullptr},
 };
 

@@ -12,6 +12,7 @@ namespace {
 constexpr double kBytesPerUnit = 8.0;
 constexpr double kBytesPerResult = 2.5;  // one 20-bit next hop
 constexpr double kDensityTarget = 16.0;
+constexpr uint64_t kCapacityCycles = 400000000;  // full-size runs go past the harness limit for CI tests
 
 void quiet_commands(Harness& harness) {
   harness.audit_each_commit = false;
@@ -26,6 +27,22 @@ void send_paced(Harness& harness, const Route& route, uint32_t depth = 6) {
                     "commands in flight to complete");
 }
 
+// Largest free block of every bank that is more than half full, as the free lists stand
+void print_large_free(Harness& harness, const std::string& when) {
+  std::string problem;
+  std::vector<Block> blocks = free_blocks(Backdoor::instance(), problem);
+  uint32_t largest[kStages + 1] = {};
+  for (const Block& block : blocks) largest[block.memory] = std::max(largest[block.memory], block.count);
+  std::string text;
+  for (uint32_t stage = 0; stage < kStages; ++stage) {
+    uint32_t free = Backdoor::instance().free_units(stage);
+    if (free < kBankUnits / 2)
+      text += " bank " + std::to_string(stage) + " " + std::to_string(free) + " free, largest block " +
+              std::to_string(largest[stage]) + ";";
+  }
+  printf("INFO %s:%s\n", when.c_str(), text.empty() ? " no bank more than half full" : text.c_str());
+}
+
 // Loads every route and keeps the ones the block refused. The model then holds exactly the accepted routes.
 struct FillResult {
   size_t sent = 0;
@@ -38,10 +55,13 @@ FillResult fill(Harness& harness, const std::vector<Route>& routes) {
   harness.allow_no_memory = true;
   harness.apply_at_completion = true;
   size_t completed = 0;
-  harness.on_completion = [&](const Command&, const Completion& completion) {
+  harness.on_completion = [&](const Command& command, const Completion& completion) {
     ++completed;
     if (completion.status != kNoMemory) return;
-    if (!result.refused) result.first_refused = completed;
+    if (!result.refused) {
+      result.first_refused = completed;
+      print_large_free(harness, "at the first no-memory (" + command.str() + ")");
+    }
     ++result.refused;
   };
   for (const Route& route : routes) {
@@ -117,6 +137,7 @@ void test_review_ipv6_pairs(Harness& harness, TestContext&) {
 }
 
 void test_capacity_ipv6_pairs(Harness& harness, TestContext&) {
+  harness.cycle_limit = kCapacityCycles;
   start(harness);
   quiet_commands(harness);
   FillResult result = fill(harness, host_pairs(131, kFullPairs));
@@ -196,6 +217,7 @@ void test_review_early_bank(Harness& harness, TestContext&) {
 }
 
 void test_capacity_early_bank(Harness& harness, TestContext&) {
+  harness.cycle_limit = kCapacityCycles;
   start(harness);
   early_tables(harness);
   quiet_commands(harness);
@@ -208,15 +230,15 @@ void test_capacity_early_bank(Harness& harness, TestContext&) {
 }
 
 // CASE 4, PAIRS OF PREFIXES IN /17 REGIONS
-// 8,192 regions, half with two /24s and half with a /23 and a /24 inside it
-void test_review_pair_density(Harness& harness, TestContext&) {
-  start(harness);
-  quiet_commands(harness);
-  const uint32_t vrf = 150;
+// All 256 regions of each /9 block, half with two /24s and half with a /23 and a /24 inside it. The full case
+// is 32 blocks (8,192 regions, 16,384 routes).
+constexpr uint32_t kPairBlocks = 32;
+
+std::vector<Route> pair_table(std::mt19937_64& rng, uint32_t vrf, uint32_t blocks) {
   std::vector<Route> routes;
-  for (uint32_t region = 0; region < 8192; ++region) {
+  for (uint32_t region = 0; region < 256 * blocks; ++region) {
     uint32_t word = (1u << 31) | (region << 15);
-    uint32_t third = static_cast<uint32_t>(harness.rng() % 32) * 2;
+    uint32_t third = static_cast<uint32_t>(rng() % 32) * 2;
     if (region % 2) {
       routes.push_back({kIpv4, vrf, static_cast<u128>(word | (third << 8)) << 96, 23, region + 1});
       routes.push_back({kIpv4, vrf, static_cast<u128>(word | ((third + 1) << 8)) << 96, 24, region + 2});
@@ -225,7 +247,15 @@ void test_review_pair_density(Harness& harness, TestContext&) {
       routes.push_back({kIpv4, vrf, static_cast<u128>(word | ((third + 64) << 8)) << 96, 24, region + 2});
     }
   }
-  std::shuffle(routes.begin(), routes.end(), harness.rng);
+  std::shuffle(routes.begin(), routes.end(), rng);
+  return routes;
+}
+
+void pair_density(Harness& harness, uint32_t blocks) {
+  start(harness);
+  quiet_commands(harness);
+  const uint32_t vrf = 150;
+  std::vector<Route> routes = pair_table(harness.rng, vrf, blocks);
   FillResult result = fill(harness, routes);
   settle(harness, "after the region pairs");
   print_banks(harness, "after the region pairs");
@@ -234,17 +264,30 @@ void test_review_pair_density(Harness& harness, TestContext&) {
     harness.error(std::to_string(result.refused) + " of " + std::to_string(routes.size()) +
                   " routes refused, the first at command " + std::to_string(result.first_refused));
 
-  // Bytes per prefix of the routes held
+  // Bytes of the routes held. Everything but the level-0 node grows with the number of blocks.
   size_t held = harness.model.route_count();
   ShapeTotals found = shape_totals(harness.last_audit.shape, kIpv4, vrf);
   ShapeTotals expected = shape_totals(expected_shape(harness.model.routes()), kIpv4, vrf);
-  auto bytes = [&](const ShapeTotals& totals) {
-    return (totals.node_units * kBytesPerUnit + totals.result_entries * kBytesPerResult) / std::max<size_t>(held, 1);
+  auto bytes = [](const ShapeTotals& totals) {
+    return totals.node_units * kBytesPerUnit + totals.result_entries * kBytesPerResult;
   };
-  printf("MEASURE %zu of %zu routes held: %s, %.2f bytes per prefix (specification arithmetic %.2f), target %.0f\n",
-         held, routes.size(), found.str().c_str(), bytes(found), bytes(expected), kDensityTarget);
-  if (bytes(found) > kDensityTarget)
-    harness.error("pairs in /17 regions cost " + std::to_string(bytes(found)) + " bytes per prefix");
+  double top = node_units(kKindBitmap, kIpv4) * kBytesPerUnit;
+  double scale = static_cast<double>(kPairBlocks) / blocks;
+  double projected = ((bytes(found) - top) * scale + top) / (routes.size() * scale);
+  printf("MEASURE %zu of %zu routes held: %s, %.2f bytes per prefix (specification arithmetic %.2f)\n", held,
+         routes.size(), found.str().c_str(), bytes(found) / std::max<size_t>(held, 1),
+         bytes(expected) / std::max<size_t>(held, 1));
+  printf("MEASURE projected for %u routes: ((%.0f - %.0f) x %.0f + %.0f) / %.0f = %.2f bytes per prefix, target %.0f\n",
+         512 * kPairBlocks, bytes(found), top, scale, top, routes.size() * scale, projected, kDensityTarget);
+  if (projected > kDensityTarget)
+    harness.error("pairs in /17 regions cost " + std::to_string(projected) + " bytes per prefix");
+}
+
+void test_review_pair_density(Harness& harness, TestContext&) { pair_density(harness, 8); }
+
+void test_capacity_pair_density(Harness& harness, TestContext&) {
+  harness.cycle_limit = kCapacityCycles;
+  pair_density(harness, kPairBlocks);
 }
 
 // CASE 3, THE DELETE RESERVE IN A FULL BANK
@@ -363,6 +406,7 @@ const TestEntry kReviewTests[] = {
     {"review_early_bank", true, test_review_early_bank, nullptr},
     {"capacity_early_bank", true, test_capacity_early_bank, nullptr},
     {"review_pair_density", true, test_review_pair_density, nullptr},
+    {"capacity_pair_density", true, test_capacity_pair_density, nullptr},
     {"review_reserve_restore", true, test_review_reserve_restore, nullptr},
 };
 
