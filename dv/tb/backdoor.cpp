@@ -605,6 +605,24 @@ std::vector<Block> free_blocks(const MemoryView& memory, std::string& problem) {
   return blocks;
 }
 
+std::string full_bank_summary(const MemoryView& memory) {
+  std::string problem;
+  uint32_t by_order[kStages][16] = {};
+  for (const Block& block : free_blocks(memory, problem))
+    if (block.memory < kStages) ++by_order[block.memory][31 - __builtin_clz(block.count)];
+  std::string text;
+  for (uint32_t stage = 0; stage < kStages; ++stage) {
+    uint32_t free = memory.free_units(stage);
+    if (free >= kBankUnits / 2) continue;
+    text += " bank " + std::to_string(stage) + " " + std::to_string(free) + " free in blocks of order";
+    for (uint32_t order = 0; order < 16; ++order)
+      if (by_order[stage][order]) text += " " + std::to_string(order) + " (" + std::to_string(by_order[stage][order]) + ")";
+    text += ";";
+  }
+  if (!problem.empty()) text += " " + problem;
+  return text.empty() ? " no bank more than half full" : text;
+}
+
 bool reclaim_conflict(const std::vector<Block>& free, const std::vector<const std::vector<Block>*>& live,
                       std::string& text) {
   for (const Block& block : free) {

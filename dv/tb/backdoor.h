@@ -89,6 +89,8 @@ AuditReport audit_tables(const RouteModel& model, uint32_t design_version, bool 
 std::vector<Block> reachable_blocks(const MemoryView& memory);
 std::vector<Block> free_blocks(const MemoryView& memory, std::string& problem);
 std::vector<Block> reachable_blocks_of_table(const MemoryView& memory, uint32_t root_index);
+// Free units and the largest free block of every bank that is more than half full
+std::string full_bank_summary(const MemoryView& memory);
 
 // First free block that overlaps a block of any of the live sets, described in text
 bool reclaim_conflict(const std::vector<Block>& free, const std::vector<const std::vector<Block>*>& live,

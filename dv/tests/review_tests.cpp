@@ -27,22 +27,6 @@ void send_paced(Harness& harness, const Route& route, uint32_t depth = 6) {
                     "commands in flight to complete");
 }
 
-// Largest free block of every bank that is more than half full, as the free lists stand
-void print_large_free(Harness& harness, const std::string& when) {
-  std::string problem;
-  std::vector<Block> blocks = free_blocks(Backdoor::instance(), problem);
-  uint32_t largest[kStages + 1] = {};
-  for (const Block& block : blocks) largest[block.memory] = std::max(largest[block.memory], block.count);
-  std::string text;
-  for (uint32_t stage = 0; stage < kStages; ++stage) {
-    uint32_t free = Backdoor::instance().free_units(stage);
-    if (free < kBankUnits / 2)
-      text += " bank " + std::to_string(stage) + " " + std::to_string(free) + " free, largest block " +
-              std::to_string(largest[stage]) + ";";
-  }
-  printf("INFO %s:%s\n", when.c_str(), text.empty() ? " no bank more than half full" : text.c_str());
-}
-
 // Loads every route and keeps the ones the block refused. The model then holds exactly the accepted routes.
 struct FillResult {
   size_t sent = 0;
@@ -60,7 +44,8 @@ FillResult fill(Harness& harness, const std::vector<Route>& routes) {
     if (completion.status != kNoMemory) return;
     if (!result.refused) {
       result.first_refused = completed;
-      print_large_free(harness, "at the first no-memory (" + command.str() + ")");
+      printf("INFO at the first no-memory (%s):%s\n", command.str().c_str(),
+             full_bank_summary(Backdoor::instance()).c_str());
     }
     ++result.refused;
   };
