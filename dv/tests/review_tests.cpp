@@ -256,14 +256,17 @@ void pair_density(Harness& harness, uint32_t blocks) {
   auto bytes = [](const ShapeTotals& totals) {
     return totals.node_units * kBytesPerUnit + totals.result_entries * kBytesPerResult;
   };
-  double top = node_units(kKindBitmap, kIpv4) * kBytesPerUnit;
+  double top = 0;
+  for (const ShapeNode& node : harness.last_audit.shape)
+    if (node.family == kIpv4 && node.vrf == vrf && node.level == 0) top = node_units(node.kind, kIpv4) * kBytesPerUnit;
+  double full_top = node_units(kPairBlocks > kListEntries ? kKindBitmap : kKindList, kIpv4) * kBytesPerUnit;
   double scale = static_cast<double>(kPairBlocks) / blocks;
-  double projected = ((bytes(found) - top) * scale + top) / (routes.size() * scale);
+  double projected = ((bytes(found) - top) * scale + full_top) / (routes.size() * scale);
   printf("MEASURE %zu of %zu routes held: %s, %.2f bytes per prefix (specification arithmetic %.2f)\n", held,
          routes.size(), found.str().c_str(), bytes(found) / std::max<size_t>(held, 1),
          bytes(expected) / std::max<size_t>(held, 1));
   printf("MEASURE projected for %u routes: ((%.0f - %.0f) x %.0f + %.0f) / %.0f = %.2f bytes per prefix, target %.0f\n",
-         512 * kPairBlocks, bytes(found), top, scale, top, routes.size() * scale, projected, kDensityTarget);
+         512 * kPairBlocks, bytes(found), top, scale, full_top, routes.size() * scale, projected, kDensityTarget);
   if (projected > kDensityTarget)
     harness.error("pairs in /17 regions cost " + std::to_string(projected) + " bytes per prefix");
 }
