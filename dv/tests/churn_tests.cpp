@@ -2,6 +2,7 @@
 #include <cstdio>
 #include <set>
 
+#include "route_tables.h"
 #include "test_util.h"
 #include "tests.h"
 
@@ -170,12 +171,20 @@ void churn_against_fresh(Harness& harness, uint32_t family, size_t table_size, u
   quiet_load(harness);
   const uint32_t churned_vrf = 100;
   const uint32_t fresh_vrf = 101;
-  std::vector<Route> table = clustered_table(harness.rng, family, churned_vrf, table_size);
+  // IPv4 uses the BGP-like table of the density run, IPv6 a clustered table of its own
+  std::vector<Route> table;
+  Churn churn;
+  if (family == kIpv4) {
+    BgpTableMaker maker("churn-ipv4-" + std::to_string(table_size), static_cast<uint32_t>(table_size));
+    table = maker.table(churned_vrf);
+    for (int i = 0; i < 4096; ++i) churn.fresh.push_back(maker.another(churned_vrf));
+  } else {
+    table = clustered_table(harness.rng, family, churned_vrf, table_size);
+    churn.fresh = fresh_routes(harness.rng, table, 4096);
+  }
 
   load(harness, table, churned_vrf);
-  Churn churn;
   churn.start = table;
-  churn.fresh = fresh_routes(harness.rng, table, 4096);
   churn.run(harness, churned_vrf, commands, nullptr);
   load(harness, table, fresh_vrf);
   settle(harness, "after the churn and the fresh load");
