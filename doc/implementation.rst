@@ -298,7 +298,7 @@ Hold slack before clock tree synthesis is for reference only.
 Results
 -------
 
-The figures below were measured by ``make synth`` on the full-size design as integrated at the top level (``pys_lpm_top`` from ``rtl/pys_lpm.f``), with two cores. Timing is at the slow corner (WC) before placement, with an ideal clock and no wire load, after the drivers were resized.
+The figures below were measured by ``make synth`` on the full-size design as integrated at the top level (``pys_lpm_top`` from ``rtl/pys_lpm.f``), with two cores. Timing is at the slow corner (WC) before placement, with an ideal clock and no wire load, after the drivers were resized. They come from the first full run, before the engine's decode was rebuilt and before the memories took their update registers.
 
 .. list-table:: Run time and memory
    :header-rows: 1
@@ -460,13 +460,13 @@ The update engine fails by 5.9 ns. Its node decode (``pys_lpm_upd_node_info``, t
 
 The first two steps were taken, and the engine alone, synthesized from the same configuration with ``make -C syn BUILD=<dir> DESIGN_NAME=pys_lpm_upd_engine synth``, went from -5,603 ps to +167 ps of worst slack at the slow corner. Its worst path is now the list-to-bitmap conversion, 47 gates from ``node_q`` to ``conv_q``. The engine still takes the same cycles per command. The full design has not been synthesized again since, so the tables above still show the engine as it was.
 
-The result memory fails by 2.0 ns at the address and write-enable pins of its 192 macros and at its row-select registers. The logic ahead of the net is 1,334 ps deep, running from the copier through the update bus arbiter into the lane address multiplexer, and the last gate then drives all 192 macro address pins (960 fF) with no buffer, which costs 3.1 ns. Buffering after placement will remove most of that, but the remaining 1.1 ns for a buffer tree across 0.64 mm\ :sup:`2` of macros is tight. We propose a register on the update side of the result memory (address, write data and lane enables) so that the macros are driven from a flop. The update port then performs a request one cycle after it is taken, and its answer moves one cycle later. The same applies with more margin to the root table, whose 8,192-way valid-flop read passes with 410 ps behind the same arbiter path.
+The result memory fails by 2.0 ns at the address and write-enable pins of its 192 macros and at its row-select registers. The logic ahead of the net is 1,334 ps deep, running from the copier through the update bus arbiter into the lane address multiplexer, and the last gate then drives all 192 macro address pins (960 fF) with no buffer, which costs 3.1 ns. Buffering after placement will remove most of that, but the remaining 1.1 ns for a buffer tree across 0.64 mm\ :sup:`2` of macros is tight. The fix is a register on the update side of the result memory (address, write data and lane enables), so that the macros are driven from a flop. The update port then performs a request one cycle after it is taken at the earliest, and its answer moves one cycle later. The same applies with more margin to the root table, whose 8,192-way valid-flop read passes with 410 ps behind the same arbiter path. These registers are now built, as described under the update side of the memories, so the bus logic ends at flops in every memory wrapper.
 
 
 What was not run
 ----------------
 
 - Floorplan, placement, clock tree and routing. Recovery and removal of ``rst_ni``, hold with a real clock tree and wire delay are checked only there.
-- Gate-level simulation of the netlist with ``syn/models``.
+- Gate-level simulation of the netlist. ``make -C syn BUILD=<dir> gate-reset`` compiles the netlist with the platform's RVT cell models and ``syn/models`` in Icarus, holds reset for four cycles from unknown flop values with every input idle, and fails if a control output (result valid, command ready, completion valid and last, APB4 ready and error, interrupt, table version) is unknown in any of those cycles or the 64 after them. It has not been run on a netlist yet, and no top-level test has been run on the netlist.
 - Synthesis of single units. The full design fitted in the memory limit and took about an hour, so ``make synth`` does not split it.
 - A list of the setup paths at the fast corner. Only its worst slack is reported.
