@@ -449,6 +449,13 @@ Modules below the keep size are merged into their parent, so the top-level row h
 
 The worst path starts at ``u_engine/walk_q[111]`` and ends at ``u_engine/facts_q[50]``. The worst path into the result memory starts at ``u_copy/left_q[5]`` and ends at ``addr_in[7]`` of ``u_result.g_lane[0].u_ram/g_row[0].g_column[0].u_macro``.
 
+Second run
+~~~~~~~~~~
+
+``make synth`` was run again with the update registers of the memories, the rebuilt engine decode and the register block in. Yosys took 89 minutes with a peak of 4.63 GB, on a machine shared with other builds. The design has 715,905 cells, 92,475 um\ :sup:`2` of standard cells and the same 856 macros (2.871 mm\ :sup:`2`). The update registers add about 24,000 flops in the node banks alone, because each of the 320 columns holds its own row and 64 bits of write data. The timing report of this run had not been produced when these notes were written, so its setup slack is not recorded here.
+
+A first attempt at the same measurement on the tree before these changes stopped after 45 minutes in ABC with status F (a terminate signal from outside the flow) and gave no figures.
+
 Known timing failures
 ---------------------
 
