@@ -452,7 +452,7 @@ The worst path starts at ``u_engine/walk_q[111]`` and ends at ``u_engine/facts_q
 Second run
 ~~~~~~~~~~
 
-``make synth`` was run again with the update registers of the memories, the rebuilt engine decode and the register block in. Yosys took 89 minutes with a peak of 4.63 GB, on a machine shared with other builds. The design has 715,905 cells, 92,475 um\ :sup:`2` of standard cells and the same 856 macros (2.871 mm\ :sup:`2`). The update registers add about 24,000 flops in the node banks alone, because each of the 320 columns holds its own row and 64 bits of write data. The timing report of this run had not been produced when these notes were written, so its setup slack is not recorded here.
+``make synth`` was run again with the update registers of the memories, the rebuilt engine decode and the register block in. Yosys took 89 minutes with a peak of 4.63 GB, on a machine shared with other builds. The design has 715,905 cells, 92,475 um\ :sup:`2` of standard cells and the same 856 macros (2.871 mm\ :sup:`2`). The update registers add about 24,000 flops in the node banks alone, because each of the 320 columns holds its own row and 64 bits of write data. Its timing report gave a worst setup slack of +141.3 ps at the slow corner as synthesized, before the drivers were resized, and +1,362.5 ps at the fast corner. Hold slack with an ideal clock was 31.1 ps (WC) and -1.9 ps (BC). The slack after resizing, the path list and the slack by unit were still being computed when these notes were written.
 
 A first attempt at the same measurement on the tree before these changes stopped after 45 minutes in ABC with status F (a terminate signal from outside the flow) and gave no figures.
 
