@@ -298,7 +298,7 @@ Hold slack before clock tree synthesis is for reference only.
 Results
 -------
 
-The figures below were measured by ``make synth`` on the full-size design as integrated at the top level (``pys_lpm_top`` from ``rtl/pys_lpm.f``), with two cores. Timing is at the slow corner (WC) before placement, with an ideal clock and no wire load, after the drivers were resized.
+The figures below were measured by ``make synth`` on the full-size design as integrated at the top level (``pys_lpm_top`` from ``rtl/pys_lpm.f``), with two cores. Timing is at the slow corner (WC) before placement, with an ideal clock and no wire load, after the drivers were resized. They come from the first full run, before the engine's decode was rebuilt and before the memories took their update registers.
 
 .. list-table:: Run time and memory
    :header-rows: 1
@@ -449,6 +449,13 @@ Modules below the keep size are merged into their parent, so the top-level row h
 
 The worst path starts at ``u_engine/walk_q[111]`` and ends at ``u_engine/facts_q[50]``. The worst path into the result memory starts at ``u_copy/left_q[5]`` and ends at ``addr_in[7]`` of ``u_result.g_lane[0].u_ram/g_row[0].g_column[0].u_macro``.
 
+Second run
+~~~~~~~~~~
+
+``make synth`` was run again with the update registers of the memories, the rebuilt engine decode and the register block in. Yosys took 89 minutes with a peak of 4.63 GB, on a machine shared with other builds. The design has 715,905 cells, 92,475 um\ :sup:`2` of standard cells and the same 856 macros (2.871 mm\ :sup:`2`). The update registers add about 24,000 flops in the node banks alone, because each of the 320 columns holds its own row and 64 bits of write data. Its timing report gave a worst setup slack of +141.3 ps at the slow corner as synthesized, before the drivers were resized, and +1,362.5 ps at the fast corner. Hold slack with an ideal clock was 31.1 ps (WC) and -1.9 ps (BC). The slack after resizing, the path list and the slack by unit were still being computed when these notes were written.
+
+A first attempt at the same measurement on the tree before these changes stopped after 45 minutes in ABC with status F (a terminate signal from outside the flow) and gave no figures.
+
 Known timing failures
 ---------------------
 
@@ -460,13 +467,13 @@ The update engine fails by 5.9 ns. Its node decode (``pys_lpm_upd_node_info``, t
 
 The first two steps were taken, and the engine alone, synthesized from the same configuration with ``make -C syn BUILD=<dir> DESIGN_NAME=pys_lpm_upd_engine synth``, went from -5,603 ps to +167 ps of worst slack at the slow corner. Its worst path is now the list-to-bitmap conversion, 47 gates from ``node_q`` to ``conv_q``. The engine still takes the same cycles per command. The full design has not been synthesized again since, so the tables above still show the engine as it was.
 
-The result memory fails by 2.0 ns at the address and write-enable pins of its 192 macros and at its row-select registers. The logic ahead of the net is 1,334 ps deep, running from the copier through the update bus arbiter into the lane address multiplexer, and the last gate then drives all 192 macro address pins (960 fF) with no buffer, which costs 3.1 ns. Buffering after placement will remove most of that, but the remaining 1.1 ns for a buffer tree across 0.64 mm\ :sup:`2` of macros is tight. We propose a register on the update side of the result memory (address, write data and lane enables) so that the macros are driven from a flop. The update port then performs a request one cycle after it is taken, and its answer moves one cycle later. The same applies with more margin to the root table, whose 8,192-way valid-flop read passes with 410 ps behind the same arbiter path.
+The result memory fails by 2.0 ns at the address and write-enable pins of its 192 macros and at its row-select registers. The logic ahead of the net is 1,334 ps deep, running from the copier through the update bus arbiter into the lane address multiplexer, and the last gate then drives all 192 macro address pins (960 fF) with no buffer, which costs 3.1 ns. Buffering after placement will remove most of that, but the remaining 1.1 ns for a buffer tree across 0.64 mm\ :sup:`2` of macros is tight. The fix is a register on the update side of the result memory (address, write data and lane enables), so that the macros are driven from a flop. The update port then performs a request one cycle after it is taken at the earliest, and its answer moves one cycle later. The same applies with more margin to the root table, whose 8,192-way valid-flop read passes with 410 ps behind the same arbiter path. These registers are now built, as described under the update side of the memories, so the bus logic ends at flops in every memory wrapper.
 
 
 What was not run
 ----------------
 
 - Floorplan, placement, clock tree and routing. Recovery and removal of ``rst_ni``, hold with a real clock tree and wire delay are checked only there.
-- Gate-level simulation of the netlist with ``syn/models``.
+- Gate-level simulation of the netlist. ``make -C syn BUILD=<dir> gate-reset`` compiles the netlist with the platform's RVT cell models and ``syn/models`` in Icarus, holds reset for four cycles from unknown flop values with every input idle, and fails if a control output (result valid, command ready, completion valid and last, APB4 ready and error, interrupt, table version) is unknown in any of those cycles or the 64 after them. It has not been run on a netlist yet, and no top-level test has been run on the netlist.
 - Synthesis of single units. The full design fitted in the memory limit and took about an hour, so ``make synth`` does not split it.
 - A list of the setup paths at the fast corner. Only its worst slack is reported.
