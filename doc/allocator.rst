@@ -3,9 +3,33 @@ Node allocator
 
 The allocator hands out blocks of the 20 node banks and of the result memory, and takes them back. Each memory has its own buddy allocator. A bank is counted in 64-bit units (32,768 per bank) and the result memory in pairs of entries (196,608 pairs), so the smallest result block holds both links of a free block. A request takes the smallest power-of-two block that holds it and gives the unused tail back, so an array costs its exact size. Deferred frees wait in the reclamation queue until every lookup that could still read them has left the pipeline.
 
-We run one operation at a time through a single sequencer. An allocation is answered as soon as its block is known, and the unused tail is queued as a range that goes on the free lists in the background, block by block, the same way as a free. Allocations go ahead of this background work, so a burst of allocations is not held up by the tails of the ones before it. A free that is merging steps aside for an allocation between merge steps and resumes afterwards, so an allocation never waits for a whole merge chain.
+Every memory has its own list sequencer with its own free lists, head bits, range queue, ready blocks and update port, so the list work of different memories runs in the same cycles. A shared front end takes the engine's requests, chooses the memory and hands the request to that memory's sequencer. It also passes each free from the reclamation queue to the sequencer of its memory. A sequencer answers an allocation as soon as its block is known and puts the unused tail on its lists afterwards.
 
-Every memory also holds a few ready blocks of the common orders, taken off the free lists in the background. An allocation that one of them can serve is answered without a bus access. Each memory keeps a reserve for deletes and next-hop changes, so the host can always free space in a full table.
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Module
+     - Contents
+   * - ``pys_lpm_alloc``
+     - Reclamation queue, front end, the 21 sequencers, status outputs and the testbench backdoor
+   * - ``pys_lpm_alloc_front``
+     - Request intake, bank choice, dispatch, the refusal path and the routing of frees
+   * - ``pys_lpm_alloc_place``
+     - Bank choice pipeline
+   * - ``pys_lpm_alloc_seq``
+     - List sequencer of one memory, with its list heads and counts
+   * - ``pys_lpm_alloc_range``
+     - Range queue of one memory
+   * - ``pys_lpm_alloc_ready``
+     - Ready blocks of one memory
+   * - ``pys_lpm_alloc_head_bits``
+     - Head-bit RAM of one memory and its sweep
+   * - ``pys_lpm_reclaim``
+     - Reclamation queue
 
 Ports
 -----
@@ -19,25 +43,25 @@ Ports
      - Meaning
    * - ``alloc_valid_i``, ``alloc_ready_o``, ``alloc_req_i``
      - in/out
-     - Allocation request (``alloc_req_t``). Ready only while the sequencer is between operations or merge steps, a range slot is free, and the sweep is done.
+     - Allocation request (``alloc_req_t``). Ready while no allocation is in progress and the sweep is done.
    * - ``alloc_rsp_valid_o``, ``alloc_rsp_o``
      - out
      - One answer per request, in order, with no backpressure (``alloc_rsp_t``)
    * - ``free_valid_i``, ``free_ready_o``, ``free_req_i``
      - in/out
      - Free request (``free_req_t``), taken by the reclamation queue
-   * - ``bus_req_valid_o``, ``bus_req_ready_i``, ``bus_req_o``
+   * - ``mem_req_valid_o[m]``, ``mem_req_ready_i[m]``, ``mem_req_o[m]``
      - out/in
-     - Update access bus request, source ``UpdSrcAlloc``, held until taken
-   * - ``bus_rsp_valid_i``, ``bus_rsp_i``
+     - Update request of the sequencer of memory m (``upd_req_t``, source ``UpdSrcAlloc``), held until taken. Memory 0 to 19 is a bank and 20 the result memory.
+   * - ``mem_rsp_valid_i[m]``, ``mem_rsp_i[m]``
      - in
-     - Bus answer in the cycle after the request was taken. Answers with another source are ignored.
+     - Answer to the sequencer of memory m (``upd_rsp_t``)
    * - ``sweep_done_o``
      - out
-     - Free lists and head bits are valid. Rises 3,329 cycles after reset, provided the bus has taken the 26 writes of the starting free heads by then.
+     - Free lists and head bits are valid
    * - ``idle_o``
      - out
-     - No operation in progress, no range or parked block waiting, no ready block due for a refill, and the reclamation queue empty
+     - No allocation in progress, every sequencer quiet (no range waiting, no block in progress or parked, no ready block due for a refill, no access waiting for its answer) and the reclamation queue empty
    * - ``bank_free_units_o[b]``
      - out
      - Free units of bank b, 0 to 32,768. Ready blocks are not counted. The counts follow the free lists one cycle late.
@@ -55,7 +79,7 @@ Answers
    * - Field
      - Value
    * - ``ok``
-     - Set when a block was taken. Clear for a size of zero, a bank size above 32,768 units, a root table request, an empty stage range, when no candidate memory holds a large enough block, or when a request with ``reserve_ok`` clear would cut into the reserve of every candidate. A clear answer changes nothing.
+     - Set when a block was taken. Clear for a size of zero, a bank size above 32,768 units, a root table request, an empty stage range, or under the no-memory rule below. A clear answer changes nothing.
    * - ``stage``
      - The chosen bank, zero for the result memory
    * - ``addr``
@@ -79,22 +103,25 @@ A free block keeps its links in its first unit or pair. Links are block addresse
      - ``result_free_head_t``
      - [39:36] order, [35:18] prev, [17:0] next. The value ``ResultNullPair`` (all ones) stands for no link. Entry 2p holds bits [19:0] of pair p and entry 2p+1 holds bits [39:20].
 
-A free list runs from its head through ``next``. The head has no ``prev``, and every other block's ``prev`` names the block before it. The head of each list, per memory and per order 0 to 15, sits in flops with a valid bit.
+A free list runs from its head through ``next``. The head has no ``prev``, and every other block's ``prev`` names the block before it. The head of each list, per order 0 to 15, sits in flops with a valid bit in the sequencer of its memory.
 
-A side RAM holds one free-head bit per unit and per result pair. A bit is set exactly when a free block starts there. It is built from two ``pys_lpm_ram_sp`` halves of 3,328 rows by 128 bits that together form one 256-bit row.
+Each sequencer keeps one free-head bit per unit or pair in its own RAM (``u_head_bits.u_ram``). A bit is set exactly when a free block starts there.
 
 .. list-table::
    :header-rows: 1
 
    * - Memory
+     - RAM
      - Row
      - Bit
-   * - Bank b, unit u
-     - 128 b + u[14:8]
-     - u[7:0]
-   * - Result pair p
-     - 2,560 + p[17:8]
-     - p[7:0]
+   * - Bank, unit u
+     - 2,048 x 16
+     - u[14:4]
+     - u[3:0]
+   * - Result memory, pair p
+     - 2,048 x 96
+     - p[10:0]
+     - p[17:11]
 
 Allocation
 ----------
@@ -105,11 +132,23 @@ The size is taken in units, or in entries rounded up to pairs, and the order is 
 - ``PLACE_EMPTY`` takes the candidate with the most free units.
 - Ties go to the lower stage.
 
-The bank choice takes five cycles. The candidates meet in a tree of pairwise comparisons, two levels per cycle, so no path holds more than two 16-bit compares. In the chosen memory, the block is the smallest ready block of order k or more, which is answered in the next cycle. When there is none, it is the head of the smallest non-empty list of order k or more. The allocator reads that head, answers, and then unlinks it.
+The bank choice takes five cycles. The candidates meet in a tree of pairwise comparisons, two levels per cycle, so no path holds more than two 16-bit compares. No sequencer starts a refill from the cycle a request is taken until its answer, so the lists can only gain blocks or merge them into larger ones while the choice is made, and the chosen memory still holds a fitting block when the request reaches its sequencer.
 
-The answer comes as soon as the head's links have been read, because everything after it touches only free space. The tail beyond the request, from the block start plus the size to the end of the block, goes into the range queue. The range queue has four slots and also holds the free in progress. The sequencer works on the oldest range between allocations, cutting it into blocks as described under Free, so the tail ends up as one aligned block for every set bit of 2^j minus the size, where j is the block order. An allocation is taken only while a slot is free.
+In the chosen memory, the block is the smallest ready block of order k or more. When there is none, it is the head of the smallest non-empty list of order k or more. The sequencer reads that head, answers, and then unlinks it. The tail beyond the request, from the block start plus the size to the end of the block, goes into the range queue of that memory, so it ends up as one aligned block for every set bit of 2^j minus the size, where j is the block order.
 
-Until a tail has been worked off, its units are neither free nor allocated. An allocation in that time sees less free space and can be refused although the memory would hold it. A refused request is therefore final only when it was made while ``idle_o`` was high, and a caller that retries must wait for ``idle_o`` first.
+A sequencer takes an allocation only while its range queue has a free slot for the tail. Frees leave one slot free for this reason.
+
+No memory
+---------
+
+Until a tail or a free has reached its lists, its units are neither free nor allocated. The allocator therefore never refuses on the strength of the lists alone:
+
+- When the bank choice finds no candidate for a legal request, the front end stops passing frees out of the reclamation queue, and every candidate memory returns its ready blocks to its lists and works off its range queue, its parked block and its block in progress.
+- Once every candidate is quiet, the request is placed once more on the lists as they then are. Only that answer can refuse.
+
+So an allocation is refused only when no block fits, within the reserve rule, after every tail and every free that the allocator has taken for a candidate memory has reached its lists and every ready block of the candidates has been returned. Free space in a buddy allocator that always merges is a function of the set of free units alone, so the answer does not depend on timing. Frees still held in the reclamation queue are not counted. The engine covers them by waiting for ``idle_o`` before its one retry.
+
+The drain costs the work that was already queued in the candidate memories, and it runs in all of them at the same time. It happens only when memory is short.
 
 Ready blocks
 ------------
@@ -118,15 +157,8 @@ Every memory holds one ready block of each of orders 0, 2 and 4. In a bank these
 
 - A ready block is allocated as far as the lists and the head bits are concerned. It counts as held, never as free.
 - An allocation takes the smallest ready block of its order or more in the chosen memory. The part beyond the request goes to the range queue as a tail.
-- An empty slot is refilled by the sequencer when nothing else is waiting, through the same pop and unlink as an allocation. A slot is refilled only while its memory has at least 64 free units or pairs, and only when the refill keeps the reserve (below).
-- The refill choice is registered one cycle before it is used, so it is checked again against the lists before the pop.
-
-A memory that is nearly full must not refuse a request because of its ready blocks. The rule is this:
-
-- When the bank choice finds no candidate for a legal request, and any candidate memory holds ready blocks, all of those blocks go back to the free lists. They are freed and merged like any other block, one after another, and the request is placed once more. Only that second answer can refuse.
-- No other allocation is taken while this runs, and a free that was parked stays parked.
-
-A giveback costs up to 60 frees with their merges (99 to 419 cycles in the unit testbench). It happens only when memory is short.
+- An empty slot is refilled by its sequencer when nothing else is waiting there and no allocation is being placed, through the same pop and unlink as an allocation. A slot is refilled only while its memory has at least 64 free units or pairs, and only when the refill keeps the reserve (below).
+- The ready blocks of the candidates go back to the lists before a second bank choice, as described under No memory.
 
 Reserve
 -------
@@ -141,12 +173,12 @@ A request with ``reserve_ok`` clear is not served by a memory when all of these 
 
 To decide this in the bank choice, each memory counts the free units that sit in blocks of its reserve order or more. A request is allowed when that count is at least the reserve block plus its own size rounded up to the reserve order. A refill needs twice the reserve block for the same reason. Requests with ``reserve_ok`` set ignore the reserve.
 
-When a memory has no free block of the reserve order left, normal requests are not limited, because there is nothing left to keep. The reserve holds one block per memory, so it covers one large allocation of a delete in each memory, not several. The counters are 21 of 19 bits, 399 flops.
+When a memory has no free block of the reserve order left, normal requests are not limited, because there is nothing left to keep. The reserve holds one block per memory, so it covers one large allocation of a delete in each memory, not several.
 
 Free
 ----
 
-A free names a range that was allocated, or a slice of one. It leaves the reclamation queue only when the range queue is empty, no block is parked and no refill is due, and takes a slot there. For the result memory the address must be even, and a size in entries covers that many entries rounded up to pairs. The range is cut into the largest aligned power-of-two blocks that fit, from the low end. Each block is then merged upward:
+A free names a range that was allocated, or a slice of one. The front end passes the oldest free out of the reclamation queue to the sequencer of its memory when that sequencer has at least two free range slots and no drain is running. For the result memory the address must be even, and a size in entries covers that many entries rounded up to pairs. The range is cut into the largest aligned power-of-two blocks that fit, from the low end. Each block is then merged upward:
 
 1. At order 15 the block is pushed as it is.
 2. The head bit of the buddy (the block address with bit k inverted) is read. When it is clear the block is pushed.
@@ -155,7 +187,91 @@ A free names a range that was allocated, or a slice of one. It leaves the reclam
 
 Take units 0 to 1 as A, 2 as B and 3 as C. Once B and then A are freed, the head bit at 2 is set but the order stored there is 0. A is not merged, and C stays live.
 
-A push reads the old head of its list, writes its ``prev``, writes the new block and sets its head bit. An unlink reads and rewrites the blocks before and after, or moves the list head when there is none before, and clears the head bit. A merge step takes at most five bus accesses and three accesses to the head-bit RAM.
+A tail is pushed block by block without the merge test. The buddy of each tail block lies below it in the same popped block and holds part of the new allocation, which cannot have been freed yet because a free of it would sit behind the tail in the same range queue.
+
+A push reads the old head of its list, writes its ``prev``, writes the new block and sets its head bit. An unlink reads and rewrites the blocks before and after, or moves the list head when there is none before, and clears the head bit.
+
+Sequencer
+---------
+
+A sequencer works on one block at a time and keeps at most one access outstanding on its update port while it waits for read data. The head-bit RAM is its own, so a head-bit read or write costs one cycle and never waits. Its work, in priority order:
+
+#. An allocation from the front end.
+#. A parked block.
+#. The oldest range of its range queue.
+#. A refill of an empty ready slot.
+
+A block in progress is set aside for an allocation before each merge step and before its push. Its address, order and next step are kept in a parking register, and it resumes once the allocation has been unlinked, ahead of any other range. One block at most is parked, and it counts as held. An unlink or a push is never interrupted, because the free lists are inconsistent until it ends.
+
+.. list-table:: Update port accesses
+   :header-rows: 1
+   :widths: 40 15 45
+
+   * - Operation
+     - Accesses, at most
+     - Made of
+   * - Pop of a list head
+     - 3
+     - read the head, read and rewrite the next block
+   * - Push
+     - 3
+     - read and rewrite the old head, write the block. 1 into an empty list
+   * - Merge step
+     - 5
+     - read the buddy, unlink it
+   * - Merge test that fails on the order
+     - 1
+     - read the buddy
+   * - Allocation from a ready block
+     - 0
+     - the tail is pushed later
+
+Throughput
+----------
+
+At one million updates per second a command arrives every 400 cycles. With lookups in 74.4 percent of cycles, a memory that every lookup reads is idle in 102.4 of those 400 cycles. A bank that a lookup's path does not cross is idle more often. The allocator's work in one memory must fit in the idle cycles that the engine and the copier leave there, and the sequencer of each memory only competes for its own memory.
+
+The counts below are the update-port accesses of one sequencer for one command, with every list of that memory non-empty and the old array merging back up to its own block order. When the merges continue up to order 15 each extra order costs one merge step of 5 accesses. A refill, when the command used a ready block, adds at most 18 (one pop and one push per order between the slot order and order 15).
+
+.. list-table:: Allocator accesses per command in its busiest memory
+   :header-rows: 1
+   :widths: 44 14 14 28
+
+   * - Command
+     - Allocation with tail
+     - Free with merges
+     - Total, and with merges to order 15
+   * - Insert or delete in a node with room, result array of up to 16 entries
+     - 9
+     - 15
+     - 24, at most 84
+   * - Insert or delete of a leaf, leaf array of up to 16 leaves
+     - 9
+     - 21
+     - 30, at most 85
+   * - Insert or delete, result array of up to 255 entries
+     - 21
+     - 27
+     - 48, at most 88
+   * - Worst insert: conversion of a full list under a parent, bitmap array growing to 64 nodes and list array shrinking from 63 lists, both in one bank
+     - 15 and 15
+     - 24 and 27
+     - 81, at most 141
+   * - Worst delete: a bitmap node removed from the middle of a 64-node array
+     - 15
+     - 27
+     - 42, at most 67
+
+A typical command therefore needs at most 48 accesses in its busiest memory, including a refill, against 102.4 idle cycles, and the copier needs four to eight more for arrays of up to 16 elements. That leaves about 40 idle cycles of margin per update in that memory. The worst single insert needs 141 allocator accesses and 160 copier accesses in one bank, about three update periods of that bank when every lookup reads it, and is absorbed by the range queue and the reclamation queue as long as such commands are rare.
+
+Reads wait for their data, so a sequencer also needs time. With lookups spread evenly at 74.4 percent an idle cycle comes at least once every four cycles, and round-robin among the engine, the copier and the allocator performs an allocator access within three idle cycles. An access then takes at most 14 cycles from its offer to the next offer, and about 6 on average. 48 accesses take about 290 cycles on average, within the 400 of one update period.
+
+At 100 percent lookup load a memory that every lookup reads is never idle, and the allocator makes no progress there. Its range queue fills, the reclamation queue stops, and the engine stalls when the reclamation queue is full. Nothing is lost, and the work resumes when the load drops.
+
+Reclamation lag
+---------------
+
+The lag of a freed block is the time from the commit that unlinked it to the cycle in which its last piece is on its lists. With lookups spread evenly at 74.4 percent and the allocator keeping pace, so that a ripe free finds room in its range queue, the lag is at most 47 cycles in the reclamation queue plus four ranges of at most 85 accesses each at 14 cycles per access, 4,807 cycles. The bound checked is 5,000 cycles.
 
 Reclamation queue
 -----------------
@@ -175,89 +291,46 @@ Reclamation queue
 Ordering
 --------
 
-- When an allocation and a free are both offered, the allocation is served first. After it comes, in order, a parked block, the oldest range, a refill and then a new free.
-- A block in progress is set aside for an allocation before each merge step and before its push. Its address, order and next step are kept in a parking register, and it resumes once the allocation has been unlinked, ahead of any other range. One block at most is parked, and it counts as held.
-- An unlink or a push is never interrupted, because the free lists are inconsistent until it ends. An allocation offered during a merge step therefore waits for the rest of that step, at most 23 cycles with an always-ready bus. A refill is not interrupted either, and its pop and unlink take less than a merge step.
-- An allocation still needs a free range slot. When allocations arrive faster than their tails can be worked off, the slots fill and an allocation waits for the oldest range to finish, so the bound above holds only while a slot is free.
+- Allocations are taken one at a time and answered in order.
+- In one memory, the oldest range is worked off first, an allocation goes ahead of ranges between merge steps, and a parked block resumes before any other range.
+- Frees reach a memory in the order they leave the reclamation queue. Different memories work in parallel and in no fixed order relative to each other.
 - An allocation made within 46 cycles of a deferred free never gets the freed range.
 - Freeing a range that is not allocated, or freeing it twice, is not allowed. An assertion fires when a head bit that is already set would be set again.
 
 Reset
 -----
 
-Reset empties the reclamation queue and the range queue, and puts the list heads into the starting state: one free block of order 15 at unit 0 of every bank, and six blocks of order 15 pairs in the result memory linked in address order. The sweep then writes every head-bit row in 3,328 cycles, setting only the bits of those starting blocks. Meanwhile the 26 starting heads are written on the bus. ``sweep_done_o`` rises when both are done, which takes 3,329 cycles with a bus that always grants. The ready slots start empty and are filled after the sweep, so ``idle_o`` rises later than ``sweep_done_o``. Nothing depends on other RAM contents, because a head is only read after its head bit has been seen set, or through a list link.
-
-Latency
--------
-
-We measured these with ``make -C dv/unit/alloc run`` (seeds 1 to 3), counting from the request handshake unless noted. The bus granted every request unless noted. The right column gives the same cases before frees stepped aside and before ready blocks were kept.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Case
-     - Cycles
-     - Before
-   * - Allocation from a ready block, request to answer
-     - 6
-     - none
-   * - Allocation from the free lists, request to answer
-     - 9, or 5 for a refused request
-     - 9, or 5
-   * - Allocation refused at first, then placed again after a giveback
-     - 99 to 419, 222 on average
-     - none
-   * - Allocation, request to idle
-     - 6 to 776, 46 on average
-     - 6 to 247, 45 on average
-   * - Second, third and fourth of four back-to-back allocations, valid to answer
-     - 13, 20 and 27
-     - 25, 41 and 57
-   * - Immediate free, request to idle
-     - 15 to 602, 99 on average
-     - 15 to 558, 88 on average
-   * - Deferred free, request to idle
-     - 61 to 691, 134 on average
-     - 64 to 604, 135 on average
-   * - Allocation offered at any point of a merge chain of at least twelve steps, valid to answer
-     - 6 to 23, 11 on average, checked against 32
-     - 9 to 214, 65 on average, on a chain of fifteen steps
-   * - Allocation with the bus ready in 60 percent of cycles and overlapping frees, request to answer
-     - 6 to 17, 7.5 on average
-     - 9 to 16, 9.7 on average
-   * - The same, counted from the first cycle its valid is high
-     - 35 to 37 on average, 473 at worst
-     - 50 to 52 on average, 415 at worst
-
-The overlapping traffic offers more operations than one sequencer can serve. Its allocations arrive about every 15 cycles and its frees about every 20, against about 45 cycles of work each, so its worst wait is set by full range slots rather than by merges. The request to idle time grew because an allocation is now followed by the refill of the slot it used.
+Reset empties the reclamation queue and every range queue, and puts the list heads into the starting state: one free block of order 15 at unit 0 of every bank, and six blocks of order 15 pairs in the result memory linked in address order. Every sequencer then writes its 2,048 head-bit rows, setting only the bits of its starting blocks, and writes its starting heads on its update port. ``sweep_done_o`` rises when every sequencer has done both, 2,049 cycles after reset when the update ports are ready. The ready slots start empty and are filled after the sweep, so ``idle_o`` rises later than ``sweep_done_o``. Nothing depends on other RAM contents, because a head is only read after its head bit has been seen set, or through a list link.
 
 Limits
 ------
 
-- An allocation waits for the oldest range to finish when all four range slots are taken.
 - A giveback returns every ready block of the candidate memories, even those that cannot help the request.
 - The reserve is one block per memory. A delete that needs two large arrays in the same memory can still fail when memory is full.
+- A sequencer keeps only one read outstanding, so its speed in a busy memory is set by the round trip of each read.
 
 Verification
 ------------
 
-The unit testbench (``dv/unit/alloc``) drives the allocator from C++ with memory models on the bus that start from random contents. Its reference model keeps the owner of every unit and pair and the number of free units in every aligned block. Because free buddies are always merged, the free blocks are exactly the fully free aligned blocks whose parent is not fully free. The testbench reads the ready blocks through the backdoor, checks that each lies on units the model holds free, and takes them out of the model's free space. From that, the placement rules, the giveback rule and the reserve rule, the model predicts the answer, the bank, and the ready block or block order of every allocation made while nothing else is in flight.
+The unit testbench (``dv/unit/alloc``) drives the allocator from C++ with a memory model on each of the 21 update ports. Each port model takes a request when its register is free and performs it in a later cycle that its random lookup load leaves idle, then answers one cycle later. The memories start from random contents. The reference model keeps the owner of every unit and pair and the number of free units in every aligned block. Because free buddies are always merged, the free blocks are exactly the fully free aligned blocks whose parent is not fully free. The testbench reads the ready blocks through the backdoor, checks that each lies on units the model holds free, and takes them out of the model's free space. From that, the placement rules, the no-memory rule and the reserve rule, the model predicts the answer, the bank, and the ready block or block order of every allocation made while nothing else is in flight.
 
-After every operation, the testbench audits every free list through the memory models (order, both links, head bit) against the model's free blocks, reads every head-bit row, and checks the free counts on the ports and the backdoor. Ready blocks must show as held, and allocated, free and ready units must add up to the memory. It also checks that the bus never writes a live unit, a ready block, or a unit less than 46 cycles after its deferred free. The tests are:
+After every operation, the testbench audits every free list through the memory models (order, both links, head bit) against the model's free blocks, reads every head-bit row, and checks the free counts on the ports and the backdoor. Ready blocks must show as held, and allocated, free and ready units must add up to the memory. It also checks that no port writes a live unit, a ready block, or a unit less than 46 cycles after its deferred free. The tests are:
 
 - reset and sweep, and a reset in the middle of traffic with an allocation offered in the first cycle after reset;
 - the A, B, C sequence above, on a block of four wherever it was placed;
 - placement under both policies, with headroom, ties and candidates without a large enough block;
 - exhaustion of a bank and of the result memory, with refused requests that change nothing, where the last block needs ``reserve_ok``;
+- a bank, and the result memory, filled so that the only block that fits is the tail of an earlier split that has not reached the lists, where the request must be served;
+- a free and an allocation in the same memory in the same cycle, with the memory nearly full, where the allocation must be served;
 - a deferred free that is not reused before 46 cycles, and a queue driven full;
 - four allocations back to back, answered while the earlier tails wait;
-- an allocation offered at 127 points of a free that merges from order 0 through at least order 12, answered within 32 cycles each time;
-- every ready block held once idle, six requests answered from them within 8 cycles, and each used slot refilled with another block;
-- a fresh bank filled until its only free space is the aligned 32 units around its three ready blocks, where a 32-unit request must be answered at that address;
+- an allocation offered at every point of a long merge chain in its memory;
+- every ready block held once idle, requests answered from them, and each used slot refilled;
 - a bank and the result memory filled by requests without ``reserve_ok`` until they are refused, with one block of the reserve order left, followed by a 63-node bitmap array and a 254-entry result array with ``reserve_ok``;
-- random allocations, with and without ``reserve_ok``, and frees of whole blocks and slices, in sequence and overlapping, with bus backpressure.
+- frees in every memory at once, worked off in parallel while one memory's port is held busy;
+- random allocations, with and without ``reserve_ok``, and frees of whole blocks and slices, in sequence and overlapping, with random port stalls.
 
-``make -C dv/unit/alloc run`` builds it with assertions on and random initial state and runs seeds 1 to 3. Seeds 1 to 12 pass.
+An assertion in ``pys_lpm_alloc_seq`` checks that the range at the head of a range queue is finished within 420 accesses of its sequencer, which bounds a range of up to 30 blocks with up to 60 merges.
 
 Testbench backdoor
 ------------------
@@ -281,5 +354,3 @@ With ``PYS_LPM_BACKDOOR`` defined, the allocator registers its scope as kind ``a
      - Ready block in slot 0 to 2, in units or in pairs
    * - ``pys_lpm_alloc_head_bit(memory, addr, value)``
      - Free-head bit of a unit or pair
-
-The two head-bit RAMs register as kind ``ram`` (``u_hb_low`` and ``u_hb_high``, 3,328 by 128).

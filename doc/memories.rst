@@ -1,7 +1,7 @@
 Memories, update bus and array copier
 =====================================
 
-Every node bank, the root table and the result memory is a set of single-port RAMs behind one wrapper with a lookup port and an update port. The lookup port always wins. The update engine, the array copier and the allocator reach the update ports through one shared bus, and the copier moves whole arrays over that bus a row at a time. All RAMs are instances of ``pys_lpm_ram_sp``, which returns read data in the cycle after the read and holds it only for that cycle.
+Every node bank, the root table and the result memory is a set of single-port RAMs behind one wrapper with a lookup port and an update port. The lookup port always wins. The update engine, the array copier and the allocator reach the update ports through one arbiter per memory, and the copier moves whole arrays a row at a time. All RAMs are instances of ``pys_lpm_ram_sp``, which returns read data in the cycle after the read and holds it only for that cycle.
 
 Memory wrappers
 ---------------
@@ -115,87 +115,63 @@ Result memory
      - 160
      - All lanes of the row read in the previous cycle
 
-Update access bus
------------------
+Update access paths
+-------------------
 
-``pys_lpm_upd_arb`` connects three masters to the memories. The index k of a master port equals its source number.
+Each memory has its own update path. ``pys_lpm_upd_arb`` holds one arbiter per memory (20 banks, the result memory and the root table), so accesses to different memories are taken in the same cycle and a request to a memory that the lookups are using never holds up a request to another one. The update engine and the array copier each have one request port that can reach any memory. The allocator has one port per bank and one for the result memory, each used only by the sequencer of that memory.
 
 .. list-table::
    :header-rows: 1
-   :widths: 24 8 18 50
+   :widths: 30 8 18 44
 
    * - Port
      - Dir
      - Type or width
      - Meaning
-   * - ``req_valid_i[k]``
-     - in
-     - 1
-     - Master k offers a request
-   * - ``req_ready_o[k]``
+   * - ``eng_req_valid_i``, ``eng_req_ready_o``, ``eng_req_i``
+     - in, out, in
+     - 1, 1, ``upd_req_t``
+     - Request of the update engine, held until taken
+   * - ``eng_rsp_valid_o``, ``eng_rsp_o``
      - out
-     - 1
-     - Request of master k taken in this cycle
-   * - ``req_i[k]``
-     - in
-     - ``upd_req_t``
-     - Request of master k
-   * - ``rsp_valid_o[k]``
+     - 1, ``upd_rsp_t``
+     - Answer to the update engine
+   * - ``copy_req_valid_i``, ``copy_req_ready_o``, ``copy_req_i``
+     - in, out, in
+     - 1, 1, ``upd_req_t``
+     - Request of the array copier, held until taken
+   * - ``copy_rsp_valid_o``, ``copy_rsp_o``
      - out
-     - 1
-     - Answer to master k in this cycle
-   * - ``rsp_o``
+     - 1, ``upd_rsp_t``
+     - Answer to the array copier
+   * - ``alloc_req_valid_i[m]``, ``alloc_req_ready_o[m]``, ``alloc_req_i[m]``
+     - in, out, in
+     - 21 each
+     - Request of the allocator sequencer of memory m, held until taken
+   * - ``alloc_rsp_valid_o[m]``, ``alloc_rsp_o[m]``
      - out
-     - ``upd_rsp_t``
-     - Answer, shared by all masters
-   * - ``bank_up_valid_o``, ``bank_up_ready_i``
-     - out, in
-     - 20
-     - Update port handshake of each bank
-   * - ``bank_rdata_i``
+     - 21 each
+     - Answer to the allocator sequencer of memory m
+   * - ``mem_up_valid_o[t]``, ``mem_up_ready_i[t]``, ``mem_up_o[t]``
+     - out, in, out
+     - 22 each
+     - Update port of memory t, with its own copy of the request fields
+   * - ``mem_rsp_valid_i[t]``, ``mem_rsp_i[t]``
      - in
-     - 20 x 1,024
-     - Read data of each bank
-   * - ``root_up_valid_o``, ``root_up_ready_i``
-     - out, in
-     - 1
-     - Root table update handshake
-   * - ``root_rdata_i``
-     - in
-     - 65
-     - Root table read data
-   * - ``result_up_valid_o``, ``result_up_ready_i``
-     - out, in
-     - 1
-     - Result memory update handshake
-   * - ``result_rdata_i``
-     - in
-     - 160
-     - Result memory row read data
-   * - ``up_write_o``, ``up_row_o``, ``up_mask_o``, ``up_wdata_o``
-     - out
-     - 1, 16, 16, 1,024
-     - Fields of the granted request, shared by all targets
+     - 22 each
+     - Answer of memory t, with the source tag of its request
 
-.. list-table::
-   :header-rows: 1
+Memory t is bank t for t below 20, the result memory for t = 20 and the root table for t = 21. The allocator port of memory m serves memory t = m.
 
-   * - Index
-     - Source
-   * - 0
-     - ``UpdSrcEngine``, update engine
-   * - 1
-     - ``UpdSrcCopy``, array copier
-   * - 2
-     - ``UpdSrcAlloc``, allocator
+The memory wrappers keep this update port contract:
 
-A request is eligible in a cycle when it is valid and its target (bank ``stage``, root table or result memory) has its update port ready. The arbiter grants one eligible request per cycle in round-robin order. The first source to try moves past the one granted, so a source that stays eligible is granted within three cycles. Sources whose target is busy do not compete, so a busy bank never holds up an access to another memory. ``req_ready_o[k]`` is the grant itself, and a master must hold its request unchanged until it is taken.
+- A request taken in cycle t is held in the wrapper's update register and performed in the first cycle from t+1 on in which the lookup side does not use that memory. All of its columns or lanes are written in that one cycle. Requests to one memory are performed in the order taken.
+- The answer (valid, source tag, write flag and read data) comes in the cycle after the request was performed. For a write it means the write has been performed.
+- Ready is high when the update register is empty or is being performed in this cycle. It depends only on registered state and the lookup read enable, which comes from a pipeline register.
 
-The granted request goes to its target on ``bank_up_valid_o[stage]``, ``root_up_valid_o`` or ``result_up_valid_o``, with ``up_write_o``, ``up_row_o``, ``up_mask_o`` and ``up_wdata_o`` shared by all targets. Each target uses the low bits of the row, mask and data that fit its port.
+In every cycle each arbiter picks one request among those aimed at its memory, in round-robin order over the engine, the copier and the allocator, and offers it to the wrapper only when the wrapper is ready, so an offer is always taken. A source that stays waiting is taken within three of the memory's ready cycles. The engine and the copier may each have requests outstanding at one memory at a time: a request of theirs to another memory waits until every answer to their earlier requests has arrived. Every answer to the engine or the copier therefore comes from one memory, in the order of the requests, at most one per cycle. Answers are routed by their source tag, and an allocator answer from memory m goes to allocator port m.
 
-A request taken in cycle t is performed in t and answered in t+1 with ``rsp_valid_o[src]`` high for exactly that cycle. ``rsp_o.src`` and ``rsp_o.write`` repeat the request. For a read, ``rsp_o.rdata`` holds the bank row, the root entry in bits [64:0] or the eight result lanes in bits [159:0], zero above. For a write the answer means the write has been performed, and ``rdata`` carries no meaning.
-
-No request is taken in reset or in the first cycle after it.
+For a read, ``rdata`` holds the bank row, the root entry in bits [64:0] or the eight result lanes in bits [159:0], zero above. No request is taken in reset or in the first cycle after it.
 
 Array copier
 ------------
