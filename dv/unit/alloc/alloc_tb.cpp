@@ -1661,6 +1661,149 @@ static void test_reserve(Bench& tb) {
   tb.audit("after reserve cleanup");
 }
 
+// Allocates whole free blocks until the memory holds one free block of order
+// 12 and otherwise only blocks below order 5. Blocks of 32 units or more never
+// come from the ready blocks, and the ready blocks given back can then form
+// nothing larger than 32 units.
+static bool isolate_order12(Bench& tb, unsigned memory) {
+  bool result = memory == kResult;
+  for (unsigned guard = 0; guard < 200; guard++) {
+    std::vector<ReadyBlock> held = tb.ready_blocks();
+    tb.hide_ready(held, "isolate");
+    std::vector<unsigned> count(kTopOrder + 1, 0);
+    for (auto& block : tb.space[memory].blocks()) {
+      count[block.second]++;
+    }
+    tb.show_ready(held);
+    int larger = -1;
+    for (unsigned order = 13; order <= kTopOrder && larger < 0; order++) {
+      if (count[order]) {
+        larger = order;
+      }
+    }
+    unsigned take = 0;
+    for (unsigned order = 11; order >= 5; order--) {
+      if (count[order]) {
+        take = order;
+      }
+    }
+    if (!take && count[12] == 1 && larger < 0) {
+      return true;
+    }
+    if (!take) {
+      take = count[12] == 1 ? larger : 12;
+    }
+    unsigned size = result ? std::min(2u << take, 65535u) : 1u << take;
+    AllocRsp r = tb.alloc(result ? kMemResult : kMemBank, result ? 0 : memory, result ? 0 : memory, 1, size, true);
+    if (!r.ok) {
+      fail("could not take a block of order %u in memory %u", take, memory);
+      return false;
+    }
+  }
+  fail("memory %u did not settle with one block of order 12", memory);
+  return false;
+}
+
+// The memory is filled until its only large free block is one of 4,096. A
+// takes 2,049 of it, and R asks for 1,024 at once. The only block that holds
+// R is the last piece of A's tail, which may still be on its way back to the
+// lists. R must be answered with that piece.
+static void test_tail_returning(Bench& tb, unsigned memory) {
+  g_test = memory == kResult ? "tail_returning_result" : "tail_returning_bank";
+  bool result = memory == kResult;
+  if (!isolate_order12(tb, memory)) {
+    return;
+  }
+  tb.audit("one large block of 4,096 left");
+
+  AllocReq a;
+  a.mem = result ? kMemResult : kMemBank;
+  a.lo = a.hi = result ? 0 : memory;
+  a.policy = 1;
+  a.size = result ? 2 * 2049 : 2049;
+  a.reserve_ok = true;
+  AllocReq r = a;
+  r.size = result ? 2 * 1024 : 1024;
+  size_t count = tb.answers.size();
+  tb.alloc_queue.push_back(a);
+  tb.alloc_queue.push_back(r);
+  tb.drain();
+  if (tb.answers.size() != count + 2) {
+    fail("two requests got %zu answers", tb.answers.size() - count);
+    return;
+  }
+  AllocRsp first = tb.answers[count].second;
+  AllocRsp second = tb.answers[count + 1].second;
+  unsigned scale = result ? 2 : 1;
+  if (!first.ok || !second.ok) {
+    fail("A answered %u and R answered %u, both must be served", first.ok, second.ok);
+  } else if (second.addr != first.addr + scale * 3072) {
+    fail("R at %u, expected the tail piece at %u", second.addr, first.addr + scale * 3072);
+  }
+  tb.audit("after the tail was used");
+  free_everything(tb);
+  tb.audit("tail cleanup");
+}
+
+// A full bank. A 1,024-unit slice of a live block is freed in the same cycle
+// as a request for 1,024 units in that bank. The request must be served from
+// the freed slice.
+static void test_free_alloc_same_cycle(Bench& tb) {
+  g_test = "free_alloc_same_cycle";
+  const unsigned bank = 9;
+  fill_bank(tb, bank, 0);
+  if (g_errors) {
+    return;
+  }
+  int pick = -1;
+  for (size_t i = 0; i < tb.live.size(); i++) {
+    const Live& l = tb.live[i];
+    if (l.memory == bank && l.base % 1024 == 0 && l.length >= 2048) {
+      pick = (int)i;
+      break;
+    }
+  }
+  if (pick < 0) {
+    fail("no live block of bank %u holds an aligned 1,024-unit slice", bank);
+    return;
+  }
+  Live l = tb.live[pick];
+  tb.audit("bank full");
+
+  FreeReq f;
+  f.mem = kMemBank;
+  f.stage = bank;
+  f.addr = l.base;
+  f.size = 1024;
+  f.deferred = false;
+  AllocReq r;
+  r.mem = kMemBank;
+  r.lo = r.hi = bank;
+  r.policy = 0;
+  r.size = 1024;
+  r.reserve_ok = true;
+  size_t count = tb.answers.size();
+  tb.free_queue.push_back(f);
+  tb.alloc_queue.push_back(r);
+  tb.step();
+  if (!tb.free_queue.empty() || !tb.alloc_queue.empty()) {
+    fail("the free and the request were not both taken in the first cycle");
+  }
+  tb.remove_live(bank, l.base, 1024);
+  tb.drain();
+  if (tb.answers.size() != count + 1) {
+    fail("the request got %zu answers", tb.answers.size() - count);
+    return;
+  }
+  AllocRsp a = tb.answers.back().second;
+  if (!a.ok || a.addr != l.base) {
+    fail("request answered %u/%u, expected the freed slice at %u", a.ok, a.addr, l.base);
+  }
+  tb.audit("after the same-cycle free and request");
+  free_everything(tb);
+  tb.audit("same-cycle cleanup");
+}
+
 static void test_random_quiet(Bench& tb, unsigned operations) {
   g_test = "random_quiet";
   for (unsigned i = 0; i < operations; i++) {
@@ -1775,6 +1918,9 @@ int main(int argc, char** argv) {
   if (!g_errors) test_ready(tb);
   if (!g_errors) test_giveback(tb);
   if (!g_errors) test_reserve(tb);
+  if (!g_errors) test_tail_returning(tb, 5);
+  if (!g_errors) test_tail_returning(tb, kResult);
+  if (!g_errors) test_free_alloc_same_cycle(tb);
   if (!g_errors) test_random_quiet(tb, operations);
   if (!g_errors) test_random_stream(tb, rounds, false);
   if (!g_errors) test_random_stream(tb, rounds / 4 + 1, true);
