@@ -132,21 +132,25 @@ The size is taken in units, or in entries rounded up to pairs, and the order is 
 - ``PLACE_EMPTY`` takes the candidate with the most free units.
 - Ties go to the lower stage.
 
-The bank choice takes five cycles. The candidates meet in a tree of pairwise comparisons, two levels per cycle, so no path holds more than two 16-bit compares. No sequencer starts a refill from the cycle a request is taken until its answer, so the lists can only gain blocks or merge them into larger ones while the choice is made, and the chosen memory still holds a fitting block when the request reaches its sequencer.
+The bank choice takes five cycles. The candidates meet in a tree of pairwise comparisons, two levels per cycle, so no path holds more than two 16-bit compares. No sequencer starts a refill from the cycle a request is taken until its answer.
 
-In the chosen memory, the block is the smallest ready block of order k or more. When there is none, it is the head of the smallest non-empty list of order k or more. The sequencer reads that head, answers, and then unlinks it. The tail beyond the request, from the block start plus the size to the end of the block, goes into the range queue of that memory, so it ends up as one aligned block for every set bit of 2^j minus the size, where j is the block order.
+In the chosen memory, the block is the smallest ready block of order k or more. When there is none, it is the head of the smallest non-empty list of order k or more. The sequencer reads that head and answers, and in the cycle of the answer it moves the list head to the next block and puts the tail into its range queue. The tail runs from the block start plus the size to the end of the block, so it ends up as one aligned block for every set bit of 2^j minus the size, where j is the block order. The unlink of the popped block from its successor follows.
 
-A sequencer takes an allocation only while its range queue has a free slot for the tail. Frees leave one slot free for this reason.
+The choice is made on list heads and counts that can be a few cycles old. A block can leave the lists in that time, when a merge takes it off its list, when a refill that started before the request pops it, or when an earlier pop is still unlinking. When the chosen memory holds no fitting block at the time the request reaches its sequencer, the sequencer reports a miss, and the front end handles the request as if the bank choice had found no candidate (below).
+
+A sequencer takes an allocation only while its range queue (four slots) has a free slot for the tail. Frees leave one slot free for this reason.
 
 No memory
 ---------
 
-Until a tail or a free has reached its lists, its units are neither free nor allocated. The allocator therefore never refuses on the strength of the lists alone:
+Until a tail or a free has reached its lists, its units are neither free nor allocated. The allocator therefore never refuses on the strength of the lists alone. When the bank choice finds no candidate for a legal request, or the chosen sequencer reports a miss, the front end runs a drain:
 
-- When the bank choice finds no candidate for a legal request, the front end stops passing frees out of the reclamation queue, and every candidate memory returns its ready blocks to its lists and works off its range queue, its parked block and its block in progress.
-- Once every candidate is quiet, the request is placed once more on the lists as they then are. Only that answer can refuse.
+- Every free that the reclamation queue took no later than the request (in an earlier cycle or in the same cycle) is passed to its sequencer. A deferred one waits until it is ripe, at most 47 cycles. Frees taken later stay in the queue until the answer.
+- Every candidate memory puts its ready blocks into its range queue behind the ranges already there, and works off the range queue.
+- The drain of a memory ends when its range queue is empty, no block is in progress or parked, no access waits for its answer and no ready block is held. Refills stay barred until the answer.
+- Once every candidate has ended its drain, the request is placed once more on the lists as they then are. Only that answer can refuse. Nothing changes the lists of the candidates between the end of the drain and that answer, so the second choice cannot miss.
 
-So an allocation is refused only when no block fits, within the reserve rule, after every tail and every free that the allocator has taken for a candidate memory has reached its lists and every ready block of the candidates has been returned. Free space in a buddy allocator that always merges is a function of the set of free units alone, so the answer does not depend on timing. Frees still held in the reclamation queue are not counted. The engine covers them by waiting for ``idle_o`` before its one retry.
+So an allocation is refused only when no block fits, within the reserve rule, after every free taken no later than the request and every tail of a candidate memory has reached its lists and every ready block of the candidates has been returned. Free space in a buddy allocator that always merges is a function of the set of free units alone, so the answer does not depend on timing. The engine frees nothing while it waits for an answer, so for the engine this covers every free it has made. Its wait for ``idle_o`` before its one retry stays as it is.
 
 The drain costs the work that was already queued in the candidate memories, and it runs in all of them at the same time. It happens only when memory is short.
 
@@ -157,8 +161,8 @@ Every memory holds one ready block of each of orders 0, 2 and 4. In a bank these
 
 - A ready block is allocated as far as the lists and the head bits are concerned. It counts as held, never as free.
 - An allocation takes the smallest ready block of its order or more in the chosen memory. The part beyond the request goes to the range queue as a tail.
-- An empty slot is refilled by its sequencer when nothing else is waiting there and no allocation is being placed, through the same pop and unlink as an allocation. A slot is refilled only while its memory has at least 64 free units or pairs, and only when the refill keeps the reserve (below).
-- The ready blocks of the candidates go back to the lists before a second bank choice, as described under No memory.
+- An empty slot is refilled by its sequencer when nothing else is waiting there and no allocation is in progress, through the same pop and unlink as an allocation. A slot is refilled only while its memory has at least 64 free units or pairs, and only when the refill keeps the reserve (below).
+- The ready blocks of the candidates go back to the lists in a drain, as described under No memory.
 
 Reserve
 -------
@@ -178,16 +182,19 @@ When a memory has no free block of the reserve order left, normal requests are n
 Free
 ----
 
-A free names a range that was allocated, or a slice of one. The front end passes the oldest free out of the reclamation queue to the sequencer of its memory when that sequencer has at least two free range slots and no drain is running. For the result memory the address must be even, and a size in entries covers that many entries rounded up to pairs. The range is cut into the largest aligned power-of-two blocks that fit, from the low end. Each block is then merged upward:
+A free names a range that was allocated, or a slice of one. The front end passes the oldest free out of the reclamation queue to the sequencer of its memory when that sequencer has at least two free range slots. For the result memory the address must be even, and a size in entries covers that many entries rounded up to pairs. Tails and returned ready blocks go through the range queue in the same way, in the order they were queued.
+
+The sequencer cuts the oldest range into blocks from its high end. Each block is the largest aligned power-of-two block that ends at the end of what is left of the range and fits in it. The block is then merged upward:
 
 1. At order 15 the block is pushed as it is.
-2. The head bit of the buddy (the block address with bit k inverted) is read. When it is clear the block is pushed.
-3. Otherwise the buddy's head is read. The buddy is merged only when its stored order equals k. A set head bit with another order is a smaller free block inside a buddy that is partly live, so the block is pushed.
-4. On a merge the buddy is unlinked, its head bit cleared, and the merged block goes back to step 1 with order k+1.
+2. When bit k of the block address is set and the buddy (the block address with bit k inverted) lies wholly in what is left of the range, the buddy is taken from the range and the block goes on with order k+1. This costs no access, because those units are being freed by this range and hold no free block.
+3. Otherwise the head bit of the buddy is read. When it is clear the block is pushed.
+4. Otherwise the buddy's head is read. The buddy is merged only when its stored order equals k. A set head bit with another order is a smaller free block inside a buddy that is partly live, so the block is pushed.
+5. On a merge the buddy is unlinked, its head bit cleared, and the merged block goes back to step 1 with order k+1.
 
 Take units 0 to 1 as A, 2 as B and 3 as C. Once B and then A are freed, the head bit at 2 is set but the order stored there is 0. A is not merged, and C stays live.
 
-A tail is pushed block by block without the merge test. The buddy of each tail block lies below it in the same popped block and holds part of the new allocation, which cannot have been freed yet because a free of it would sit behind the tail in the same range queue.
+Because the range is worked from its high end and absorbs its own lower part, a whole allocation that is freed while its tail is still free comes back as one block, after one merge step per tail block and one push.
 
 A push reads the old head of its list, writes its ``prev``, writes the new block and sets its head bit. An unlink reads and rewrites the blocks before and after, or moves the list head when there is none before, and clears the head bit.
 
@@ -201,7 +208,7 @@ A sequencer works on one block at a time and keeps at most one access outstandin
 #. The oldest range of its range queue.
 #. A refill of an empty ready slot.
 
-A block in progress is set aside for an allocation before each merge step and before its push. Its address, order and next step are kept in a parking register, and it resumes once the allocation has been unlinked, ahead of any other range. One block at most is parked, and it counts as held. An unlink or a push is never interrupted, because the free lists are inconsistent until it ends.
+A block in progress is set aside for an allocation before each step of its merge chain and before its push. Its address, order and next step are kept in a parking register, and it resumes once the allocation has been unlinked, ahead of any other range. A block parked in its merge chain resumes from step 1, so its buddy's head bit is read again, because the allocation may have taken the buddy. One block at most is parked, and it counts as held. An unlink or a push is never interrupted, because the free lists are inconsistent until it ends.
 
 .. list-table:: Update port accesses
    :header-rows: 1
@@ -219,6 +226,9 @@ A block in progress is set aside for an allocation before each merge step and be
    * - Merge step
      - 5
      - read the buddy, unlink it
+   * - Absorbing part of the own range
+     - 0
+     -
    * - Merge test that fails on the order
      - 1
      - read the buddy
@@ -231,7 +241,7 @@ Throughput
 
 At one million updates per second a command arrives every 400 cycles. With lookups in 74.4 percent of cycles, a memory that every lookup reads is idle in 102.4 of those 400 cycles. A bank that a lookup's path does not cross is idle more often. The allocator's work in one memory must fit in the idle cycles that the engine and the copier leave there, and the sequencer of each memory only competes for its own memory.
 
-The counts below are the update-port accesses of one sequencer for one command, with every list of that memory non-empty and the old array merging back up to its own block order. When the merges continue up to order 15 each extra order costs one merge step of 5 accesses. A refill, when the command used a ready block, adds at most 18 (one pop and one push per order between the slot order and order 15).
+The counts below are the update-port accesses of one sequencer for one command, taken at their worst: every list of that memory is non-empty, every unlink has a block before and after it, and the old array merges back up to its own block order with its tail still free. When the merges continue up to order 15, each extra order costs one merge step of 5 accesses. A refill, when the command used a ready block, adds at most 18 (one pop and one push per order between the slot order and order 15, into lists that the pop found empty).
 
 .. list-table:: Allocator accesses per command in its busiest memory
    :header-rows: 1
@@ -243,35 +253,37 @@ The counts below are the update-port accesses of one sequencer for one command, 
      - Total, and with merges to order 15
    * - Insert or delete in a node with room, result array of up to 16 entries
      - 9
-     - 15
-     - 24, at most 84
+     - 13
+     - 22, at most 82
    * - Insert or delete of a leaf, leaf array of up to 16 leaves
      - 9
-     - 21
-     - 30, at most 85
+     - 18
+     - 27, at most 82
    * - Insert or delete, result array of up to 255 entries
      - 21
-     - 27
-     - 48, at most 88
+     - 33
+     - 54, at most 94
    * - Worst insert: conversion of a full list under a parent, bitmap array growing to 64 nodes and list array shrinking from 63 lists, both in one bank
-     - 15 and 15
-     - 24 and 27
-     - 81, at most 141
+     - 15 and 18
+     - 28 and 23
+     - 84, at most 144
    * - Worst delete: a bitmap node removed from the middle of a 64-node array
-     - 15
-     - 27
-     - 42, at most 67
+     - 18
+     - 23
+     - 41, at most 66
 
-A typical command therefore needs at most 48 accesses in its busiest memory, including a refill, against 102.4 idle cycles, and the copier needs four to eight more for arrays of up to 16 elements. That leaves about 40 idle cycles of margin per update in that memory. The worst single insert needs 141 allocator accesses and 160 copier accesses in one bank, about three update periods of that bank when every lookup reads it, and is absorbed by the range queue and the reclamation queue as long as such commands are rare.
+A command on arrays of up to 16 elements therefore needs at most 45 allocator accesses in its busiest memory, including a refill, and the copier four to eight more, against 102.4 idle cycles. For result arrays of up to 255 entries the allocator, the copier and the engine together need at most 101 of the 102.4, at 225 entries. A command mix whose result arrays are mostly small, as in a BGP-like table, leaves about 40 idle cycles of margin per update in the result memory. The worst single insert needs 144 allocator accesses and 160 copier accesses in one bank, about three update periods of that bank when every lookup reads it, and is absorbed by the range queue and the reclamation queue as long as such commands are rare. The update-rate run in ``make test`` (``measure_updates``) gives the measured figure for its command mix.
 
-Reads wait for their data, so a sequencer also needs time. With lookups spread evenly at 74.4 percent an idle cycle comes at least once every four cycles, and round-robin among the engine, the copier and the allocator performs an allocator access within three idle cycles. An access then takes at most 14 cycles from its offer to the next offer, and about 6 on average. 48 accesses take about 290 cycles on average, within the 400 of one update period.
+Reads wait for their data, so a sequencer also needs time. With lookups spread evenly at 74.4 percent an idle cycle comes at least once every four cycles, and round-robin among the engine, the copier and the allocator performs an allocator access within three idle cycles. An access then takes at most 14 cycles from its offer to the next offer, and about 6 on average. 45 accesses take about 270 cycles on average, within the 400 of one update period.
 
 At 100 percent lookup load a memory that every lookup reads is never idle, and the allocator makes no progress there. Its range queue fills, the reclamation queue stops, and the engine stalls when the reclamation queue is full. Nothing is lost, and the work resumes when the load drops.
 
 Reclamation lag
 ---------------
 
-The lag of a freed block is the time from the commit that unlinked it to the cycle in which its last piece is on its lists. With lookups spread evenly at 74.4 percent and the allocator keeping pace, so that a ripe free finds room in its range queue, the lag is at most 47 cycles in the reclamation queue plus four ranges of at most 85 accesses each at 14 cycles per access, 4,807 cycles. The bound checked is 5,000 cycles.
+The lag of a freed block is the time from the commit that unlinked it to the cycle in which its last piece is on its lists. The engine queues a deferred free only once the answer to its commit write has come back, which is the cycle after the write was performed, so the hold in the reclamation queue counts from a commit that lookups can already see.
+
+The bound applies with lookups spread evenly at 74.4 percent and commands at one million per second, with the allocator keeping pace, so that a ripe free finds room in its range queue. The free then waits behind at most four ranges of its memory, each of at most 78 accesses (a free of up to 1,024 units merging up to order 15), and behind the pops of allocations that go ahead of ranges, at most three per command of 3 accesses each. At 14 cycles per access the lag L satisfies L <= 47 + 14 x (4 x 78 + 9 x L / 400), which gives 6,446 cycles. The bound checked in the update-rate run is 6,500 cycles.
 
 Reclamation queue
 -----------------
@@ -332,6 +344,8 @@ After every operation, the testbench audits every free list through the memory m
 
 An assertion in ``pys_lpm_alloc_seq`` checks that the range at the head of a range queue is finished within 420 accesses of its sequencer, which bounds a range of up to 30 blocks with up to 60 merges.
 
+The per-memory update ports follow the contract given under Update access paths in the memories section. A request is performed in a later cycle than the one in which it was taken, and the sequencer waits for every answer.
+
 Testbench backdoor
 ------------------
 
@@ -352,5 +366,5 @@ With ``PYS_LPM_BACKDOOR`` defined, the allocator registers its scope as kind ``a
      - The part of the held units that sits in ready blocks. It stays held while the allocator is idle.
    * - ``pys_lpm_alloc_ready(memory, slot, valid, addr, order)``
      - Ready block in slot 0 to 2, in units or in pairs
-   * - ``pys_lpm_alloc_head_bit(memory, addr, value)``
-     - Free-head bit of a unit or pair
+
+Each head-bit RAM registers as kind ``ram`` (``g_mem[m].u_seq.u_head_bits.u_ram``, 2,048 rows of 16 or 96 bits).

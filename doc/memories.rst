@@ -163,7 +163,7 @@ Each memory has its own update path. ``pys_lpm_upd_arb`` holds one arbiter per m
 
 Memory t is bank t for t below 20, the result memory for t = 20 and the root table for t = 21. The allocator port of memory m serves memory t = m.
 
-The memory wrappers keep this update port contract:
+The memory wrappers keep this update port contract, which replaces the earlier one in which a request was performed in the cycle it was taken:
 
 - A request taken in cycle t is held in the wrapper's update register and performed in the first cycle from t+1 on in which the lookup side does not use that memory. All of its columns or lanes are written in that one cycle. Requests to one memory are performed in the order taken.
 - The answer (valid, source tag, write flag and read data) comes in the cycle after the request was performed. For a write it means the write has been performed.
