@@ -21,7 +21,11 @@ Units
    * - ``pys_lpm_alloc_place``
      - Bank choice pipeline
    * - ``pys_lpm_alloc_seq``
-     - List sequencer of one memory, with its list heads and counts
+     - List sequencer of one memory, with its list heads
+   * - ``pys_lpm_alloc_port``
+     - Link words of one memory packed into update requests and read back from answers
+   * - ``pys_lpm_alloc_counts``
+     - Free unit counts of one memory
    * - ``pys_lpm_alloc_range``
      - Range queue of one memory
    * - ``pys_lpm_alloc_ready``
@@ -314,6 +318,35 @@ Reset
 
 Reset empties the reclamation queue and every range queue, and puts the list heads into the starting state: one free block of order 15 at unit 0 of every bank, and six blocks of order 15 pairs in the result memory linked in address order. Every sequencer then writes its 2,048 head-bit rows, setting only the bits of its starting blocks, and writes its starting heads on its update port. ``sweep_done_o`` rises when every sequencer has done both, 2,049 cycles after reset when the update ports are ready. The ready slots start empty and are filled after the sweep, so ``idle_o`` rises later than ``sweep_done_o``. Nothing depends on other RAM contents, because a head is only read after its head bit has been seen set, or through a list link.
 
+Latency
+-------
+
+We measured these with ``make -C dv/unit/alloc run`` (seeds 1 to 3), counting from the request handshake unless noted. The port models performed every request in the cycle after it was taken unless noted.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Cycles
+   * - Allocation from a ready block, request to answer
+     - 7
+   * - Allocation from the free lists, request to answer
+     - 11 or 12, or 6 for a request refused at once
+   * - Allocation answered after a drain and a second bank choice
+     - 113 to 413, 220 on average
+   * - Second, third and fourth of four back-to-back allocations, valid to answer
+     - 14, 21 and 28
+   * - Allocation in the memory of a merge chain of at least twelve steps, offered at any point of it, valid to answer
+     - 7 to 27, 10 on average, checked against 32
+   * - Immediate free, request to idle
+     - 15 to 338, 86 on average
+   * - Deferred free, request to idle
+     - 61 to 566, 106 on average
+   * - Allocation with each port idle in 60 percent of cycles and overlapping frees, request to answer
+     - 7 to 377, 15 on average
+
+The longest waits with busy ports are allocations that met a stale choice or no candidate and waited for a drain.
+
 Limits
 ------
 
@@ -339,10 +372,12 @@ After every operation, the testbench audits every free list through the memory m
 - an allocation offered at every point of a long merge chain in its memory;
 - every ready block held once idle, requests answered from them, and each used slot refilled;
 - a bank and the result memory filled by requests without ``reserve_ok`` until they are refused, with one block of the reserve order left, followed by a 63-node bitmap array and a 254-entry result array with ``reserve_ok``;
-- frees in every memory at once, worked off in parallel while one memory's port is held busy;
+- one free in every memory at once while the port of bank 3 is never idle, where the other 20 memories must put their blocks back within 2,000 cycles;
 - random allocations, with and without ``reserve_ok``, and frees of whole blocks and slices, in sequence and overlapping, with random port stalls.
 
-An assertion in ``pys_lpm_alloc_seq`` checks that the range at the head of a range queue is finished within 420 accesses of its sequencer, which bounds a range of up to 30 blocks with up to 60 merges.
+``make -C dv/unit/alloc run`` builds it with assertions on and random initial state and runs seeds 1 to 3.
+
+An assertion in ``pys_lpm_alloc_range`` checks that the range at the head of a range queue is finished within 420 accesses of its sequencer, which bounds a range of up to 30 blocks with up to 60 merges.
 
 The per-memory update ports follow the contract given under Update access paths in the memories section. A request is performed in a later cycle than the one in which it was taken, and the sequencer waits for every answer.
 

@@ -156,10 +156,10 @@ Each memory has its own update path. ``pys_lpm_upd_arb`` holds one arbiter per m
      - out, in, out
      - 22 each
      - Update port of memory t, with its own copy of the request fields
-   * - ``mem_rsp_valid_i[t]``, ``mem_rsp_i[t]``
+   * - ``mem_rsp_valid_i[t]``, ``mem_rsp_tag_i[t]``, ``mem_rsp_write_i[t]``, ``mem_rdata_i[t]``
      - in
      - 22 each
-     - Answer of memory t, with the source tag of its request
+     - Answer of memory t, with the source tag and write flag of its request and the row read, zero above the memory's width
 
 Memory t is bank t for t below 20, the result memory for t = 20 and the root table for t = 21. The allocator port of memory m serves memory t = m.
 

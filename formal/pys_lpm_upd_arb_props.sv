@@ -1,85 +1,98 @@
-// Formal wrapper of the update bus arbiter.
+// Formal wrapper of the per-memory update arbiters, with memories that keep the update port contract.
 module pys_lpm_upd_arb_props
   import pys_lpm_pkg::*;
 #(
-  localparam int unsigned NumSrc = 3,
+  localparam int unsigned NumTargets = NumStages + 2,
+  localparam int unsigned TargetW = $clog2(NumTargets),
   localparam int unsigned WaitW = 3,
-  localparam int unsigned DataW = 4
+  localparam int unsigned DataW = 2
 ) (
-  input logic                                clk_i,
-  input logic                                rst_ni,
-  input logic     [NumSrc-1:0]               req_valid_i,
-  input upd_req_t [NumSrc-1:0]               req_raw_i,
-  input logic     [NumStages-1:0]            bank_up_ready_i,
-  input logic     [NumStages-1:0][DataW-1:0] bank_rdata_raw_i,
-  input logic                                root_up_ready_i,
-  input logic     [DataW-1:0]                root_rdata_raw_i,
-  input logic                                result_up_ready_i,
-  input logic     [DataW-1:0]                result_rdata_raw_i
+  input logic                                 clk_i,
+  input logic                                 rst_ni,
+  input logic                                 eng_req_valid_i,
+  input upd_req_t                             eng_req_raw_i,
+  input logic                                 copy_req_valid_i,
+  input upd_req_t                             copy_req_raw_i,
+  input logic     [AllocMems-1:0]             alloc_req_valid_i,
+  input logic     [AllocMems-1:0]             alloc_write_i,
+  input logic     [NumTargets-1:0]            lookup_busy_i,   // lookups use the memory
+  input logic     [NumTargets-1:0][DataW-1:0] rdata_raw_i
 );
 
   // NARROW DATA
-  // Write and read data are free in their low DataW bits only and zero above.
-  // Every bit goes through the same mux, and full widths make the proof too slow.
-  upd_req_t [NumSrc-1:0]                req;
-  logic [NumStages-1:0][RowW-1:0]       bank_rdata;
-  logic [RootW-1:0]                     root_rdata;
-  logic [ResultLanes*NextHopW-1:0]      result_rdata;
+  // Data is free in its low DataW bits only, because every bit goes through the same muxes.
+  upd_req_t                                   eng_req;
+  upd_req_t                                   copy_req;
+  upd_req_t [ AllocMems-1:0]                  alloc_req;
+  logic     [NumTargets-1:0][       RowW-1:0] mem_rdata;
 
   always_comb begin
-    for (int k = 0; k < NumSrc; k++) begin
-      req[k] = req_raw_i[k];
-      req[k].wdata = RowW'(req_raw_i[k].wdata[DataW-1:0]);
+    eng_req        = eng_req_raw_i;
+    eng_req.wdata  = RowW'(eng_req_raw_i.wdata[DataW-1:0]);
+    copy_req       = copy_req_raw_i;
+    copy_req.wdata = RowW'(copy_req_raw_i.wdata[DataW-1:0]);
+    for (int m = 0; m < AllocMems; m++) begin
+      alloc_req[m]       = '0;
+      alloc_req[m].mem   = (m == NumStages) ? MEM_RESULT : MEM_BANK;
+      alloc_req[m].stage = (m == NumStages) ? '0 : StageW'(m);
+      alloc_req[m].write = alloc_write_i[m];
+      alloc_req[m].src   = UpdSrcAlloc;
     end
-    for (int s = 0; s < NumStages; s++) begin
-      bank_rdata[s] = RowW'(bank_rdata_raw_i[s]);
+    for (int t = 0; t < NumTargets; t++) begin
+      mem_rdata[t] = RowW'(rdata_raw_i[t]);
     end
   end
 
-  assign root_rdata = RootW'(root_rdata_raw_i);
-  assign result_rdata = (ResultLanes * NextHopW)'(result_rdata_raw_i);
-
-  logic [NumSrc-1:0]    req_ready;
-  logic [NumSrc-1:0]    rsp_valid;
-  upd_rsp_t             rsp;
-  logic [NumStages-1:0] bank_up_valid;
-  logic                 root_up_valid;
-  logic                 result_up_valid;
-  logic                 up_write;
-  logic [UpdRowW-1:0]   up_row;
-  logic [UnitsPerRow-1:0] up_mask;
-  logic [RowW-1:0]      up_wdata;
+  logic                                   eng_req_ready;
+  logic                                   eng_rsp_valid;
+  upd_rsp_t                               eng_rsp;
+  logic                                   copy_req_ready;
+  logic                                   copy_rsp_valid;
+  upd_rsp_t                               copy_rsp;
+  logic     [ AllocMems-1:0]              alloc_req_ready;
+  logic     [ AllocMems-1:0]              alloc_rsp_valid;
+  upd_rsp_t [ AllocMems-1:0]              alloc_rsp;
+  logic     [NumTargets-1:0]              mem_up_valid;
+  logic     [NumTargets-1:0]              mem_up_ready;
+  upd_req_t [NumTargets-1:0]              mem_up;
+  logic     [NumTargets-1:0]              mem_rsp_valid;
+  logic     [NumTargets-1:0][UpdSrcW-1:0] mem_rsp_tag;
+  logic     [NumTargets-1:0]              mem_rsp_write;
 
   pys_lpm_upd_arb u_dut (
     .clk_i            (clk_i),
     .rst_ni           (rst_ni),
-    .req_valid_i      (req_valid_i),
-    .req_ready_o      (req_ready),
-    .req_i            (req),
-    .rsp_valid_o      (rsp_valid),
-    .rsp_o            (rsp),
-    .bank_up_valid_o  (bank_up_valid),
-    .bank_up_ready_i  (bank_up_ready_i),
-    .bank_rdata_i     (bank_rdata),
-    .root_up_valid_o  (root_up_valid),
-    .root_up_ready_i  (root_up_ready_i),
-    .root_rdata_i     (root_rdata),
-    .result_up_valid_o(result_up_valid),
-    .result_up_ready_i(result_up_ready_i),
-    .result_rdata_i   (result_rdata),
-    .up_write_o       (up_write),
-    .up_row_o         (up_row),
-    .up_mask_o        (up_mask),
-    .up_wdata_o       (up_wdata)
+    .eng_req_valid_i  (eng_req_valid_i),
+    .eng_req_ready_o  (eng_req_ready),
+    .eng_req_i        (eng_req),
+    .eng_rsp_valid_o  (eng_rsp_valid),
+    .eng_rsp_o        (eng_rsp),
+    .copy_req_valid_i (copy_req_valid_i),
+    .copy_req_ready_o (copy_req_ready),
+    .copy_req_i       (copy_req),
+    .copy_rsp_valid_o (copy_rsp_valid),
+    .copy_rsp_o       (copy_rsp),
+    .alloc_req_valid_i(alloc_req_valid_i),
+    .alloc_req_ready_o(alloc_req_ready),
+    .alloc_req_i      (alloc_req),
+    .alloc_rsp_valid_o(alloc_rsp_valid),
+    .alloc_rsp_o      (alloc_rsp),
+    .mem_up_valid_o   (mem_up_valid),
+    .mem_up_ready_i   (mem_up_ready),
+    .mem_up_o         (mem_up),
+    .mem_rsp_valid_i  (mem_rsp_valid),
+    .mem_rsp_tag_i    (mem_rsp_tag),
+    .mem_rsp_write_i  (mem_rsp_write),
+    .mem_rdata_i      (mem_rdata)
   );
 
   // RESET
   logic started_q = 1'b0;
-  logic active_q = 1'b0;  // the arbiter takes nothing in the first cycle after reset
+  logic active_q = 1'b0;  // nothing is taken in the first cycle after reset
 
   always_ff @(posedge clk_i) begin
     started_q <= 1'b1;
-    active_q <= started_q;
+    active_q  <= started_q;
   end
 
   always_comb begin
@@ -90,119 +103,178 @@ module pys_lpm_upd_arb_props
     end
   end
 
-  // TARGET OF EACH MASTER
-  logic [NumSrc-1:0] target_ready;
-  logic [NumSrc-1:0] taken;
+  // MASTERS
+  // Each master holds its request until it is taken.
+  logic     eng_hold_q;
+  upd_req_t eng_req_q;
+  logic     copy_hold_q;
+  upd_req_t copy_req_q;
+
+  always_ff @(posedge clk_i) begin
+    eng_hold_q  <= rst_ni && eng_req_valid_i && !eng_req_ready;
+    eng_req_q   <= eng_req;
+    copy_hold_q <= rst_ni && copy_req_valid_i && !copy_req_ready;
+    copy_req_q  <= copy_req;
+  end
 
   always_comb begin
-    for (int k = 0; k < NumSrc; k++) begin
-      target_ready[k] = (req[k].mem == MEM_BANK && 32'(req[k].stage) < NumStages
-                         && bank_up_ready_i[req[k].stage])
-                     || (req[k].mem == MEM_ROOT && root_up_ready_i)
-                     || (req[k].mem == MEM_RESULT && result_up_ready_i);
-      taken[k] = req_valid_i[k] && req_ready[k];
+    if (eng_hold_q) begin
+      assume (eng_req_valid_i && eng_req == eng_req_q);
+    end
+    if (copy_hold_q) begin
+      assume (copy_req_valid_i && copy_req == copy_req_q);
+    end
+    assume (eng_req.mem != MEM_BANK || 32'(eng_req.stage) < NumStages);
+    assume (copy_req.mem != MEM_BANK || 32'(copy_req.stage) < NumStages);
+  end
+
+  // MEMORIES
+  // Each memory holds one request in its update register and performs it in
+  // a cycle in which the lookups leave it idle, then answers in the next cycle.
+  logic [NumTargets-1:0]              held_q;
+  logic [NumTargets-1:0][UpdSrcW-1:0] held_tag_q;
+  logic [NumTargets-1:0]              held_write_q;
+  logic [NumTargets-1:0]              perform;
+  logic [NumTargets-1:0]              answer_q;
+  logic [NumTargets-1:0][UpdSrcW-1:0] answer_tag_q;
+  logic [NumTargets-1:0]              answer_write_q;
+
+  always_comb begin
+    for (int t = 0; t < NumTargets; t++) begin
+      perform[t]      = held_q[t] && !lookup_busy_i[t];
+      mem_up_ready[t] = !held_q[t] || perform[t];
     end
   end
 
-  // TAKEN REQUEST
-  upd_req_t          taken_req;
-  logic              any_taken;
-  logic [UpdSrcW-1:0] taken_src;
-  logic [RowW-1:0]   target_rdata;
+  assign mem_rsp_valid = answer_q;
+  assign mem_rsp_tag   = answer_tag_q;
+  assign mem_rsp_write = answer_write_q;
 
-  always_comb begin
-    taken_req = '0;
-    taken_src = '0;
-    for (int k = 0; k < NumSrc; k++) begin
-      if (taken[k]) begin
-        taken_req = req[k];
-        taken_src = UpdSrcW'(k);
+  always_ff @(posedge clk_i) begin
+    for (int t = 0; t < NumTargets; t++) begin
+      if (!rst_ni) begin
+        held_q[t]   <= 1'b0;
+        answer_q[t] <= 1'b0;
+      end else begin
+        answer_q[t]       <= perform[t];
+        answer_tag_q[t]   <= held_tag_q[t];
+        answer_write_q[t] <= held_write_q[t];
+        if (mem_up_valid[t]) begin
+          held_q[t]       <= 1'b1;
+          held_tag_q[t]   <= mem_up[t].src;
+          held_write_q[t] <= mem_up[t].write;
+        end else if (perform[t]) begin
+          held_q[t] <= 1'b0;
+        end
       end
     end
   end
 
-  assign any_taken = |taken;
+  // REFERENCE COUNTS OF OUTSTANDING REQUESTS
+  function automatic logic [TargetW-1:0] target_of(input upd_req_t req);
+    unique case (req.mem)
+      MEM_RESULT: return TargetW'(NumStages);
+      MEM_ROOT: return TargetW'(NumStages + 1);
+      default: return TargetW'(req.stage);
+    endcase
+  endfunction
 
-  // The answer carries the read data of the target in the cycle after the take.
-  logic [NumSrc-1:0] taken_q;
-  logic              any_taken_q;
-  logic [UpdSrcW-1:0] taken_src_q;
-  logic              taken_write_q;
-  mem_e              taken_mem_q;
-  logic [StageW-1:0] taken_stage_q;
+  logic [NumTargets-1:0][1:0] eng_in_q;  // engine requests taken and not yet answered, per memory
+  logic [NumTargets-1:0][1:0] copy_in_q;
+  logic [NumTargets-1:0]      eng_answers;
+  logic [NumTargets-1:0]      copy_answers;
 
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      taken_q <= '0;
-      any_taken_q <= 1'b0;
-    end else begin
-      taken_q <= taken;
-      any_taken_q <= any_taken;
-      taken_src_q <= taken_src;
-      taken_write_q <= taken_req.write;
-      taken_mem_q <= taken_req.mem;
-      taken_stage_q <= taken_req.stage;
+  always_comb begin
+    for (int t = 0; t < NumTargets; t++) begin
+      eng_answers[t]  = mem_rsp_valid[t] && mem_rsp_tag[t] == UpdSrcEngine;
+      copy_answers[t] = mem_rsp_valid[t] && mem_rsp_tag[t] == UpdSrcCopy;
     end
   end
 
-  always_comb begin
-    unique case (taken_mem_q)
-      MEM_ROOT:   target_rdata = RowW'(root_rdata);
-      MEM_RESULT: target_rdata = RowW'(result_rdata);
-      default:    target_rdata = bank_rdata[taken_stage_q];
-    endcase
+  always_ff @(posedge clk_i) begin
+    for (int t = 0; t < NumTargets; t++) begin
+      if (!rst_ni) begin
+        eng_in_q[t]  <= '0;
+        copy_in_q[t] <= '0;
+      end else begin
+        eng_in_q[t] <= eng_in_q[t]
+                     + 2'(eng_req_valid_i && eng_req_ready && target_of(eng_req) == TargetW'(t))
+                     - 2'(eng_answers[t]);
+        copy_in_q[t] <= copy_in_q[t]
+                      + 2'(copy_req_valid_i && copy_req_ready && target_of(copy_req) == TargetW'(t))
+                      - 2'(copy_answers[t]);
+      end
+    end
   end
 
   // WAIT COUNTERS
-  // A master counts the cycles it has been eligible and not served.
-  logic [NumSrc-1:0][WaitW-1:0] wait_q;
+  // An allocator port counts the ready cycles of its memory in which it waited.
+  logic [AllocMems-1:0][WaitW-1:0] wait_q;
 
   always_ff @(posedge clk_i) begin
-    for (int k = 0; k < NumSrc; k++) begin
-      if (!rst_ni || !(active_q && req_valid_i[k] && target_ready[k]) || req_ready[k]) begin
-        wait_q[k] <= '0;
-      end else if (wait_q[k] != '1) begin
-        wait_q[k] <= wait_q[k] + 1'b1;
+    for (int m = 0; m < AllocMems; m++) begin
+      if (!rst_ni || !active_q || !alloc_req_valid_i[m] || alloc_req_ready[m]) begin
+        wait_q[m] <= '0;
+      end else if (mem_up_ready[m] && wait_q[m] != '1) begin
+        wait_q[m] <= wait_q[m] + 1'b1;
       end
     end
   end
 
   // PROPERTIES
-  logic [NumStages+1:0] target_valid;
+  logic [NumTargets-1:0] eng_busy;
+  logic [NumTargets-1:0] copy_busy;
 
-  assign target_valid = {bank_up_valid, root_up_valid, result_up_valid};
-
-  always_ff @(posedge clk_i) begin
-    if (rst_ni) begin
-      one_grant_a: assert ((req_ready & (req_ready - 1'b1)) == '0);
-      one_target_a: assert ((target_valid & (target_valid - 1'b1)) == '0);
-      root_valid_a: assert (root_up_valid == (any_taken && taken_req.mem == MEM_ROOT));
-      result_valid_a: assert (result_up_valid == (any_taken && taken_req.mem == MEM_RESULT));
-      fields_routed_a: assert (!any_taken
-                               || (up_write == taken_req.write && up_row == taken_req.row
-                                   && up_mask == taken_req.mask && up_wdata == taken_req.wdata));
-      answer_next_a: assert (rsp_valid == taken_q);
-      answer_fields_a: assert (!any_taken_q
-                               || (rsp.src == taken_src_q && rsp.write == taken_write_q
-                                   && rsp.rdata == target_rdata));
+  always_comb begin
+    for (int t = 0; t < NumTargets; t++) begin
+      eng_busy[t]  = (eng_in_q[t] != '0);
+      copy_busy[t] = (copy_in_q[t] != '0);
     end
   end
 
-  for (genvar k = 0; k < NumSrc; k++) begin : g_src
+  always_ff @(posedge clk_i) begin
+    if (rst_ni) begin
+      eng_one_memory_a: assert ((eng_busy & (eng_busy - 1'b1)) == '0);
+      copy_one_memory_a: assert ((copy_busy & (copy_busy - 1'b1)) == '0);
+      eng_answer_a: assert (eng_rsp_valid == (eng_answers != '0));
+      copy_answer_a: assert (copy_rsp_valid == (copy_answers != '0));
+      eng_ready_rule_a: assert (!eng_req_ready || (eng_req_valid_i && active_q));
+      copy_ready_rule_a: assert (!copy_req_ready || (copy_req_valid_i && active_q));
+      eng_routed_a: assert (!eng_req_ready
+                            || (mem_up_valid[target_of(eng_req)]
+                                && mem_up[target_of(eng_req)].src == UpdSrcEngine
+                                && mem_up[target_of(eng_req)].write == eng_req.write
+                                && mem_up[target_of(eng_req)].row == eng_req.row
+                                && mem_up[target_of(eng_req)].mask == eng_req.mask
+                                && mem_up[target_of(eng_req)].wdata == eng_req.wdata));
+    end
+  end
+
+  for (genvar t = 0; t < NumTargets; t++) begin : g_target
     always_ff @(posedge clk_i) begin
       if (rst_ni) begin
-        ready_rule_a: assert (!req_ready[k] || (req_valid_i[k] && target_ready[k]));
-        served_in_time_a: assert (wait_q[k] < WaitW'(NumSrc));
+        offer_taken_a: assert (!mem_up_valid[t] || mem_up_ready[t]);
+        offer_target_a: assert (!mem_up_valid[t] || target_of(mem_up[t]) == TargetW'(t));
+        eng_answer_data_a: assert (!eng_answers[t]
+                                   || (eng_rsp.write == mem_rsp_write[t]
+                                       && eng_rsp.rdata == mem_rdata[t]));
+        copy_answer_data_a: assert (!copy_answers[t]
+                                    || (copy_rsp.write == mem_rsp_write[t]
+                                        && copy_rsp.rdata == mem_rdata[t]));
+        eng_count_a: assert (eng_in_q[t] != 2'd3);
       end
     end
   end
 
-  for (genvar s = 0; s < NumStages; s++) begin : g_bank
+  for (genvar m = 0; m < AllocMems; m++) begin : g_alloc
     always_ff @(posedge clk_i) begin
       if (rst_ni) begin
-        bank_valid_a: assert (bank_up_valid[s]
-                              == (any_taken && taken_req.mem == MEM_BANK
-                                  && 32'(taken_req.stage) == s));
+        alloc_ready_rule_a: assert (!alloc_req_ready[m] || (alloc_req_valid_i[m] && mem_up_valid[m]
+                                                            && mem_up[m].src == UpdSrcAlloc));
+        alloc_answer_a: assert (alloc_rsp_valid[m]
+                                == (mem_rsp_valid[m] && mem_rsp_tag[m] == UpdSrcAlloc));
+        alloc_answer_data_a: assert (!alloc_rsp_valid[m] || alloc_rsp[m].rdata == mem_rdata[m]);
+        alloc_served_a: assert (wait_q[m] < WaitW'(3));
       end
     end
   end

@@ -17,7 +17,10 @@ pys_lpm_alloc_place.sv
 pys_lpm_alloc_head_bits.sv
 pys_lpm_alloc_ready.sv
 pys_lpm_alloc_range.sv
-pys_lpm_alloc_buddy.sv
+pys_lpm_alloc_port.sv
+pys_lpm_alloc_counts.sv
+pys_lpm_alloc_seq.sv
+pys_lpm_alloc_front.sv
 pys_lpm_reclaim.sv
 pys_lpm_alloc.sv
 pys_lpm_cmd_in.sv

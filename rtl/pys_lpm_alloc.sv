@@ -22,12 +22,12 @@ module pys_lpm_alloc
   output logic      free_ready_o,
   input  free_req_t free_req_i,
 
-  // UPDATE ACCESS BUS
-  output logic     bus_req_valid_o,
-  input  logic     bus_req_ready_i,
-  output upd_req_t bus_req_o,
-  input  logic     bus_rsp_valid_i,
-  input  upd_rsp_t bus_rsp_i,
+  // UPDATE PORTS, ONE PER MEMORY
+  output logic     [AllocMems-1:0] mem_req_valid_o,
+  input  logic     [AllocMems-1:0] mem_req_ready_i,
+  output upd_req_t [AllocMems-1:0] mem_req_o,
+  input  logic     [AllocMems-1:0] mem_rsp_valid_i,
+  input  upd_rsp_t [AllocMems-1:0] mem_rsp_i,
 
   // STATUS
   output logic                        sweep_done_o,
@@ -36,17 +36,39 @@ module pys_lpm_alloc
   output logic [ResultIdxW-1:0]       result_free_entries_o
 );
 
-  localparam int unsigned NumMems = NumStages + 1;
+  localparam int unsigned NumMems = AllocMems;
+  localparam int unsigned NumOrders = 1 << OrderW;
   localparam int unsigned CountW = ResultPairW + 1;
+  localparam int unsigned BlockAddrW = ResultPairW;
+  localparam int unsigned CursorW = BlockAddrW + 2;
   localparam int unsigned ReclaimDepth = 32;
 
-  logic                                sweep_done;
-  logic                                quiet;
-  logic                                reclaim_valid;
-  logic                                reclaim_ready;
-  free_req_t                           reclaim_req;
-  logic                                reclaim_empty;
-  logic      [NumMems-1:0][CountW-1:0] free_count;
+  logic                                        reclaim_valid;
+  logic                                        reclaim_ready;
+  free_req_t                                   reclaim_req;
+  logic                                        reclaim_empty;
+  logic                                        front_busy;
+  logic                                        hold_refill;
+  logic      [   NumMems-1:0]                  drain;
+  logic      [   NumMems-1:0]                  seq_alloc_valid;
+  logic      [   NumMems-1:0]                  seq_alloc_ready;
+  logic      [    OrderW-1:0]                  seq_order;
+  logic      [AllocSizeW-1:0]                  seq_need;
+  logic      [   NumMems-1:0]                  seq_answer_valid;
+  logic      [   NumMems-1:0]                  seq_answer_ok;
+  logic      [   NumMems-1:0][ BlockAddrW-1:0] seq_answer_addr;
+  logic      [   NumMems-1:0]                  seq_free_valid;
+  logic      [   NumMems-1:0]                  seq_free_ready;
+  logic      [   CursorW-1:0]                  seq_free_end;
+  logic      [   CursorW-1:0]                  seq_free_left;
+  logic      [   NumMems-1:0][  NumOrders-1:0] list_valid;
+  logic      [   NumMems-1:0][  NumOrders-1:0] ready_orders;
+  logic      [   NumMems-1:0][     CountW-1:0] free_count;
+  logic      [   NumMems-1:0][     CountW-1:0] big_count;
+  logic      [   NumMems-1:0]                  seq_quiet;
+  logic      [   NumMems-1:0]                  seq_drained;
+  logic      [   NumMems-1:0]                  seq_swept;
+  logic                                        sweep_done;
 
   // RECLAMATION QUEUE
   pys_lpm_reclaim #(
@@ -63,36 +85,94 @@ module pys_lpm_alloc
     .empty_o     (reclaim_empty)
   );
 
-  // BUDDY ENGINE
-  pys_lpm_alloc_buddy u_buddy (
-    .clk_i            (clk_i),
-    .rst_ni           (rst_ni),
-    .alloc_valid_i    (alloc_valid_i),
-    .alloc_ready_o    (alloc_ready_o),
-    .alloc_req_i      (alloc_req_i),
-    .alloc_rsp_valid_o(alloc_rsp_valid_o),
-    .alloc_rsp_o      (alloc_rsp_o),
-    .free_valid_i     (reclaim_valid),
-    .free_ready_o     (reclaim_ready),
-    .free_req_i       (reclaim_req),
-    .bus_req_valid_o  (bus_req_valid_o),
-    .bus_req_ready_i  (bus_req_ready_i),
-    .bus_req_o        (bus_req_o),
-    .bus_rsp_valid_i  (bus_rsp_valid_i),
-    .bus_rsp_i        (bus_rsp_i),
-    .sweep_done_o     (sweep_done),
-    .quiet_o          (quiet),
-    .free_count_o     (free_count)
+  // FRONT END
+  pys_lpm_alloc_front u_front (
+    .clk_i             (clk_i),
+    .rst_ni            (rst_ni),
+    .alloc_valid_i     (alloc_valid_i),
+    .alloc_ready_o     (alloc_ready_o),
+    .alloc_req_i       (alloc_req_i),
+    .alloc_rsp_valid_o (alloc_rsp_valid_o),
+    .alloc_rsp_o       (alloc_rsp_o),
+    .queued_i          (free_valid_i && free_ready_o),
+    .rc_valid_i        (reclaim_valid),
+    .rc_ready_o        (reclaim_ready),
+    .rc_req_i          (reclaim_req),
+    .seq_alloc_valid_o (seq_alloc_valid),
+    .seq_alloc_ready_i (seq_alloc_ready),
+    .seq_order_o       (seq_order),
+    .seq_need_o        (seq_need),
+    .seq_answer_valid_i(seq_answer_valid),
+    .seq_answer_ok_i   (seq_answer_ok),
+    .seq_answer_addr_i (seq_answer_addr),
+    .seq_free_valid_o  (seq_free_valid),
+    .seq_free_ready_i  (seq_free_ready),
+    .seq_free_end_o    (seq_free_end),
+    .seq_free_left_o   (seq_free_left),
+    .hold_refill_o     (hold_refill),
+    .drain_o           (drain),
+    .list_valid_i      (list_valid),
+    .ready_orders_i    (ready_orders),
+    .free_count_i      (free_count),
+    .big_count_i       (big_count),
+    .drained_i         (seq_drained),
+    .sweep_done_i      (sweep_done),
+    .busy_o            (front_busy)
   );
 
+  // MEMORY SEQUENCERS
+  for (genvar m = 0; m < NumMems; m++) begin : g_mem
+    pys_lpm_alloc_seq #(
+      .MemIndex(m)
+    ) u_seq (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .alloc_valid_i (seq_alloc_valid[m]),
+      .alloc_ready_o (seq_alloc_ready[m]),
+      .alloc_order_i (seq_order),
+      .alloc_need_i  (seq_need),
+      .answer_valid_o(seq_answer_valid[m]),
+      .answer_ok_o   (seq_answer_ok[m]),
+      .answer_addr_o (seq_answer_addr[m]),
+      .free_valid_i  (seq_free_valid[m]),
+      .free_ready_o  (seq_free_ready[m]),
+      .free_end_i    (seq_free_end),
+      .free_left_i   (seq_free_left),
+      .hold_refill_i (hold_refill),
+      .drain_i       (drain[m]),
+      .list_valid_o  (list_valid[m]),
+      .ready_orders_o(ready_orders[m]),
+      .free_count_o  (free_count[m]),
+      .big_count_o   (big_count[m]),
+      .quiet_o       (seq_quiet[m]),
+      .drained_o     (seq_drained[m]),
+      .sweep_done_o  (seq_swept[m]),
+      .req_valid_o   (mem_req_valid_o[m]),
+      .req_ready_i   (mem_req_ready_i[m]),
+      .req_o         (mem_req_o[m]),
+      .rsp_valid_i   (mem_rsp_valid_i[m]),
+      .rsp_i         (mem_rsp_i[m])
+    );
+  end
+
   // STATUS
+  assign sweep_done   = &seq_swept;
   assign sweep_done_o = sweep_done;
-  assign idle_o       = sweep_done && quiet && reclaim_empty;
+  assign idle_o       = sweep_done && !front_busy && (&seq_quiet) && reclaim_empty;
 
   for (genvar b = 0; b < NumStages; b++) begin : gen_bank_free
     assign bank_free_units_o[b] = free_count[b][15:0];
   end
   assign result_free_entries_o = ResultIdxW'({free_count[NumStages], 1'b0});
+
+  // Bank counts stop at 32,768 and fit 16 bits
+  logic unused_count_bits;
+  always_comb begin
+    unused_count_bits = 1'b0;
+    for (int unsigned b = 0; b < NumStages; b++) begin
+      unused_count_bits ^= ^free_count[b][CountW-1:16];
+    end
+  end
 
   // TESTBENCH BACKDOOR
 `ifdef PYS_LPM_BACKDOOR
@@ -105,9 +185,23 @@ module pys_lpm_alloc
   export "DPI-C" function pys_lpm_alloc_free_units;
   export "DPI-C" function pys_lpm_alloc_head;
   export "DPI-C" function pys_lpm_alloc_held_units;
-  export "DPI-C" function pys_lpm_alloc_head_bit;
   export "DPI-C" function pys_lpm_alloc_ready;
   export "DPI-C" function pys_lpm_alloc_ready_units;
+
+  // Per-memory views gathered from the sequencers
+  logic [NumMems-1:0][NumOrders-1:0][BlockAddrW-1:0] view_head_addr;
+  logic [NumMems-1:0][31:0] view_held;
+  logic [NumMems-1:0][31:0] view_ready_held;
+  logic [NumMems-1:0][2:0] view_ready_valid;
+  logic [NumMems-1:0][2:0][BlockAddrW-1:0] view_ready_addr;
+
+  for (genvar m = 0; m < NumMems; m++) begin : g_view
+    assign view_head_addr[m]   = g_mem[m].u_seq.head_addr_q;
+    assign view_held[m]        = g_mem[m].u_seq.held();
+    assign view_ready_held[m]  = g_mem[m].u_seq.u_ready.held();
+    assign view_ready_valid[m] = g_mem[m].u_seq.u_ready.valid_q;
+    assign view_ready_addr[m]  = g_mem[m].u_seq.u_ready.addr_q;
+  end
 
   // Memory 0 to 19 is a bank in units, 20 the result memory in entries
   function automatic void pys_lpm_alloc_free_units(input int unsigned memory,
@@ -125,41 +219,42 @@ module pys_lpm_alloc
                                              output bit valid, output int unsigned addr);
     valid = 1'b0;
     addr  = 0;
-    if (memory < NumMems && order < 16) begin
-      valid = u_buddy.head_valid_q[memory][order];
-      addr  = 32'(u_buddy.head_addr_q[memory][order]);
+    if (memory < NumMems && order < NumOrders) begin
+      valid = list_valid[memory][order];
+      addr  = 32'(view_head_addr[memory][order]);
     end
   endfunction
 
   function automatic void pys_lpm_alloc_held_units(input int unsigned memory,
                                                    output int unsigned unit_count);
     unit_count = u_reclaim.held(memory);
-    if (memory == NumStages) begin
-      unit_count += 2 * u_buddy.held(memory);
-    end else begin
-      unit_count += u_buddy.held(memory);
+    if (memory < NumStages) begin
+      unit_count += view_held[memory];
+    end else if (memory == NumStages) begin
+      unit_count += 2 * view_held[memory];
     end
-  endfunction
-
-  // Free-head bit of a unit, or of a result pair
-  function automatic void pys_lpm_alloc_head_bit(input int unsigned memory, input int unsigned addr,
-                                                 output bit value);
-    value = u_buddy.u_head_bits.head_bit(memory, addr);
   endfunction
 
   // Ready block in one slot, in units or in result pairs
   function automatic void pys_lpm_alloc_ready(input int unsigned memory, input int unsigned index,
                                               output bit valid, output int unsigned addr,
                                               output int unsigned order);
-    u_buddy.u_ready.slot(memory, index, valid, addr, order);
+    valid = 1'b0;
+    addr  = 0;
+    order = 0;
+    if (memory < NumMems && index < 3) begin
+      valid = view_ready_valid[memory][index];
+      addr  = 32'(view_ready_addr[memory][index]);
+      order = 2 * index;
+    end
   endfunction
 
   // Part of the held units that sits in ready blocks, which stay held while idle
   function automatic void pys_lpm_alloc_ready_units(input int unsigned memory,
                                                     output int unsigned unit_count);
-    unit_count = u_buddy.u_ready.held(memory);
-    if (memory == NumStages) begin
-      unit_count *= 2;
+    unit_count = 0;
+    if (memory < NumMems) begin
+      unit_count = view_ready_held[memory] * ((memory == NumStages) ? 2 : 1);
     end
   endfunction
 
@@ -172,11 +267,8 @@ module pys_lpm_alloc
   `PYS_ASSERT(alloc_closed_a, !sweep_done |-> !alloc_ready_o, clk_i, rst_ni)
   `PYS_ASSERT(free_hold_a, free_valid_i && !free_ready_o |=> free_valid_i && $stable(free_req_i),
               clk_i, rst_ni)
-  `PYS_ASSERT(bus_hold_a, bus_req_valid_o && !bus_req_ready_i |=> bus_req_valid_o && $stable
-                          (bus_req_o), clk_i, rst_ni)
-  `PYS_ASSERT(bus_src_a, bus_req_valid_o |-> bus_req_o.src == UpdSrcAlloc, clk_i, rst_ni)
   `PYS_ASSERT_KNOWN(alloc_valid_known_a, alloc_valid_i, clk_i, rst_ni)
   `PYS_ASSERT_KNOWN(free_valid_known_a, free_valid_i, clk_i, rst_ni)
-  `PYS_ASSERT_KNOWN(bus_valid_known_a, bus_req_valid_o, clk_i, rst_ni)
+  `PYS_ASSERT_KNOWN(port_valid_known_a, mem_req_valid_o, clk_i, rst_ni)
 
 endmodule

@@ -1,11 +1,10 @@
-// Free-head bit store of the allocator, cleared by a sweep after reset.
+// Free-head bit store of one memory, cleared by a sweep after reset.
 `include "pys_lpm_assert.svh"
 
 module pys_lpm_alloc_head_bits
   import pys_lpm_pkg::*;
 #(
-  localparam int unsigned NumMems = NumStages + 1,
-  localparam int unsigned MemIdxW = $clog2(NumMems),
+  parameter bit IsResult = 1'b0,
   localparam int unsigned BlockAddrW = ResultPairW
 ) (
   input logic clk_i,
@@ -15,72 +14,59 @@ module pys_lpm_alloc_head_bits
   input  logic                  read_i,
   input  logic                  write_i,
   input  logic                  value_i,
-  input  logic [   MemIdxW-1:0] mem_i,
   input  logic [BlockAddrW-1:0] addr_i,
   output logic                  bit_o,    // cycle after read_i
 
   output logic sweep_done_o
 );
 
-  // Bits go 256 to a row, 128 rows per bank and then the result pairs
-  localparam int unsigned RowBits = 256;
-  localparam int unsigned HalfW = RowBits / 2;
-  localparam int unsigned HeadBankRows = BankUnits / RowBits;
-  localparam int unsigned ResultBase = NumStages * HeadBankRows;
-  localparam int unsigned Depth = ResultBase + ResultPairs / RowBits;
+  // A bank row holds the 16 units of one bank row. The result memory folds
+  // its pairs as row p[10:0] and bit p[17:11], so both sweep 2,048 rows.
+  localparam int unsigned Depth = 2048;
   localparam int unsigned HeadRowW = $clog2(Depth);
-  localparam int unsigned BitW = $clog2(RowBits);
-  localparam int unsigned TopBlockRowW = BankMaxOrder - BitW;  // rows per top-order block
-  localparam logic [MemIdxW-1:0] ResultMem = MemIdxW'(NumStages);
+  localparam int unsigned Width = IsResult ? ResultPairs / Depth : UnitsPerRow;
+  localparam int unsigned BitW = $clog2(Width);
+  localparam int unsigned TopBlocks = IsResult ? ResultPairs >> ResultMaxOrder : 1;
+  localparam int unsigned TopStride = (1 << ResultMaxOrder) / Depth;  // bits between top blocks
 
-  // verilator lint_off UNUSEDSIGNAL
-  function automatic logic [HeadRowW-1:0] row_of(
-      input logic [MemIdxW-1:0] mem, input logic [BlockAddrW-1:0] addr
-  );  // low bits pick the bit
-    if (mem == ResultMem) begin
-      return HeadRowW'(ResultBase) + HeadRowW'(addr[BlockAddrW-1:BitW]);
+  logic [HeadRowW-1:0] row;
+  logic [BitW-1:0] bit_index;
+
+  if (IsResult) begin : g_result_map
+    assign row       = addr_i[HeadRowW-1:0];
+    assign bit_index = BitW'(addr_i[BlockAddrW-1:HeadRowW]);
+  end else begin : g_bank_map
+    assign row       = addr_i[UnitAddrW-1:BitW];
+    assign bit_index = addr_i[BitW-1:0];
+  end
+
+  logic [ HeadRowW-1:0] sweep_row_q;
+  logic             sweep_done_q;
+  logic             ram_req;
+  logic             ram_we;
+  logic [ HeadRowW-1:0] ram_addr;
+  logic [Width-1:0] ram_wdata;
+  logic [Width-1:0] ram_rdata;
+  logic [Width-1:0] start_bits;
+
+  always_comb begin
+    start_bits = '0;
+    for (int unsigned t = 0; t < TopBlocks; t++) begin
+      start_bits[t*TopStride] = 1'b1;
     end
-    return {mem, addr[UnitAddrW-1:BitW]};
-  endfunction
-  // verilator lint_on UNUSEDSIGNAL
+  end
 
-  logic [HeadRowW-1:0] sweep_row_q;
-  logic                sweep_done_q;
-  logic                ram_req;
-  logic                ram_we;
-  logic [HeadRowW-1:0] ram_addr;
-  logic [ RowBits-1:0] ram_wdata;
-  logic [ RowBits-1:0] ram_rdata;
-  logic [    BitW-1:0] bit_index;
-
-  assign bit_index = addr_i[BitW-1:0];
-
-  // RAM HALVES
-  // Two 128-bit halves form one 256-bit row, so the sweep ends within 4,096 cycles.
   pys_lpm_ram_sp #(
     .Depth(Depth),
-    .Width(HalfW)
-  ) u_hb_low (
+    .Width(Width)
+  ) u_ram (
     .clk_i  (clk_i),
     .rst_ni (rst_ni),
     .req_i  (ram_req),
     .we_i   (ram_we),
     .addr_i (ram_addr),
-    .wdata_i(ram_wdata[HalfW-1:0]),
-    .rdata_o(ram_rdata[HalfW-1:0])
-  );
-
-  pys_lpm_ram_sp #(
-    .Depth(Depth),
-    .Width(HalfW)
-  ) u_hb_high (
-    .clk_i  (clk_i),
-    .rst_ni (rst_ni),
-    .req_i  (ram_req),
-    .we_i   (ram_we),
-    .addr_i (ram_addr),
-    .wdata_i(ram_wdata[RowBits-1:HalfW]),
-    .rdata_o(ram_rdata[RowBits-1:HalfW])
+    .wdata_i(ram_wdata),
+    .rdata_o(ram_rdata)
   );
 
   // ACCESS
@@ -88,15 +74,14 @@ module pys_lpm_alloc_head_bits
   always_comb begin
     ram_req              = read_i || write_i;
     ram_we               = write_i;
-    ram_addr             = row_of(mem_i, addr_i);
+    ram_addr             = row;
     ram_wdata            = ram_rdata;
     ram_wdata[bit_index] = value_i;
     if (!sweep_done_q) begin
-      ram_req      = 1'b1;
-      ram_we       = 1'b1;
-      ram_addr     = sweep_row_q;
-      ram_wdata    = '0;
-      ram_wdata[0] = (sweep_row_q[TopBlockRowW-1:0] == '0);
+      ram_req   = 1'b1;
+      ram_we    = 1'b1;
+      ram_addr  = sweep_row_q;
+      ram_wdata = (sweep_row_q == '0) ? start_bits : '0;
     end
   end
 
@@ -116,28 +101,10 @@ module pys_lpm_alloc_head_bits
     end
   end
 
-  // TESTBENCH BACKDOOR
-`ifdef PYS_LPM_BACKDOOR
-  // verilator lint_off UNUSEDSIGNAL
-  function automatic bit head_bit(input int unsigned memory,
-                                  input int unsigned addr);  // narrowed below
-    logic [HeadRowW-1:0] row;
-    logic [    BitW-1:0] index;
-    row   = row_of(MemIdxW'(memory), BlockAddrW'(addr));
-    index = BitW'(addr);
-    if (index[BitW-1]) begin
-      return u_hb_high.mem_q[row][index[BitW-2:0]];
-    end
-    return u_hb_low.mem_q[row][index[BitW-2:0]];
-  endfunction
-  // verilator lint_on UNUSEDSIGNAL
-`endif
-
   // ASSERTIONS
   `PYS_ASSERT(access_after_sweep_a, read_i || write_i |-> sweep_done_q, clk_i, rst_ni)
-  `PYS_ASSERT(write_after_read_a, write_i |-> $past(read_i) && $stable(mem_i) && $stable(addr_i),
-              clk_i, rst_ni)
+  `PYS_ASSERT(write_after_read_a, write_i |-> $past(read_i) && $stable(addr_i), clk_i, rst_ni)
   `PYS_ASSERT(not_both_a, !(read_i && write_i), clk_i, rst_ni)
-  `PYS_ASSERT(row_in_range_a, read_i |-> 32'(row_of(mem_i, addr_i)) < Depth, clk_i, rst_ni)
+  `PYS_ASSERT(bit_in_range_a, read_i |-> 32'(bit_index) < Width, clk_i, rst_ni)
 
 endmodule

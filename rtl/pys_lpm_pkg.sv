@@ -251,6 +251,7 @@ package pys_lpm_pkg;
   } upd_rsp_t;
 
   // ALLOCATOR
+  localparam int unsigned AllocMems = NumStages + 1;  // banks 0 to 19, then the result memory
   localparam int unsigned AllocAddrW = 19;  // unit address or result index
   localparam int unsigned AllocSizeW = 16;  // units or result entries
 
@@ -268,6 +269,16 @@ package pys_lpm_pkg;
     logic [StageW-1:0]     stage;
     logic [AllocAddrW-1:0] addr;
   } alloc_rsp_t;
+
+  // Free-list links of a block head inside an allocator sequencer, in block
+  // addresses (units in a bank, pairs in the result memory)
+  typedef struct packed {
+    logic [OrderW-1:0]      order;
+    logic                   prev_valid;
+    logic [ResultPairW-1:0] prev;
+    logic                   next_valid;
+    logic [ResultPairW-1:0] next;
+  } alloc_link_t;
 
   typedef struct packed {
     mem_e                  mem;

@@ -13,7 +13,10 @@ RTL := $(ROOT)/rtl/pys_lpm_pkg.sv \
        $(ROOT)/rtl/pys_lpm_alloc_head_bits.sv \
        $(ROOT)/rtl/pys_lpm_alloc_ready.sv \
        $(ROOT)/rtl/pys_lpm_alloc_range.sv \
-       $(ROOT)/rtl/pys_lpm_alloc_buddy.sv \
+       $(ROOT)/rtl/pys_lpm_alloc_port.sv \
+       $(ROOT)/rtl/pys_lpm_alloc_counts.sv \
+       $(ROOT)/rtl/pys_lpm_alloc_seq.sv \
+       $(ROOT)/rtl/pys_lpm_alloc_front.sv \
        $(ROOT)/rtl/pys_lpm_alloc.sv \
        $(CURDIR)/$(TOP).sv
 

@@ -24,10 +24,9 @@ static const unsigned kBankUnits = 32768;
 static const unsigned kResultPairs = 196608;
 static const unsigned kTopOrder = 15;
 static const unsigned kLookupLatency = 46;
-static const unsigned kSweepLimit = 4096;
+static const unsigned kSweepLimit = 2200;
 static const unsigned kEarlyHeadroom = 4096;
-static const unsigned kHbRows = 3328;
-static const unsigned kHbBankRows = 128;
+static const unsigned kHbRows = 2048;
 static const unsigned kReadySlots = 3;
 static const unsigned kReadyOrders[kReadySlots] = {0, 2, 4};
 // Reserve orders: 63 bitmap nodes of 16 units, and 254 result entries in pairs
@@ -42,8 +41,7 @@ static const unsigned kPreemptBound = 32;
 
 // DPI SCOPES
 static svScope g_alloc_scope = nullptr;
-static svScope g_hb_low = nullptr;
-static svScope g_hb_high = nullptr;
+static svScope g_head_bits[21] = {};
 
 extern "C" void pys_lpm_scope_register(const char* path, const char* kind, unsigned depth, unsigned width) {
   (void)depth;
@@ -57,10 +55,16 @@ extern "C" void pys_lpm_scope_register(const char* path, const char* kind, unsig
   }
   if (what == "alloc") {
     g_alloc_scope = scope;
-  } else if (name.find("u_hb_low") != std::string::npos) {
-    g_hb_low = scope;
-  } else if (name.find("u_hb_high") != std::string::npos) {
-    g_hb_high = scope;
+  } else if (name.find("u_head_bits") != std::string::npos) {
+    size_t at = name.find("g_mem[");
+    if (at == std::string::npos) {
+      std::fprintf(stderr, "ERROR: head-bit RAM %s outside a memory block\n", path);
+      std::exit(1);
+    }
+    unsigned memory = std::stoul(name.substr(at + 6));
+    if (memory < 21) {
+      g_head_bits[memory] = scope;
+    }
   }
 }
 
@@ -240,7 +244,8 @@ class Bench {
   Vpys_lpm_alloc_tb* dut;
   std::mt19937_64 rng;
   uint64_t cycle = 0;
-  double bus_ready_prob = 1.0;
+  double bus_ready_prob = 1.0;  // chance that the lookups leave a memory idle in a cycle
+  int busy_memory = -1;         // a memory whose lookups never leave it idle
 
   // memory models
   std::vector<std::vector<uint64_t>> bank;
@@ -271,10 +276,23 @@ class Bench {
   uint64_t last_free_accept = 0;
   uint64_t sweep_end = 0;  // waits are counted from here at the latest
 
-  // bus
-  bool rsp_valid_next = false;
-  bool rsp_write_next = false;
-  uint32_t rsp_data_next[32];
+  // update ports, one per memory, with the wrapper's update register
+  struct PortRequest {
+    unsigned mem = 0;
+    unsigned stage = 0;
+    bool write = false;
+    unsigned row = 0;
+    unsigned mask = 0;
+    uint32_t wdata[32] = {};
+  };
+  struct Port {
+    bool held = false;
+    PortRequest request;
+    bool answer = false;
+    bool answer_write = false;
+    uint32_t answer_data[32] = {};
+  };
+  std::vector<Port> ports = std::vector<Port>(kMems);
   uint64_t bus_accesses = 0;
 
   Stats alloc_latency;
@@ -322,7 +340,10 @@ class Bench {
     alloc_queue.clear();
     free_queue.clear();
     outstanding.clear();
-    rsp_valid_next = false;
+    for (auto& port : ports) {
+      port.held = false;
+      port.answer = false;
+    }
   }
 
   // ONE CLOCK CYCLE
@@ -356,14 +377,18 @@ class Bench {
       dut->free_valid_i = 0;
       dut->free_size_i = rand_below(65536);
     }
-    dut->bus_req_ready_i = chance(bus_ready_prob);
-    dut->bus_rsp_valid_i = rsp_valid_next;
-    dut->bus_rsp_src_i = kSrcAlloc;
-    dut->bus_rsp_write_i = rsp_write_next;
-    for (int i = 0; i < 32; i++) {
-      dut->bus_rsp_rdata_i[i] = rsp_valid_next ? rsp_data_next[i] : (uint32_t)rng();
+    std::vector<bool> idle(kMems);
+    for (unsigned m = 0; m < kMems; m++) {
+      Port& port = ports[m];
+      idle[m] = (int)m != busy_memory && chance(bus_ready_prob);
+      set_bit(dut->mem_req_ready_i, m, !port.held || idle[m]);
+      set_bit(dut->mem_rsp_valid_i, m, port.answer);
+      set_bit(dut->mem_rsp_write_i, m, port.answer_write);
+      for (unsigned i = 0; i < 32; i++) {
+        dut->mem_rsp_rdata_i[32 * m + i] = port.answer ? port.answer_data[i] : (uint32_t)rng();
+      }
+      port.answer = false;
     }
-    rsp_valid_next = false;
     dut->eval();
 
     // responses, then handshakes of this cycle
@@ -378,10 +403,25 @@ class Bench {
     } else if (dut->rst_ni && dut->free_valid_i && dut->sweep_done_o) {
       free_backpressure = true;
     }
-    if (dut->rst_ni && dut->bus_req_valid_o && dut->bus_req_ready_i) {
-      bus_access();
+    bool any_request = false;
+    for (unsigned m = 0; m < kMems; m++) {
+      Port& port = ports[m];
+      bool valid = get_bit(dut->mem_req_valid_o, m);
+      bool ready = get_bit(dut->mem_req_ready_i, m);
+      any_request |= valid;
+      if (!dut->rst_ni) {
+        port.held = false;
+        continue;
+      }
+      if (port.held && idle[m]) {
+        perform(m, port);
+        port.held = false;
+      }
+      if (valid && ready) {
+        take_request(m, port);
+      }
     }
-    if (!dut->rst_ni && (dut->alloc_ready_o || dut->free_ready_o || dut->bus_req_valid_o || dut->alloc_rsp_valid_o)) {
+    if (!dut->rst_ni && (dut->alloc_ready_o || dut->free_ready_o || any_request || dut->alloc_rsp_valid_o)) {
       fail("a port is open during reset");
     }
 
@@ -765,75 +805,95 @@ class Bench {
     settle();
   }
 
-  // BUS MODEL
-  void bus_access() {
-    bus_accesses++;
-    if (dut->bus_src_o != kSrcAlloc) {
-      fail("bus request with source %u", dut->bus_src_o);
+  // UPDATE PORT MODEL
+  template <typename W>
+  static bool get_bit(const W& words, unsigned bit) {
+    return (words >> bit) & 1;
+  }
+
+  template <typename W>
+  static void set_bit(W& words, unsigned bit, bool value) {
+    words = (words & ~((W)1 << bit)) | ((W)value << bit);
+  }
+
+  void take_request(unsigned memory, Port& port) {
+    PortRequest& r = port.request;
+    unsigned source = (unsigned)((dut->mem_req_src_o >> (2 * memory)) & 3);
+    if (source != kSrcAlloc) {
+      fail("port %u request with source %u", memory, source);
     }
-    unsigned mem = dut->bus_mem_o;
-    unsigned row = dut->bus_row_o;
-    unsigned mask = dut->bus_mask_o;
-    bool write = dut->bus_write_o;
-    std::fill(rsp_data_next, rsp_data_next + 32, 0);
-    if (mem == kMemBank) {
-      unsigned stage = dut->bus_stage_o;
-      if (stage >= kBanks || row >= kBankUnits / 16) {
-        fail("bank access out of range: stage %u row %u", stage, row);
+    r.mem = (unsigned)((dut->mem_req_mem_o >> (2 * memory)) & 3);
+    r.stage = get_bits(dut->mem_req_stage_o, 5 * memory, 5);
+    r.write = get_bit(dut->mem_req_write_o, memory);
+    r.row = get_bits(dut->mem_req_row_o, 16 * memory, 16);
+    r.mask = get_bits(dut->mem_req_mask_o, 16 * memory, 16);
+    for (unsigned i = 0; i < 32; i++) {
+      r.wdata[i] = dut->mem_req_wdata_o[32 * memory + i];
+    }
+    if (memory < kBanks ? (r.mem != kMemBank || r.stage != memory) : r.mem != kMemResult) {
+      fail("port %u carries a request for kind %u stage %u", memory, r.mem, r.stage);
+    }
+    port.held = true;
+  }
+
+  void perform(unsigned memory, Port& port) {
+    bus_accesses++;
+    const PortRequest& r = port.request;
+    std::fill(port.answer_data, port.answer_data + 32, 0);
+    port.answer = true;
+    port.answer_write = r.write;
+    if (memory < kBanks) {
+      if (r.row >= kBankUnits / 16) {
+        fail("bank access out of range: stage %u row %u", memory, r.row);
         return;
       }
-      if (write) {
-        if (__builtin_popcount(mask) != 1) {
-          fail("bank write with column mask %04x", mask);
+      if (r.write) {
+        if (__builtin_popcount(r.mask) != 1) {
+          fail("bank write with column mask %04x", r.mask);
         }
         for (unsigned c = 0; c < 16; c++) {
-          if (!(mask >> c & 1)) {
+          if (!(r.mask >> c & 1)) {
             continue;
           }
-          unsigned unit = row * 16 + c;
-          check_write(stage, unit);
-          bank[stage][unit] = (uint64_t)dut->bus_wdata_o[2 * c] | ((uint64_t)dut->bus_wdata_o[2 * c + 1] << 32);
+          unsigned unit = r.row * 16 + c;
+          check_write(memory, unit);
+          bank[memory][unit] = (uint64_t)r.wdata[2 * c] | ((uint64_t)r.wdata[2 * c + 1] << 32);
         }
       }
       for (unsigned c = 0; c < 16; c++) {
-        uint64_t unit = bank[stage][row * 16 + c];
-        rsp_data_next[2 * c] = (uint32_t)unit;
-        rsp_data_next[2 * c + 1] = (uint32_t)(unit >> 32);
+        uint64_t unit = bank[memory][r.row * 16 + c];
+        port.answer_data[2 * c] = (uint32_t)unit;
+        port.answer_data[2 * c + 1] = (uint32_t)(unit >> 32);
       }
-    } else if (mem == kMemResult) {
-      if (row >= kResultPairs / 4) {
-        fail("result access out of range: row %u", row);
-        return;
-      }
-      if (write) {
-        unsigned pair = 0;
-        bool pair_mask = false;
-        for (unsigned q = 0; q < 4; q++) {
-          if (mask == (3u << (2 * q))) {
-            pair = q;
-            pair_mask = true;
-          }
-        }
-        if (!pair_mask) {
-          fail("result write with lane mask %04x", mask);
-        } else {
-          check_write(kResult, row * 4 + pair);
-        }
-        for (unsigned lane = 0; lane < 8; lane++) {
-          if (mask >> lane & 1) {
-            result[row * 8 + lane] = get_bits(dut->bus_wdata_o, 20 * lane, 20);
-          }
-        }
-      }
-      for (unsigned lane = 0; lane < 8; lane++) {
-        put_bits(rsp_data_next, 20 * lane, 20, result[row * 8 + lane]);
-      }
-    } else {
-      fail("bus access to memory kind %u", mem);
       return;
     }
-    rsp_valid_next = true;
-    rsp_write_next = write;
+    if (r.row >= kResultPairs / 4) {
+      fail("result access out of range: row %u", r.row);
+      return;
+    }
+    if (r.write) {
+      unsigned pair = 0;
+      bool pair_mask = false;
+      for (unsigned q = 0; q < 4; q++) {
+        if (r.mask == (3u << (2 * q))) {
+          pair = q;
+          pair_mask = true;
+        }
+      }
+      if (!pair_mask) {
+        fail("result write with lane mask %04x", r.mask);
+      } else {
+        check_write(kResult, r.row * 4 + pair);
+      }
+      for (unsigned lane = 0; lane < 8; lane++) {
+        if (r.mask >> lane & 1) {
+          result[r.row * 8 + lane] = get_bits(r.wdata, 20 * lane, 20);
+        }
+      }
+    }
+    for (unsigned lane = 0; lane < 8; lane++) {
+      put_bits(port.answer_data, 20 * lane, 20, result[r.row * 8 + lane]);
+    }
   }
 
   void check_write(unsigned memory, unsigned unit) {
@@ -1019,22 +1079,21 @@ class Bench {
     }
     show_ready(blocks);
 
-    // head bits, straight from the RAM
-    for (unsigned row = 0; row < kHbRows; row++) {
-      svBitVecVal low[4];
-      svBitVecVal high[4];
-      svSetScope(g_hb_low);
-      pys_lpm_ram_peek(row, low);
-      svSetScope(g_hb_high);
-      pys_lpm_ram_peek(row, high);
-      unsigned memory = row < kBanks * kHbBankRows ? row / kHbBankRows : kResult;
-      unsigned first = row < kBanks * kHbBankRows ? (row % kHbBankRows) * 256 : (row - kBanks * kHbBankRows) * 256;
-      for (unsigned bit = 0; bit < 256; bit++) {
-        bool set = bit < 128 ? (low[bit / 32] >> (bit % 32)) & 1 : (high[(bit - 128) / 32] >> (bit % 32)) & 1;
-        bool head = heads[memory].count(first + bit) != 0;
-        if (set != head) {
-          fail("%s: memory %u head bit of %u is %u, free head %u", where, memory, first + bit, set, head);
-          return;
+    // head bits, straight from the RAM of every memory
+    for (unsigned m = 0; m < kMems; m++) {
+      unsigned width = m == kResult ? 96 : 16;
+      for (unsigned row = 0; row < kHbRows; row++) {
+        svBitVecVal word[4] = {};
+        svSetScope(g_head_bits[m]);
+        pys_lpm_ram_peek(row, word);
+        for (unsigned bit = 0; bit < width; bit++) {
+          bool set = (word[bit / 32] >> (bit % 32)) & 1;
+          unsigned addr = m == kResult ? (bit << 11) | row : (row << 4) | bit;
+          bool head = heads[m].count(addr) != 0;
+          if (set != head) {
+            fail("%s: memory %u head bit of %u is %u, free head %u", where, m, addr, set, head);
+            return;
+          }
         }
       }
     }
@@ -1448,7 +1507,7 @@ static void test_burst(Bench& tb) {
 }
 
 // A free that merges through twelve orders must step aside for an allocation
-// offered at any point of its chain. All but the first unit of a 4,096-unit
+// in the same memory offered at any point of its chain. All but the first unit of a 4,096-unit
 // block go back first, so the last unit merges all the way up.
 static void test_preempt(Bench& tb) {
   g_test = "preempt_merge_chain";
@@ -1475,8 +1534,8 @@ static void test_preempt(Bench& tb) {
     size_t first = tb.stream_alloc_wait.samples.size();
     AllocReq r;
     r.mem = offset % 2 ? kMemResult : kMemBank;
-    r.lo = 9;
-    r.hi = 12;
+    r.lo = bank;
+    r.hi = bank;
     r.size = 3 + offset % 5;
     tb.alloc_queue.push_back(r);
     tb.drain();
@@ -1804,6 +1863,61 @@ static void test_free_alloc_same_cycle(Bench& tb) {
   tb.audit("same-cycle cleanup");
 }
 
+// One block is freed in every memory at once while the lookups never leave
+// bank 3 idle. The other 20 memories must put their blocks back on the lists
+// without waiting for bank 3, which catches up once it is idle again.
+static void test_parallel_frees(Bench& tb) {
+  g_test = "parallel_frees";
+  const unsigned stuck = 3;
+  const unsigned limit = 2000;
+  std::vector<Live> blocks;
+  for (unsigned m = 0; m < kMems && !g_errors; m++) {
+    bool result = m == kResult;
+    AllocRsp r = tb.alloc(result ? kMemResult : kMemBank, result ? 0 : m, result ? 0 : m, 0, result ? 200 : 100);
+    if (!r.ok) {
+      fail("setup allocation in memory %u refused", m);
+      return;
+    }
+    blocks.push_back({m, result ? r.addr / 2 : r.addr, 100u});
+  }
+  tb.audit("one block in every memory");
+  tb.busy_memory = stuck;
+  for (auto& b : blocks) {
+    FreeReq f;
+    f.mem = b.memory == kResult ? kMemResult : kMemBank;
+    f.stage = b.memory == kResult ? 0 : b.memory;
+    f.addr = b.memory == kResult ? 2 * b.base : b.base;
+    f.size = b.memory == kResult ? 200 : 100;
+    f.deferred = false;
+    tb.free_queue.push_back(f);
+    tb.remove_live(b.memory, b.base, b.length);
+  }
+  uint64_t start = tb.cycle;
+  bool others_done = false;
+  while (!others_done && tb.cycle - start < limit) {
+    tb.step();
+    others_done = tb.free_queue.empty();
+    for (unsigned m = 0; m < kMems && others_done; m++) {
+      unsigned scale = m == kResult ? 2 : 1;
+      if (m != stuck && tb.dut_held(m) != scale * tb.ready_units(m)) {
+        others_done = false;
+      }
+    }
+  }
+  if (!others_done) {
+    fail("frees in the idle memories not on their lists %u cycles after they were offered", limit);
+  } else {
+    std::printf("  20 memories back on their lists %" PRIu64 " cycles after the frees, bank %u still held %u\n",
+                tb.cycle - start, stuck, tb.dut_held(stuck) - tb.ready_units(stuck));
+  }
+  if (tb.dut_held(stuck) == tb.ready_units(stuck)) {
+    fail("bank %u freed its block while its port was never idle", stuck);
+  }
+  tb.busy_memory = -1;
+  tb.drain();
+  tb.audit("after parallel frees");
+}
+
 static void test_random_quiet(Bench& tb, unsigned operations) {
   g_test = "random_quiet";
   for (unsigned i = 0; i < operations; i++) {
@@ -1901,7 +2015,11 @@ int main(int argc, char** argv) {
   tb.dut->rst_ni = 1;
   tb.dut->clk_i = 0;
   tb.dut->eval();
-  if (g_alloc_scope == nullptr || g_hb_low == nullptr || g_hb_high == nullptr) {
+  bool scopes = g_alloc_scope != nullptr;
+  for (unsigned m = 0; m < kMems; m++) {
+    scopes &= g_head_bits[m] != nullptr;
+  }
+  if (!scopes) {
     fail("backdoor scopes were not registered");
     return 1;
   }
@@ -1921,6 +2039,7 @@ int main(int argc, char** argv) {
   if (!g_errors) test_tail_returning(tb, 5);
   if (!g_errors) test_tail_returning(tb, kResult);
   if (!g_errors) test_free_alloc_same_cycle(tb);
+  if (!g_errors) test_parallel_frees(tb);
   if (!g_errors) test_random_quiet(tb, operations);
   if (!g_errors) test_random_stream(tb, rounds, false);
   if (!g_errors) test_random_stream(tb, rounds / 4 + 1, true);

@@ -28,20 +28,19 @@ module pys_lpm_alloc_tb
   input  logic [AllocSizeW-1:0]        free_size_i,
   input  logic                         free_deferred_i,
 
-  // UPDATE ACCESS BUS
-  output logic                         bus_req_valid_o,
-  input  logic                         bus_req_ready_i,
-  output logic [1:0]                   bus_mem_o,
-  output logic [StageW-1:0]            bus_stage_o,
-  output logic                         bus_write_o,
-  output logic [UpdRowW-1:0]           bus_row_o,
-  output logic [UnitsPerRow-1:0]       bus_mask_o,
-  output logic [RowW-1:0]              bus_wdata_o,
-  output logic [UpdSrcW-1:0]           bus_src_o,
-  input  logic                         bus_rsp_valid_i,
-  input  logic [UpdSrcW-1:0]           bus_rsp_src_i,
-  input  logic                         bus_rsp_write_i,
-  input  logic [RowW-1:0]              bus_rsp_rdata_i,
+  // UPDATE PORTS, ONE PER MEMORY
+  output logic [AllocMems-1:0]             mem_req_valid_o,
+  input  logic [AllocMems-1:0]             mem_req_ready_i,
+  output logic [AllocMems*2-1:0]           mem_req_mem_o,
+  output logic [AllocMems*StageW-1:0]      mem_req_stage_o,
+  output logic [AllocMems-1:0]             mem_req_write_o,
+  output logic [AllocMems*UpdRowW-1:0]     mem_req_row_o,
+  output logic [AllocMems*UnitsPerRow-1:0] mem_req_mask_o,
+  output logic [AllocMems*RowW-1:0]        mem_req_wdata_o,
+  output logic [AllocMems*UpdSrcW-1:0]     mem_req_src_o,
+  input  logic [AllocMems-1:0]             mem_rsp_valid_i,
+  input  logic [AllocMems-1:0]             mem_rsp_write_i,
+  input  logic [AllocMems*RowW-1:0]        mem_rsp_rdata_i,
 
   // STATUS
   output logic                         sweep_done_o,
@@ -53,8 +52,8 @@ module pys_lpm_alloc_tb
   alloc_req_t                 alloc_req;
   alloc_rsp_t                 alloc_rsp;
   free_req_t                  free_req;
-  upd_req_t                   bus_req;
-  upd_rsp_t                   bus_rsp;
+  upd_req_t [AllocMems-1:0]   mem_req;
+  upd_rsp_t [AllocMems-1:0]   mem_rsp;
   logic [NumStages-1:0][15:0] bank_free_units;
 
   // REQUEST PACKING
@@ -71,9 +70,11 @@ module pys_lpm_alloc_tb
     free_req.addr = free_addr_i;
     free_req.size = free_size_i;
     free_req.deferred = free_deferred_i;
-    bus_rsp.src = bus_rsp_src_i;
-    bus_rsp.write = bus_rsp_write_i;
-    bus_rsp.rdata = bus_rsp_rdata_i;
+    for (int m = 0; m < AllocMems; m++) begin
+      mem_rsp[m].src = UpdSrcAlloc;
+      mem_rsp[m].write = mem_rsp_write_i[m];
+      mem_rsp[m].rdata = mem_rsp_rdata_i[m*RowW+:RowW];
+    end
   end
 
   pys_lpm_alloc u_alloc (
@@ -87,11 +88,11 @@ module pys_lpm_alloc_tb
     .free_valid_i          (free_valid_i),
     .free_ready_o          (free_ready_o),
     .free_req_i            (free_req),
-    .bus_req_valid_o       (bus_req_valid_o),
-    .bus_req_ready_i       (bus_req_ready_i),
-    .bus_req_o             (bus_req),
-    .bus_rsp_valid_i       (bus_rsp_valid_i),
-    .bus_rsp_i             (bus_rsp),
+    .mem_req_valid_o       (mem_req_valid_o),
+    .mem_req_ready_i       (mem_req_ready_i),
+    .mem_req_o             (mem_req),
+    .mem_rsp_valid_i       (mem_rsp_valid_i),
+    .mem_rsp_i             (mem_rsp),
     .sweep_done_o          (sweep_done_o),
     .idle_o                (idle_o),
     .bank_free_units_o     (bank_free_units),
@@ -102,13 +103,15 @@ module pys_lpm_alloc_tb
   assign alloc_rsp_ok_o = alloc_rsp.ok;
   assign alloc_rsp_stage_o = alloc_rsp.stage;
   assign alloc_rsp_addr_o = alloc_rsp.addr;
-  assign bus_mem_o = bus_req.mem;
-  assign bus_stage_o = bus_req.stage;
-  assign bus_write_o = bus_req.write;
-  assign bus_row_o = bus_req.row;
-  assign bus_mask_o = bus_req.mask;
-  assign bus_wdata_o = bus_req.wdata;
-  assign bus_src_o = bus_req.src;
+  for (genvar m = 0; m < AllocMems; m++) begin : g_port
+    assign mem_req_mem_o[m*2+:2] = mem_req[m].mem;
+    assign mem_req_stage_o[m*StageW+:StageW] = mem_req[m].stage;
+    assign mem_req_write_o[m] = mem_req[m].write;
+    assign mem_req_row_o[m*UpdRowW+:UpdRowW] = mem_req[m].row;
+    assign mem_req_mask_o[m*UnitsPerRow+:UnitsPerRow] = mem_req[m].mask;
+    assign mem_req_wdata_o[m*RowW+:RowW] = mem_req[m].wdata;
+    assign mem_req_src_o[m*UpdSrcW+:UpdSrcW] = mem_req[m].src;
+  end
   assign bank_free_units_o = bank_free_units;
 
 endmodule

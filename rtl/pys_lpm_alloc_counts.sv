@@ -1,0 +1,66 @@
+// Free unit counts of one memory, following its free lists one cycle late.
+`include "pys_lpm_assert.svh"
+
+module pys_lpm_alloc_counts
+  import pys_lpm_pkg::*;
+#(
+  parameter bit IsResult = 1'b0,
+  parameter int unsigned ReserveOrder = 10,
+  localparam int unsigned CountW = ResultPairW + 1
+) (
+  input logic clk_i,
+  input logic rst_ni,
+
+  input logic              add_i,    // a block of order_i went on a list
+  input logic              sub_i,    // a block of order_i left a list
+  input logic [OrderW-1:0] order_i,
+
+  output logic [CountW-1:0] free_o,
+  output logic [CountW-1:0] big_o,      // free units in blocks of the reserve order or more
+  output logic              pending_o
+);
+
+  localparam logic [CountW-1:0] MemUnits = IsResult ? CountW'(ResultPairs) : CountW'(BankUnits);
+
+  logic [CountW-1:0] free_q;
+  logic [CountW-1:0] big_q;
+  logic              pending_q;
+  logic              up_q;
+  logic [CountW-1:0] step_q;
+  logic              big_step_q;
+
+  // Applied a cycle late to keep the order decode apart from the add
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      free_q    <= MemUnits;
+      big_q     <= MemUnits;
+      pending_q <= 1'b0;
+    end else begin
+      pending_q <= add_i || sub_i;
+      if (pending_q) begin
+        free_q <= up_q ? free_q + step_q : free_q - step_q;
+        if (big_step_q) begin
+          big_q <= up_q ? big_q + step_q : big_q - step_q;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    up_q       <= add_i;
+    step_q     <= CountW'(1) << order_i;
+    big_step_q <= (order_i >= OrderW'(ReserveOrder));
+  end
+
+  assign free_o    = free_q;
+  assign big_o     = big_q;
+  assign pending_o = pending_q;
+
+  // ASSERTIONS
+  `PYS_ASSERT(one_change_a, !(add_i && sub_i), clk_i, rst_ni)
+  `PYS_ASSERT(spacing_a, add_i || sub_i |-> !pending_q, clk_i, rst_ni)
+  `PYS_ASSERT(no_wrap_a, pending_q && !up_q |-> free_q >= step_q, clk_i, rst_ni)
+  `PYS_ASSERT(big_within_free_a, big_q <= free_q, clk_i, rst_ni)
+  `PYS_ASSERT(within_memory_a, free_q <= MemUnits, clk_i, rst_ni)
+
+endmodule

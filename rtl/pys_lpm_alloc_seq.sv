@@ -1,0 +1,810 @@
+// Free-list sequencer of one node bank or of the result memory.
+`include "pys_lpm_assert.svh"
+
+module pys_lpm_alloc_seq
+  import pys_lpm_pkg::*;
+#(
+  parameter int unsigned MemIndex = 0,
+  localparam int unsigned NumOrders = 1 << OrderW,
+  localparam int unsigned CountW = ResultPairW + 1,
+  localparam int unsigned BlockAddrW = ResultPairW,
+  localparam int unsigned CursorW = BlockAddrW + 2
+) (
+  input logic clk_i,
+  input logic rst_ni,
+
+  // ALLOCATION
+  input  logic                  alloc_valid_i,
+  output logic                  alloc_ready_o,
+  input  logic [    OrderW-1:0] alloc_order_i,
+  input  logic [AllocSizeW-1:0] alloc_need_i,   // units or pairs
+  output logic                  answer_valid_o,
+  output logic                  answer_ok_o,    // clear for a miss
+  output logic [BlockAddrW-1:0] answer_addr_o,
+
+  // FREES
+  input  logic               free_valid_i,
+  output logic               free_ready_o,
+  input  logic [CursorW-1:0] free_end_i,
+  input  logic [CursorW-1:0] free_left_i,
+
+  // CONTROL
+  input logic hold_refill_i,
+  input logic drain_i,
+
+  // FREE SPACE
+  output logic [NumOrders-1:0] list_valid_o,
+  output logic [NumOrders-1:0] ready_orders_o,
+  output logic [   CountW-1:0] free_count_o,
+  output logic [   CountW-1:0] big_count_o,   // free units in blocks of the reserve order or more
+  output logic                 quiet_o,
+  output logic                 drained_o,
+  output logic                 sweep_done_o,
+
+  // UPDATE PORT
+  output logic     req_valid_o,
+  input  logic     req_ready_i,
+  output upd_req_t req_o,
+  input  logic     rsp_valid_i,
+  input  upd_rsp_t rsp_i
+);
+
+  localparam bit IsResult = (MemIndex == NumStages);
+  localparam logic [OrderW-1:0] TopOrder = OrderW'(BankMaxOrder);
+  localparam int unsigned InitWrites = IsResult ? ResultPairs >> ResultMaxOrder : 1;
+  localparam int unsigned InitW = $clog2(InitWrites + 1);
+  localparam int unsigned RangeSlots = 4;
+  localparam int unsigned ReadySlots = 3;
+  localparam int unsigned SlotW = $clog2(ReadySlots);
+  // Reserve for deletes, one block for 63 bitmap nodes or for 254 result entries
+  localparam int unsigned ReserveOrder = IsResult ? 7 : 10;
+
+  if (ResultMaxOrder != BankMaxOrder) begin : gen_order_check
+    $error("pys_lpm_alloc_seq assumes one top order for banks and results");
+  end
+
+  typedef enum logic [4:0] {
+    StInit,
+    StIdle,
+    StBusReq,
+    StBusRsp,
+    StHbRead,
+    StHbModify,
+    StAllocPick,
+    StAllocPop,
+    StRefill,
+    StFreeBlock,
+    StMerge,
+    StMergeTest,
+    StMergeCheck,
+    StUnlink,
+    StUnlinkPrev,
+    StUnlinkNext,
+    StUnlinkNextWrite,
+    StUnlinkHb,
+    StUnlinkDone,
+    StPush,
+    StPushLink,
+    StPushWrite,
+    StPushHb,
+    StPushDone
+  } state_e;
+
+  typedef enum logic [1:0] {
+    HbTest,
+    HbSet,
+    HbClear
+  } hb_op_e;
+
+  function automatic logic [OrderW-1:0] lowest_one(input logic [NumOrders-1:0] bits);
+    logic [OrderW-1:0] index;
+    index = '0;
+    for (int k = NumOrders - 1; k >= 0; k--) begin
+      if (bits[k]) begin
+        index = OrderW'(k);
+      end
+    end
+    return index;
+  endfunction
+
+  // FREE LISTS AND COUNTS
+  logic [NumOrders-1:0] head_valid_q;
+  logic [NumOrders-1:0][BlockAddrW-1:0] head_addr_q;
+  logic [CountW-1:0] count_q;
+  logic [CountW-1:0] big_q;
+  logic count_pending;
+
+  logic head_write;
+  logic [OrderW-1:0] head_write_order;
+  logic head_write_valid;
+  logic [BlockAddrW-1:0] head_write_addr;
+  logic count_add;
+  logic count_sub;
+  logic [OrderW-1:0] count_order;
+
+  // SEQUENCER STATE
+  state_e state_q, state_d;
+  state_e return_q, return_d;
+  logic op_alloc_q, op_alloc_d;
+  logic [InitW-1:0] init_q, init_d;
+
+  // PORT ACCESS
+  logic access_write_q, access_write_d;
+  logic [BlockAddrW-1:0] access_addr_q, access_addr_d;
+  alloc_link_t access_link_q, access_link_d;
+  alloc_link_t read_link_q, read_link_d;
+  logic  rsp_take;
+  alloc_link_t rsp_link;
+
+  // FREE-HEAD BITS
+  hb_op_e hb_op_q, hb_op_d;
+  logic [BlockAddrW-1:0] hb_addr_q, hb_addr_d;
+  logic hb_bit_q, hb_bit_d;
+  logic hb_read;
+  logic hb_write;
+  logic hb_value;
+  logic hb_swept;
+
+  // BLOCK IN PROGRESS
+  logic [BlockAddrW-1:0] block_addr_q, block_addr_d;
+  logic [OrderW-1:0] block_order_q, block_order_d;
+  logic block_range_q, block_range_d;  // the rest of its range is still at the queue head
+  logic [BlockAddrW-1:0] unlink_addr_q, unlink_addr_d;
+  alloc_link_t unlink_link_q, unlink_link_d;
+
+  // BLOCK SET ASIDE FOR AN ALLOCATION
+  logic park_valid_q, park_valid_d;
+  logic park_push_q, park_push_d;  // resume at the push
+  logic [BlockAddrW-1:0] park_addr_q, park_addr_d;
+  logic [OrderW-1:0] park_order_q, park_order_d;
+  logic preempt;
+
+  // ALLOCATION
+  logic [OrderW-1:0] need_order_q, need_order_d;
+  logic [AllocSizeW-1:0] need_q, need_d;
+  logic [BlockAddrW-1:0] alloc_base_q, alloc_base_d;
+  logic refill_q, refill_d;
+  logic [SlotW-1:0] refill_slot_q, refill_slot_d;
+
+  // READY BLOCKS
+  logic                  ready_hit;
+  logic [     SlotW-1:0] ready_hit_slot;
+  logic [BlockAddrW-1:0] ready_hit_addr;
+  logic [    OrderW-1:0] ready_hit_order;
+  logic                  ready_take;
+  logic [     SlotW-1:0] ready_take_slot;
+  logic                  ready_fill;
+  logic                  want_any;
+  logic                  want_valid;
+  logic [     SlotW-1:0] want_slot;
+  logic [    OrderW-1:0] want_order;
+  logic                  want_still;
+  logic                  ready_held;
+  logic [     SlotW-1:0] give_slot;
+  logic [BlockAddrW-1:0] give_addr;
+  logic [    OrderW-1:0] give_order;
+
+  // RANGES WAITING TO GO ON THE LISTS
+  logic                  range_push;
+  logic [   CursorW-1:0] range_push_end;
+  logic [   CursorW-1:0] range_push_left;
+  logic                  range_take;
+  logic [   CursorW-1:0] range_take_size;
+  logic                  range_busy;
+  logic                  range_room;
+  logic                  range_room2;
+  logic [   CursorW-1:0] range_head_end;
+  logic [   CursorW-1:0] range_head_left;
+  logic [BlockAddrW-1:0] range_head_addr;
+  logic [    OrderW-1:0] range_head_order;
+
+  pys_lpm_alloc_ready #(
+    .ReadySlots  (ReadySlots),
+    .ReserveOrder(ReserveOrder)
+  ) u_ready (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .order_i      (need_order_q),
+    .hit_o        (ready_hit),
+    .hit_slot_o   (ready_hit_slot),
+    .hit_addr_o   (ready_hit_addr),
+    .hit_order_o  (ready_hit_order),
+    .take_i       (ready_take),
+    .take_slot_i  (ready_take_slot),
+    .fill_i       (ready_fill),
+    .fill_slot_i  (refill_slot_q),
+    .fill_addr_i  (alloc_base_q),
+    .head_valid_i (head_valid_q),
+    .free_count_i (count_q),
+    .big_count_i  (big_q),
+    .order_ready_o(ready_orders_o),
+    .want_any_o   (want_any),
+    .want_valid_o (want_valid),
+    .want_slot_o  (want_slot),
+    .want_order_o (want_order),
+    .want_still_o (want_still),
+    .held_o       (ready_held),
+    .give_slot_o  (give_slot),
+    .give_addr_o  (give_addr),
+    .give_order_o (give_order)
+  );
+
+  pys_lpm_alloc_range #(
+    .RangeSlots(RangeSlots)
+  ) u_range (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .push_i      (range_push),
+    .push_end_i  (range_push_end),
+    .push_left_i (range_push_left),
+    .take_i      (range_take),
+    .take_size_i (range_take_size),
+    .access_i    (req_valid_o && req_ready_i && !op_alloc_q),
+    .busy_o      (range_busy),
+    .room_o      (range_room),
+    .room2_o     (range_room2),
+    .head_end_o  (range_head_end),
+    .head_left_o (range_head_left),
+    .head_addr_o (range_head_addr),
+    .head_order_o(range_head_order)
+  );
+
+  // FREE COUNTS
+  pys_lpm_alloc_counts #(
+    .IsResult    (IsResult),
+    .ReserveOrder(ReserveOrder)
+  ) u_counts (
+    .clk_i    (clk_i),
+    .rst_ni   (rst_ni),
+    .add_i    (count_add),
+    .sub_i    (count_sub),
+    .order_i  (count_order),
+    .free_o   (count_q),
+    .big_o    (big_q),
+    .pending_o(count_pending)
+  );
+
+  // FREE-HEAD BITS
+  assign hb_read  = (state_q == StHbRead);
+  assign hb_write = (state_q == StHbModify) && (hb_op_q != HbTest);
+
+  pys_lpm_alloc_head_bits #(
+    .IsResult(IsResult)
+  ) u_head_bits (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .read_i      (hb_read),
+    .write_i     (hb_write),
+    .value_i     (hb_op_q == HbSet),
+    .addr_i      (hb_addr_q),
+    .bit_o       (hb_value),
+    .sweep_done_o(hb_swept)
+  );
+
+  // PORT
+  pys_lpm_alloc_port #(
+    .MemIndex(MemIndex)
+  ) u_port (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .valid_i(req_valid_o),
+    .write_i(access_write_q),
+    .addr_i (access_addr_q),
+    .link_i (access_link_q),
+    .req_o  (req_o),
+    .rsp_i  (rsp_i),
+    .link_o (rsp_link)
+  );
+
+  assign req_valid_o = (state_q == StBusReq);
+  assign rsp_take    = (state_q == StBusRsp) && rsp_valid_i;
+
+  // FREES
+  // Tails and returned ready blocks are pushed by the sequencer itself, so a
+  // free is taken only in the states that push nothing.
+  assign free_ready_o = range_room2 && !(state_q inside {StAllocPick, StAllocPop});
+
+  // SEQUENCER
+  logic  [NumOrders-1:0] pick_mask;
+  logic  [   OrderW-1:0] pick_order;
+  logic  [  CursorW-1:0] order_size;
+  alloc_link_t                 new_link;
+
+  assign order_size = CursorW'(1) << block_order_q;
+
+  always_comb begin
+    state_d          = state_q;
+    return_d         = return_q;
+    op_alloc_d       = op_alloc_q;
+    init_d           = init_q;
+    access_write_d   = access_write_q;
+    access_addr_d    = access_addr_q;
+    access_link_d    = access_link_q;
+    read_link_d      = read_link_q;
+    hb_op_d          = hb_op_q;
+    hb_addr_d        = hb_addr_q;
+    hb_bit_d         = hb_bit_q;
+    block_addr_d     = block_addr_q;
+    block_order_d    = block_order_q;
+    block_range_d    = block_range_q;
+    unlink_addr_d    = unlink_addr_q;
+    unlink_link_d    = unlink_link_q;
+    park_valid_d     = park_valid_q;
+    park_push_d      = park_push_q;
+    park_addr_d      = park_addr_q;
+    park_order_d     = park_order_q;
+    preempt          = 1'b0;
+    refill_d         = refill_q;
+    refill_slot_d    = refill_slot_q;
+    need_order_d     = need_order_q;
+    need_d           = need_q;
+    alloc_base_d     = alloc_base_q;
+    ready_take       = 1'b0;
+    ready_take_slot  = ready_hit_slot;
+    ready_fill       = 1'b0;
+    range_push       = free_valid_i && free_ready_o;
+    range_push_end   = free_end_i;
+    range_push_left  = free_left_i;
+    range_take       = 1'b0;
+    range_take_size  = order_size;
+
+    alloc_ready_o    = 1'b0;
+    answer_valid_o   = 1'b0;
+    answer_ok_o      = 1'b0;
+    answer_addr_o    = alloc_base_q;
+    head_write       = 1'b0;
+    head_write_order = unlink_link_q.order;
+    head_write_valid = unlink_link_q.next_valid;
+    head_write_addr  = unlink_link_q.next;
+    count_add        = 1'b0;
+    count_sub        = 1'b0;
+    count_order      = block_order_q;
+
+    pick_mask        = head_valid_q & ({NumOrders{1'b1}} << need_order_q);
+    pick_order       = lowest_one(pick_mask);
+    new_link         = '0;
+
+    unique case (state_q)
+      // RESET
+      StInit: begin
+        if (32'(init_q) < InitWrites) begin
+          // The result memory starts as one list of top-order blocks
+          new_link.order      = TopOrder;
+          new_link.prev_valid = (init_q != '0);
+          new_link.prev       = BlockAddrW'(32'(init_q) - 1) << ResultMaxOrder;
+          new_link.next_valid = (32'(init_q) != InitWrites - 1);
+          new_link.next       = BlockAddrW'(32'(init_q) + 1) << ResultMaxOrder;
+          access_write_d      = 1'b1;
+          access_addr_d       = BlockAddrW'(init_q) << ResultMaxOrder;
+          access_link_d       = new_link;
+          init_d              = init_q + 1'b1;
+          return_d            = StInit;
+          state_d             = StBusReq;
+        end else if (hb_swept) begin
+          state_d = StIdle;
+        end
+      end
+
+      // DISPATCH
+      StIdle: begin
+        alloc_ready_o = range_room;
+        if (alloc_valid_i && range_room) begin
+          need_order_d = alloc_order_i;
+          need_d       = alloc_need_i;
+          op_alloc_d   = 1'b1;
+          refill_d     = 1'b0;
+          state_d      = StAllocPick;
+        end else if (park_valid_q) begin
+          block_addr_d  = park_addr_q;
+          block_order_d = park_order_q;
+          op_alloc_d    = 1'b0;
+          park_valid_d  = 1'b0;
+          state_d       = park_push_q ? StPush : StMerge;
+        end else if (range_busy) begin
+          op_alloc_d = 1'b0;
+          state_d    = StFreeBlock;
+        end else if (drain_i && ready_held && !range_push) begin
+          // Ready blocks go back through the range queue, behind every range
+          ready_take      = 1'b1;
+          ready_take_slot = give_slot;
+          range_push      = 1'b1;
+          range_push_end  = CursorW'(give_addr) + (CursorW'(1) << give_order);
+          range_push_left = CursorW'(1) << give_order;
+        end else if (want_valid && !hold_refill_i && !drain_i) begin
+          state_d = StRefill;
+        end
+      end
+
+      // PORT ACCESS
+      StBusReq: begin
+        if (req_ready_i) begin
+          state_d = StBusRsp;
+        end
+      end
+
+      StBusRsp: begin
+        if (rsp_take) begin
+          read_link_d = rsp_link;
+          state_d     = return_q;
+        end
+      end
+
+      // FREE-HEAD BIT
+      StHbRead: begin
+        state_d = StHbModify;
+      end
+
+      StHbModify: begin
+        hb_bit_d = hb_value;
+        state_d  = return_q;
+      end
+
+      // REFILL
+      // The registered choice is one cycle old, so it is checked again here
+      StRefill: begin
+        if (want_still && range_room && !hold_refill_i && !drain_i) begin
+          need_order_d  = want_order;
+          need_d        = AllocSizeW'(1) << want_order;
+          refill_d      = 1'b1;
+          refill_slot_d = want_slot;
+          op_alloc_d    = 1'b1;
+          state_d       = StAllocPick;
+        end else begin
+          state_d = StIdle;
+        end
+      end
+
+      // ALLOCATION
+      StAllocPick: begin
+        if (ready_hit && !refill_q) begin
+          answer_valid_o  = 1'b1;
+          answer_ok_o     = 1'b1;
+          answer_addr_o   = ready_hit_addr;
+          ready_take      = 1'b1;
+          range_push      = (CursorW'(need_q) != (CursorW'(1) << ready_hit_order));
+          range_push_end  = CursorW'(ready_hit_addr) + (CursorW'(1) << ready_hit_order);
+          range_push_left = (CursorW'(1) << ready_hit_order) - CursorW'(need_q);
+          state_d         = StIdle;
+        end else if (pick_mask != '0) begin
+          alloc_base_d   = head_addr_q[pick_order];
+          block_order_d  = pick_order;
+          access_write_d = 1'b0;
+          access_addr_d  = head_addr_q[pick_order];
+          return_d       = StAllocPop;
+          state_d        = StBusReq;
+        end else begin
+          // Stale choice: the front end drains and places again
+          answer_valid_o = !refill_q;
+          state_d        = StIdle;
+        end
+      end
+
+      // The head moves and the tail is queued in the cycle of the answer
+      StAllocPop: begin
+        answer_valid_o   = !refill_q;
+        answer_ok_o      = 1'b1;
+        ready_fill       = refill_q;
+        range_push       = (CursorW'(need_q) != order_size);
+        range_push_end   = CursorW'(alloc_base_q) + order_size;
+        range_push_left  = order_size - CursorW'(need_q);
+        head_write       = 1'b1;
+        head_write_order = block_order_q;
+        head_write_valid = read_link_q.next_valid;
+        head_write_addr  = read_link_q.next;
+        count_sub        = 1'b1;
+        unlink_addr_d    = alloc_base_q;
+        unlink_link_d    = read_link_q;
+        state_d          = StUnlinkNext;
+      end
+
+      // FREE
+      // Blocks are cut from the high end of the oldest range
+      StFreeBlock: begin
+        block_addr_d    = range_head_addr;
+        block_order_d   = range_head_order;
+        block_range_d   = (range_head_left != (CursorW'(1) << range_head_order));
+        range_take      = 1'b1;
+        range_take_size = CursorW'(1) << range_head_order;
+        state_d         = StMerge;
+      end
+
+      // A free steps aside between merge steps, so an allocation waits for one step at most
+      StMerge: begin
+        alloc_ready_o = range_room;
+        if (alloc_valid_i && range_room) begin
+          preempt     = 1'b1;
+          park_push_d = 1'b0;
+        end else if (block_order_q == TopOrder) begin
+          state_d = StPush;
+        end else if (block_range_q && block_addr_q[{1'b0, block_order_q}]
+                     && CursorW'(range_head_left) >= order_size) begin
+          // The buddy is the next part of the same range, so it joins without an access
+          range_take    = 1'b1;
+          block_range_d = (range_head_left != order_size);
+          block_addr_d  = block_addr_q & ~(BlockAddrW'(1) << block_order_q);
+          block_order_d = block_order_q + 1'b1;
+        end else begin
+          hb_op_d   = HbTest;
+          hb_addr_d = block_addr_q ^ (BlockAddrW'(1) << block_order_q);
+          return_d  = StMergeTest;
+          state_d   = StHbRead;
+        end
+      end
+
+      StMergeTest: begin
+        if (hb_bit_q) begin
+          access_write_d = 1'b0;
+          access_addr_d  = hb_addr_q;
+          return_d       = StMergeCheck;
+          state_d        = StBusReq;
+        end else begin
+          state_d = StPush;
+        end
+      end
+
+      // A set head bit alone is not enough, the buddy must be free at this order
+      StMergeCheck: begin
+        if (read_link_q.order == block_order_q) begin
+          unlink_addr_d = access_addr_q;
+          unlink_link_d = read_link_q;
+          state_d       = StUnlink;
+        end else begin
+          state_d = StPush;
+        end
+      end
+
+      // UNLINK A FREE BLOCK
+      StUnlink: begin
+        if (unlink_link_q.prev_valid) begin
+          access_write_d = 1'b0;
+          access_addr_d  = unlink_link_q.prev;
+          return_d       = StUnlinkPrev;
+          state_d        = StBusReq;
+        end else begin
+          head_write = 1'b1;
+          state_d    = StUnlinkNext;
+        end
+      end
+
+      StUnlinkPrev: begin
+        access_write_d           = 1'b1;
+        access_link_d            = read_link_q;
+        access_link_d.next_valid = unlink_link_q.next_valid;
+        access_link_d.next       = unlink_link_q.next;
+        return_d                 = StUnlinkNext;
+        state_d                  = StBusReq;
+      end
+
+      StUnlinkNext: begin
+        if (unlink_link_q.next_valid) begin
+          access_write_d = 1'b0;
+          access_addr_d  = unlink_link_q.next;
+          return_d       = StUnlinkNextWrite;
+          state_d        = StBusReq;
+        end else begin
+          state_d = StUnlinkHb;
+        end
+      end
+
+      StUnlinkNextWrite: begin
+        access_write_d           = 1'b1;
+        access_link_d            = read_link_q;
+        access_link_d.prev_valid = unlink_link_q.prev_valid;
+        access_link_d.prev       = unlink_link_q.prev;
+        return_d                 = StUnlinkHb;
+        state_d                  = StBusReq;
+      end
+
+      StUnlinkHb: begin
+        hb_op_d   = HbClear;
+        hb_addr_d = unlink_addr_q;
+        return_d  = StUnlinkDone;
+        state_d   = StHbRead;
+      end
+
+      StUnlinkDone: begin
+        if (op_alloc_q) begin
+          refill_d = 1'b0;
+          state_d  = StIdle;
+        end else begin
+          count_sub     = 1'b1;
+          count_order   = unlink_link_q.order;
+          block_addr_d  = block_addr_q & ~(BlockAddrW'(1) << block_order_q);
+          block_order_d = block_order_q + 1'b1;
+          state_d       = StMerge;
+        end
+      end
+
+      // PUSH A FREE BLOCK
+      StPush: begin
+        alloc_ready_o = range_room;
+        if (alloc_valid_i && range_room) begin
+          preempt     = 1'b1;
+          park_push_d = 1'b1;
+        end else if (head_valid_q[block_order_q]) begin
+          access_write_d = 1'b0;
+          access_addr_d  = head_addr_q[block_order_q];
+          return_d       = StPushLink;
+          state_d        = StBusReq;
+        end else begin
+          state_d = StPushWrite;
+        end
+      end
+
+      StPushLink: begin
+        access_write_d           = 1'b1;
+        access_link_d            = read_link_q;
+        access_link_d.prev_valid = 1'b1;
+        access_link_d.prev       = block_addr_q;
+        return_d                 = StPushWrite;
+        state_d                  = StBusReq;
+      end
+
+      StPushWrite: begin
+        new_link.order      = block_order_q;
+        new_link.next_valid = head_valid_q[block_order_q];
+        new_link.next       = head_addr_q[block_order_q];
+        access_write_d      = 1'b1;
+        access_addr_d       = block_addr_q;
+        access_link_d       = new_link;
+        return_d            = StPushHb;
+        state_d             = StBusReq;
+      end
+
+      StPushHb: begin
+        hb_op_d   = HbSet;
+        hb_addr_d = block_addr_q;
+        return_d  = StPushDone;
+        state_d   = StHbRead;
+      end
+
+      StPushDone: begin
+        head_write       = 1'b1;
+        head_write_order = block_order_q;
+        head_write_valid = 1'b1;
+        head_write_addr  = block_addr_q;
+        count_add        = 1'b1;
+        state_d          = StIdle;
+      end
+
+      default: begin
+        state_d = StIdle;
+      end
+    endcase
+
+    if (preempt) begin
+      park_valid_d = 1'b1;
+      park_addr_d  = block_addr_q;
+      park_order_d = block_order_q;
+      need_order_d = alloc_order_i;
+      need_d       = alloc_need_i;
+      op_alloc_d   = 1'b1;
+      refill_d     = 1'b0;
+      state_d      = StAllocPick;
+    end
+  end
+
+  // CONTROL STATE
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q         <= StInit;
+      return_q        <= StInit;
+      init_q          <= '0;
+      op_alloc_q      <= 1'b0;
+      park_valid_q    <= 1'b0;
+      refill_q        <= 1'b0;
+      block_range_q   <= 1'b0;
+      head_valid_q    <= '0;
+      head_valid_q[BankMaxOrder] <= 1'b1;
+      head_addr_q     <= '0;
+    end else begin
+      state_q       <= state_d;
+      return_q      <= return_d;
+      init_q        <= init_d;
+      op_alloc_q    <= op_alloc_d;
+      park_valid_q  <= park_valid_d;
+      refill_q      <= refill_d;
+      block_range_q <= block_range_d;
+
+      if (head_write) begin
+        head_valid_q[head_write_order] <= head_write_valid;
+        head_addr_q[head_write_order]  <= head_write_addr;
+      end
+    end
+  end
+
+  // DATAPATH
+  always_ff @(posedge clk_i) begin
+    access_write_q <= access_write_d;
+    access_addr_q  <= access_addr_d;
+    access_link_q  <= access_link_d;
+    read_link_q    <= read_link_d;
+    hb_op_q        <= hb_op_d;
+    hb_addr_q      <= hb_addr_d;
+    hb_bit_q       <= hb_bit_d;
+    block_addr_q   <= block_addr_d;
+    block_order_q  <= block_order_d;
+    unlink_addr_q  <= unlink_addr_d;
+    unlink_link_q  <= unlink_link_d;
+    park_push_q    <= park_push_d;
+    park_addr_q    <= park_addr_d;
+    park_order_q   <= park_order_d;
+    refill_slot_q  <= refill_slot_d;
+    need_order_q   <= need_order_d;
+    need_q         <= need_d;
+    alloc_base_q   <= alloc_base_d;
+  end
+
+  // STATUS
+  assign list_valid_o = head_valid_q;
+  assign free_count_o = count_q;
+  assign big_count_o  = big_q;
+  assign sweep_done_o = hb_swept && (state_q != StInit);
+  assign quiet_o      = (state_q == StIdle) && !range_busy && !park_valid_q && !count_pending
+                     && !want_any;
+  assign drained_o    = (state_q == StIdle) && !range_busy && !park_valid_q && !count_pending
+                     && !ready_held;
+
+  // TESTBENCH BACKDOOR
+`ifdef PYS_LPM_BACKDOOR
+  // Units, or pairs, in waiting ranges, ready blocks and the block in progress or parked
+  function automatic int unsigned held();
+    int unsigned total;
+    total = u_ready.held() + u_range.held();
+    if (!op_alloc_q && !(state_q inside {StIdle, StInit, StRefill, StFreeBlock})) begin
+      total += 32'd1 << block_order_q;
+    end
+    if (park_valid_q) begin
+      total += 32'd1 << park_order_q;
+    end
+    return total;
+  endfunction
+`endif
+
+  // ASSERTIONS
+  `PYS_ASSERT(req_stable_a, req_valid_o && !req_ready_i |=> req_valid_o && $stable(req_o), clk_i,
+              rst_ni)
+  `PYS_ASSERT(rsp_expected_a, rsp_valid_i |-> state_q == StBusRsp, clk_i, rst_ni)
+  `PYS_ASSERT(popped_is_head_a,
+              state_q == StAllocPop |-> !read_link_q.prev_valid && read_link_q.order == block_order_q,
+              clk_i, rst_ni)
+  `PYS_ASSERT(
+      push_head_order_a,
+      state_q == StPushLink |-> read_link_q.order == block_order_q && !read_link_q.prev_valid,
+      clk_i, rst_ni)
+  `PYS_ASSERT(
+      unlink_prev_a,
+      state_q == StUnlinkPrev |-> read_link_q.order == unlink_link_q.order && read_link_q.next_valid && read_link_q.next == unlink_addr_q,
+      clk_i, rst_ni)
+  `PYS_ASSERT(
+      unlink_next_a,
+      state_q == StUnlinkNextWrite |-> read_link_q.order == unlink_link_q.order && read_link_q.prev_valid && read_link_q.prev == unlink_addr_q,
+      clk_i, rst_ni)
+  `PYS_ASSERT(
+      unlink_head_a,
+      state_q == StUnlink && !unlink_link_q.prev_valid |-> head_valid_q[unlink_link_q.order] && head_addr_q[unlink_link_q.order] == unlink_addr_q,
+      clk_i, rst_ni)
+  `PYS_ASSERT(set_was_clear_a, state_q == StHbModify && hb_op_q == HbSet |-> !hb_value, clk_i,
+              rst_ni)
+  `PYS_ASSERT(clear_was_set_a, state_q == StHbModify && hb_op_q == HbClear |-> hb_value, clk_i,
+              rst_ni)
+  `PYS_ASSERT(block_aligned_a,
+              state_q == StPush |-> (32'(block_addr_q) & ((32'd1 << block_order_q) - 1)) == 0,
+              clk_i, rst_ni)
+  `PYS_ASSERT(absorb_adjacent_a,
+              state_q == StMerge && block_range_q |-> range_head_end == CursorW'(block_addr_q),
+              clk_i, rst_ni)
+  `PYS_ASSERT(range_push_room_a, range_push |-> range_room, clk_i, rst_ni)
+  `PYS_ASSERT(state_known_a, !$isunknown(state_q), clk_i, rst_ni)
+  `PYS_ASSERT(park_once_a, preempt |-> !park_valid_q, clk_i, rst_ni)
+  `PYS_ASSERT(refill_room_a, ready_fill |-> range_room, clk_i, rst_ni)
+  `PYS_ASSERT(alloc_held_a, alloc_valid_i && !alloc_ready_o |=> alloc_valid_i, clk_i, rst_ni)
+  `PYS_COVER(ready_hit_c, state_q == StAllocPick && ready_hit && !refill_q, clk_i, rst_ni)
+  `PYS_COVER(miss_c, answer_valid_o && !answer_ok_o, clk_i, rst_ni)
+  `PYS_COVER(absorb_c, state_q == StMerge && range_take, clk_i, rst_ni)
+  `PYS_COVER(preempt_merge_c, preempt && state_q == StMerge, clk_i, rst_ni)
+  `PYS_COVER(preempt_push_c, preempt && state_q == StPush, clk_i, rst_ni)
+  `PYS_COVER(merge_refused_c, state_q == StMergeCheck && read_link_q.order != block_order_q, clk_i,
+             rst_ni)
+
+endmodule
