@@ -2,7 +2,9 @@
 module pys_lpm_upd_arb_props
   import pys_lpm_pkg::*;
 #(
-  localparam int unsigned NumTargets = NumStages + 2,
+  localparam int unsigned NumBanks = 2,  // two banks stand for twenty, each with its own arbiter
+  localparam int unsigned NumAlloc = NumBanks + 1,
+  localparam int unsigned NumTargets = NumBanks + 2,
   localparam int unsigned TargetW = $clog2(NumTargets),
   localparam int unsigned WaitW = 3,
   localparam int unsigned DataW = 2
@@ -13,8 +15,8 @@ module pys_lpm_upd_arb_props
   input upd_req_t                             eng_req_raw_i,
   input logic                                 copy_req_valid_i,
   input upd_req_t                             copy_req_raw_i,
-  input logic     [AllocMems-1:0]             alloc_req_valid_i,
-  input logic     [AllocMems-1:0]             alloc_write_i,
+  input logic     [NumAlloc-1:0]             alloc_req_valid_i,
+  input logic     [NumAlloc-1:0]             alloc_write_i,
   input logic     [NumTargets-1:0]            lookup_busy_i,   // lookups use the memory
   input logic     [NumTargets-1:0][DataW-1:0] rdata_raw_i
 );
@@ -23,7 +25,7 @@ module pys_lpm_upd_arb_props
   // Data is free in its low DataW bits only, because every bit goes through the same muxes.
   upd_req_t                                   eng_req;
   upd_req_t                                   copy_req;
-  upd_req_t [ AllocMems-1:0]                  alloc_req;
+  upd_req_t [ NumAlloc-1:0]                  alloc_req;
   logic     [NumTargets-1:0][       RowW-1:0] mem_rdata;
 
   always_comb begin
@@ -31,10 +33,10 @@ module pys_lpm_upd_arb_props
     eng_req.wdata  = RowW'(eng_req_raw_i.wdata[DataW-1:0]);
     copy_req       = copy_req_raw_i;
     copy_req.wdata = RowW'(copy_req_raw_i.wdata[DataW-1:0]);
-    for (int m = 0; m < AllocMems; m++) begin
+    for (int m = 0; m < NumAlloc; m++) begin
       alloc_req[m]       = '0;
-      alloc_req[m].mem   = (m == NumStages) ? MEM_RESULT : MEM_BANK;
-      alloc_req[m].stage = (m == NumStages) ? '0 : StageW'(m);
+      alloc_req[m].mem   = (m == NumBanks) ? MEM_RESULT : MEM_BANK;
+      alloc_req[m].stage = (m == NumBanks) ? '0 : StageW'(m);
       alloc_req[m].write = alloc_write_i[m];
       alloc_req[m].src   = UpdSrcAlloc;
     end
@@ -49,9 +51,9 @@ module pys_lpm_upd_arb_props
   logic                                   copy_req_ready;
   logic                                   copy_rsp_valid;
   upd_rsp_t                               copy_rsp;
-  logic     [ AllocMems-1:0]              alloc_req_ready;
-  logic     [ AllocMems-1:0]              alloc_rsp_valid;
-  upd_rsp_t [ AllocMems-1:0]              alloc_rsp;
+  logic     [ NumAlloc-1:0]              alloc_req_ready;
+  logic     [ NumAlloc-1:0]              alloc_rsp_valid;
+  upd_rsp_t [ NumAlloc-1:0]              alloc_rsp;
   logic     [NumTargets-1:0]              mem_up_valid;
   logic     [NumTargets-1:0]              mem_up_ready;
   upd_req_t [NumTargets-1:0]              mem_up;
@@ -59,7 +61,9 @@ module pys_lpm_upd_arb_props
   logic     [NumTargets-1:0][UpdSrcW-1:0] mem_rsp_tag;
   logic     [NumTargets-1:0]              mem_rsp_write;
 
-  pys_lpm_upd_arb u_dut (
+  pys_lpm_upd_arb #(
+    .NumBanks(NumBanks)
+  ) u_dut (
     .clk_i            (clk_i),
     .rst_ni           (rst_ni),
     .eng_req_valid_i  (eng_req_valid_i),
@@ -124,8 +128,8 @@ module pys_lpm_upd_arb_props
     if (copy_hold_q) begin
       assume (copy_req_valid_i && copy_req == copy_req_q);
     end
-    assume (eng_req.mem != MEM_BANK || 32'(eng_req.stage) < NumStages);
-    assume (copy_req.mem != MEM_BANK || 32'(copy_req.stage) < NumStages);
+    assume (eng_req.mem != MEM_BANK || 32'(eng_req.stage) < NumBanks);
+    assume (copy_req.mem != MEM_BANK || 32'(copy_req.stage) < NumBanks);
   end
 
   // MEMORIES
@@ -173,8 +177,8 @@ module pys_lpm_upd_arb_props
   // REFERENCE COUNTS OF OUTSTANDING REQUESTS
   function automatic logic [TargetW-1:0] target_of(input upd_req_t req);
     unique case (req.mem)
-      MEM_RESULT: return TargetW'(NumStages);
-      MEM_ROOT: return TargetW'(NumStages + 1);
+      MEM_RESULT: return TargetW'(NumBanks);
+      MEM_ROOT: return TargetW'(NumBanks + 1);
       default: return TargetW'(req.stage);
     endcase
   endfunction
@@ -209,10 +213,10 @@ module pys_lpm_upd_arb_props
 
   // WAIT COUNTERS
   // An allocator port counts the ready cycles of its memory in which it waited.
-  logic [AllocMems-1:0][WaitW-1:0] wait_q;
+  logic [NumAlloc-1:0][WaitW-1:0] wait_q;
 
   always_ff @(posedge clk_i) begin
-    for (int m = 0; m < AllocMems; m++) begin
+    for (int m = 0; m < NumAlloc; m++) begin
       if (!rst_ni || !active_q || !alloc_req_valid_i[m] || alloc_req_ready[m]) begin
         wait_q[m] <= '0;
       end else if (mem_up_ready[m] && wait_q[m] != '1) begin
@@ -266,7 +270,7 @@ module pys_lpm_upd_arb_props
     end
   end
 
-  for (genvar m = 0; m < AllocMems; m++) begin : g_alloc
+  for (genvar m = 0; m < NumAlloc; m++) begin : g_alloc
     always_ff @(posedge clk_i) begin
       if (rst_ni) begin
         alloc_ready_rule_a: assert (!alloc_req_ready[m] || (alloc_req_valid_i[m] && mem_up_valid[m]

@@ -43,32 +43,32 @@ module pys_lpm_alloc
   localparam int unsigned CursorW = BlockAddrW + 2;
   localparam int unsigned ReclaimDepth = 32;
 
-  logic                                        reclaim_valid;
-  logic                                        reclaim_ready;
-  free_req_t                                   reclaim_req;
-  logic                                        reclaim_empty;
-  logic                                        front_busy;
-  logic                                        hold_refill;
-  logic      [   NumMems-1:0]                  drain;
-  logic      [   NumMems-1:0]                  seq_alloc_valid;
-  logic      [   NumMems-1:0]                  seq_alloc_ready;
-  logic      [    OrderW-1:0]                  seq_order;
-  logic      [AllocSizeW-1:0]                  seq_need;
-  logic      [   NumMems-1:0]                  seq_answer_valid;
-  logic      [   NumMems-1:0]                  seq_answer_ok;
-  logic      [   NumMems-1:0][ BlockAddrW-1:0] seq_answer_addr;
-  logic      [   NumMems-1:0]                  seq_free_valid;
-  logic      [   NumMems-1:0]                  seq_free_ready;
-  logic      [   CursorW-1:0]                  seq_free_end;
-  logic      [   CursorW-1:0]                  seq_free_left;
-  logic      [   NumMems-1:0][  NumOrders-1:0] list_valid;
-  logic      [   NumMems-1:0][  NumOrders-1:0] ready_orders;
-  logic      [   NumMems-1:0][     CountW-1:0] free_count;
-  logic      [   NumMems-1:0][     CountW-1:0] big_count;
-  logic      [   NumMems-1:0]                  seq_quiet;
-  logic      [   NumMems-1:0]                  seq_drained;
-  logic      [   NumMems-1:0]                  seq_swept;
-  logic                                        sweep_done;
+  logic                                       reclaim_valid;
+  logic                                       reclaim_ready;
+  free_req_t                                  reclaim_req;
+  logic                                       reclaim_empty;
+  logic                                       front_busy;
+  logic                                       hold_refill;
+  logic      [   NumMems-1:0]                 drain;
+  logic      [   NumMems-1:0]                 seq_alloc_valid;
+  logic      [   NumMems-1:0]                 seq_alloc_ready;
+  logic      [    OrderW-1:0]                 seq_order;
+  logic      [AllocSizeW-1:0]                 seq_need;
+  logic      [   NumMems-1:0]                 seq_answer_valid;
+  logic      [   NumMems-1:0]                 seq_answer_ok;
+  logic      [   NumMems-1:0][BlockAddrW-1:0] seq_answer_addr;
+  logic      [   NumMems-1:0]                 seq_free_valid;
+  logic      [   NumMems-1:0]                 seq_free_ready;
+  logic      [   CursorW-1:0]                 seq_free_end;
+  logic      [   CursorW-1:0]                 seq_free_left;
+  logic      [   NumMems-1:0][ NumOrders-1:0] list_valid;
+  logic      [   NumMems-1:0][ NumOrders-1:0] ready_orders;
+  logic      [   NumMems-1:0][    CountW-1:0] free_count;
+  logic      [   NumMems-1:0][    CountW-1:0] big_count;
+  logic      [   NumMems-1:0]                 seq_quiet;
+  logic      [   NumMems-1:0]                 seq_drained;
+  logic      [   NumMems-1:0]                 seq_swept;
+  logic                                       sweep_done;
 
   // RECLAMATION QUEUE
   pys_lpm_reclaim #(
@@ -190,10 +190,10 @@ module pys_lpm_alloc
 
   // Per-memory views gathered from the sequencers
   logic [NumMems-1:0][NumOrders-1:0][BlockAddrW-1:0] view_head_addr;
-  logic [NumMems-1:0][31:0] view_held;
-  logic [NumMems-1:0][31:0] view_ready_held;
-  logic [NumMems-1:0][2:0] view_ready_valid;
-  logic [NumMems-1:0][2:0][BlockAddrW-1:0] view_ready_addr;
+  logic [NumMems-1:0][         31:0]                 view_held;
+  logic [NumMems-1:0][         31:0]                 view_ready_held;
+  logic [NumMems-1:0][          2:0]                 view_ready_valid;
+  logic [NumMems-1:0][          2:0][BlockAddrW-1:0] view_ready_addr;
 
   for (genvar m = 0; m < NumMems; m++) begin : g_view
     assign view_head_addr[m]   = g_mem[m].u_seq.head_addr_q;

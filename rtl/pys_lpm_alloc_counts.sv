@@ -11,12 +11,12 @@ module pys_lpm_alloc_counts
   input logic clk_i,
   input logic rst_ni,
 
-  input logic              add_i,    // a block of order_i went on a list
-  input logic              sub_i,    // a block of order_i left a list
+  input logic              add_i,   // a block of order_i went on a list
+  input logic              sub_i,   // a block of order_i left a list
   input logic [OrderW-1:0] order_i,
 
   output logic [CountW-1:0] free_o,
-  output logic [CountW-1:0] big_o,      // free units in blocks of the reserve order or more
+  output logic [CountW-1:0] big_o,     // free units in blocks of the reserve order or more
   output logic              pending_o
 );
 

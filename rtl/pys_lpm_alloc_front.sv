@@ -23,7 +23,7 @@ module pys_lpm_alloc_front
   output alloc_rsp_t alloc_rsp_o,
 
   // RECLAMATION QUEUE
-  input  logic      queued_i,   // a free is taken into the queue in this cycle
+  input  logic      queued_i,    // a free is taken into the queue in this cycle
   input  logic      rc_valid_i,
   output logic      rc_ready_o,
   input  free_req_t rc_req_i,
@@ -65,24 +65,24 @@ module pys_lpm_alloc_front
   } front_state_e;
 
   front_state_e state_q, state_d;
-  alloc_req_t                  req_q;
-  logic                        retry_q, retry_d;
-  logic       [   MemIdxW-1:0] mem_q, mem_d;
-  logic       [    OrderW-1:0] order_q, order_d;
-  logic       [AllocSizeW-1:0] need_q, need_d;
-  logic       [   NumMems-1:0] candidates;
-  logic                        take;
-  logic                        place_start;
-  logic                        place_done;
-  logic                        place_ok;
-  logic                        place_legal;
-  logic       [   MemIdxW-1:0] place_mem;
-  logic       [    OrderW-1:0] place_order;
-  logic       [AllocSizeW-1:0] place_need;
-  logic                        answer;
-  logic                        answer_ok;
-  logic                        rsp_valid_q;
-  alloc_rsp_t                  rsp_q;
+  alloc_req_t req_q;
+  logic retry_q, retry_d;
+  logic [MemIdxW-1:0] mem_q, mem_d;
+  logic [OrderW-1:0] order_q, order_d;
+  logic [AllocSizeW-1:0] need_q, need_d;
+  logic       [    NumMems-1:0] candidates;
+  logic                         take;
+  logic                         place_start;
+  logic                         place_done;
+  logic                         place_ok;
+  logic                         place_legal;
+  logic       [    MemIdxW-1:0] place_mem;
+  logic       [     OrderW-1:0] place_order;
+  logic       [ AllocSizeW-1:0] place_need;
+  logic                         answer;
+  logic                         answer_ok;
+  logic                         rsp_valid_q;
+  alloc_rsp_t                   rsp_q;
 
   // FREES TAKEN NO LATER THAN THE REQUEST
   logic       [QueueCountW-1:0] queue_count_q;  // frees in the reclamation queue
@@ -90,8 +90,8 @@ module pys_lpm_alloc_front
   logic                         rc_pop;
   logic       [QueueCountW-1:0] queue_count_next;
 
-  assign take = alloc_valid_i && alloc_ready_o;
-  assign rc_pop = rc_valid_i && rc_ready_o;
+  assign take             = alloc_valid_i && alloc_ready_o;
+  assign rc_pop           = rc_valid_i && rc_ready_o;
   assign queue_count_next = queue_count_q + QueueCountW'(queued_i) - QueueCountW'(rc_pop);
 
   // BANK CHOICE
@@ -155,10 +155,10 @@ module pys_lpm_alloc_front
           if (place_ok) begin
             // Offered at once, held in FrDispatch while the sequencer is busy
             seq_alloc_valid_o[place_mem] = 1'b1;
-            mem_d   = place_mem;
-            order_d = place_order;
-            need_d  = place_need;
-            state_d = seq_alloc_ready_i[place_mem] ? FrWait : FrDispatch;
+            mem_d                        = place_mem;
+            order_d                      = place_order;
+            need_d                       = place_need;
+            state_d                      = seq_alloc_ready_i[place_mem] ? FrWait : FrDispatch;
           end else if (place_legal && !retry_q) begin
             state_d = FrDrain;
           end else begin
@@ -293,17 +293,23 @@ module pys_lpm_alloc_front
   end
 
   // ASSERTIONS
-  `PYS_ASSERT(dispatch_held_a, seq_alloc_valid_o != '0 && (seq_alloc_valid_o & seq_alloc_ready_i) == '0
-              |=> state_q == FrDispatch && seq_alloc_valid_o == (NumMems'(1) << mem_q), clk_i, rst_ni)
-  `PYS_ASSERT(answer_expected_a, seq_answer_valid_i != '0 |-> state_q == FrWait
-              && seq_answer_valid_i == (NumMems'(1) << mem_q), clk_i, rst_ni)
-  `PYS_ASSERT(retry_never_misses_a, state_q == FrWait && retry_q && seq_answer_valid_i[mem_q] |->
-              seq_answer_ok_i[mem_q], clk_i, rst_ni)
+  `PYS_ASSERT(
+      dispatch_held_a,
+      seq_alloc_valid_o != '0 && (seq_alloc_valid_o & seq_alloc_ready_i) == '0 |=> state_q == FrDispatch && seq_alloc_valid_o == (NumMems'(1) << mem_q),
+      clk_i, rst_ni)
+  `PYS_ASSERT(
+      answer_expected_a,
+      seq_answer_valid_i != '0 |-> state_q == FrWait && seq_answer_valid_i == (NumMems'(1) << mem_q),
+      clk_i, rst_ni)
+  `PYS_ASSERT(retry_never_misses_a,
+              state_q == FrWait && retry_q && seq_answer_valid_i[mem_q] |-> seq_answer_ok_i[mem_q],
+              clk_i, rst_ni)
   `PYS_ASSERT(queue_count_range_a, 32'(queue_count_q) <= 33, clk_i, rst_ni)
   `PYS_ASSERT(older_within_queue_a, older_q <= queue_count_q, clk_i, rst_ni)
   `PYS_COVER(drain_c, state_q == FrDrain, clk_i, rst_ni)
-  `PYS_COVER(miss_retry_c, state_q == FrWait && !retry_q && seq_answer_valid_i[mem_q]
-             && !seq_answer_ok_i[mem_q], clk_i, rst_ni)
+  `PYS_COVER(miss_retry_c,
+             state_q == FrWait && !retry_q && seq_answer_valid_i[mem_q] && !seq_answer_ok_i[mem_q],
+             clk_i, rst_ni)
   `PYS_COVER(retry_ok_c, alloc_rsp_valid_o && alloc_rsp_o.ok && retry_q, clk_i, rst_ni)
 
 endmodule

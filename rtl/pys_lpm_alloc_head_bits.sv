@@ -30,7 +30,7 @@ module pys_lpm_alloc_head_bits
   localparam int unsigned TopStride = (1 << ResultMaxOrder) / Depth;  // bits between top blocks
 
   logic [HeadRowW-1:0] row;
-  logic [BitW-1:0] bit_index;
+  logic [    BitW-1:0] bit_index;
 
   if (IsResult) begin : g_result_map
     assign row       = addr_i[HeadRowW-1:0];
@@ -40,14 +40,14 @@ module pys_lpm_alloc_head_bits
     assign bit_index = addr_i[BitW-1:0];
   end
 
-  logic [ HeadRowW-1:0] sweep_row_q;
-  logic             sweep_done_q;
-  logic             ram_req;
-  logic             ram_we;
-  logic [ HeadRowW-1:0] ram_addr;
-  logic [Width-1:0] ram_wdata;
-  logic [Width-1:0] ram_rdata;
-  logic [Width-1:0] start_bits;
+  logic [HeadRowW-1:0] sweep_row_q;
+  logic                sweep_done_q;
+  logic                ram_req;
+  logic                ram_we;
+  logic [HeadRowW-1:0] ram_addr;
+  logic [   Width-1:0] ram_wdata;
+  logic [   Width-1:0] ram_rdata;
+  logic [   Width-1:0] start_bits;
 
   always_comb begin
     start_bits = '0;

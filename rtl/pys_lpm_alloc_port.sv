@@ -4,22 +4,22 @@
 module pys_lpm_alloc_port
   import pys_lpm_pkg::*;
 #(
-  parameter int unsigned MemIndex = 0,
+  parameter  int unsigned MemIndex   = 0,
   localparam int unsigned BlockAddrW = ResultPairW
 ) (
   input logic clk_i,
   input logic rst_ni,
 
   // ACCESS
-  input  logic                  valid_i,
-  input  logic                  write_i,
-  input  logic [BlockAddrW-1:0] addr_i,
-  input  alloc_link_t           link_i,
-  output upd_req_t              req_o,
+  input  logic                         valid_i,
+  input  logic                         write_i,
+  input  logic        [BlockAddrW-1:0] addr_i,
+  input  alloc_link_t                  link_i,
+  output upd_req_t                     req_o,
 
   // ANSWER
   input  upd_rsp_t    rsp_i,
-  output alloc_link_t link_o   // link word of addr_i in the answered row
+  output alloc_link_t link_o  // link word of addr_i in the answered row
 );
 
   localparam bit IsResult = (MemIndex == NumStages);
@@ -108,7 +108,9 @@ module pys_lpm_alloc_port
 
   // ASSERTIONS
   `PYS_ASSERT(addr_in_memory_a, valid_i |-> 32'(addr_i) < MemBlocks, clk_i, rst_ni)
-  `PYS_ASSERT(link_in_memory_a, valid_i && write_i |-> (!link_i.prev_valid || 32'(link_i.prev) <
-              MemBlocks) && (!link_i.next_valid || 32'(link_i.next) < MemBlocks), clk_i, rst_ni)
+  `PYS_ASSERT(
+      link_in_memory_a,
+      valid_i && write_i |-> (!link_i.prev_valid || 32'(link_i.prev) < MemBlocks) && (!link_i.next_valid || 32'(link_i.next) < MemBlocks),
+      clk_i, rst_ni)
 
 endmodule

@@ -13,20 +13,20 @@ module pys_lpm_alloc_range
 
   // NEW RANGE
   input logic               push_i,
-  input logic [CursorW-1:0] push_end_i,   // first unit past the range
+  input logic [CursorW-1:0] push_end_i,  // first unit past the range
   input logic [CursorW-1:0] push_left_i,
 
   // OLDEST RANGE
-  input  logic                  take_i,        // units leave its high end
+  input  logic                  take_i,       // units leave its high end
   input  logic [   CursorW-1:0] take_size_i,
-  input  logic                  access_i,      // a port access spent on the ranges
+  input  logic                  access_i,     // a port access spent on the ranges
   output logic                  busy_o,
-  output logic                  room_o,        // one free slot
-  output logic                  room2_o,       // two free slots
+  output logic                  room_o,       // one free slot
+  output logic                  room2_o,      // two free slots
   output logic [   CursorW-1:0] head_end_o,
   output logic [   CursorW-1:0] head_left_o,
   output logic [BlockAddrW-1:0] head_addr_o,
-  output logic [    OrderW-1:0] head_order_o   // largest aligned block ending at head_end_o
+  output logic [    OrderW-1:0] head_order_o  // largest aligned block ending at head_end_o
 );
 
   localparam int unsigned RangeSlotW = $clog2(RangeSlots);

@@ -182,8 +182,9 @@ module pys_lpm_alloc_ready
   `PYS_ASSERT(fill_empty_a, fill_i |-> !valid_q[fill_slot_i], clk_i, rst_ni)
   `PYS_ASSERT(take_full_a, take_i |-> valid_q[take_slot_i], clk_i, rst_ni)
   `PYS_ASSERT(not_both_a, !(take_i && fill_i), clk_i, rst_ni)
-  `PYS_ASSERT(fill_aligned_a, fill_i |-> (32'(fill_addr_i) & ((32'd1 << SlotOrder[fill_slot_i]) - 1)) == 0,
-              clk_i, rst_ni)
+  `PYS_ASSERT(fill_aligned_a,
+              fill_i |-> (32'(fill_addr_i) & ((32'd1 << SlotOrder[fill_slot_i]) - 1)) == 0, clk_i,
+              rst_ni)
   `PYS_ASSERT(slot_known_a, !$isunknown(valid_q), clk_i, rst_ni)
 
 endmodule

@@ -17,9 +17,9 @@ module pys_lpm_alloc_seq
   input  logic                  alloc_valid_i,
   output logic                  alloc_ready_o,
   input  logic [    OrderW-1:0] alloc_order_i,
-  input  logic [AllocSizeW-1:0] alloc_need_i,   // units or pairs
+  input  logic [AllocSizeW-1:0] alloc_need_i,    // units or pairs
   output logic                  answer_valid_o,
-  output logic                  answer_ok_o,    // clear for a miss
+  output logic                  answer_ok_o,     // clear for a miss
   output logic [BlockAddrW-1:0] answer_addr_o,
 
   // FREES
@@ -36,7 +36,7 @@ module pys_lpm_alloc_seq
   output logic [NumOrders-1:0] list_valid_o,
   output logic [NumOrders-1:0] ready_orders_o,
   output logic [   CountW-1:0] free_count_o,
-  output logic [   CountW-1:0] big_count_o,   // free units in blocks of the reserve order or more
+  output logic [   CountW-1:0] big_count_o,     // free units in blocks of the reserve order or more
   output logic                 quiet_o,
   output logic                 drained_o,
   output logic                 sweep_done_o,
@@ -108,19 +108,19 @@ module pys_lpm_alloc_seq
   endfunction
 
   // FREE LISTS AND COUNTS
-  logic [NumOrders-1:0] head_valid_q;
-  logic [NumOrders-1:0][BlockAddrW-1:0] head_addr_q;
-  logic [CountW-1:0] count_q;
-  logic [CountW-1:0] big_q;
-  logic count_pending;
+  logic [ NumOrders-1:0]                 head_valid_q;
+  logic [ NumOrders-1:0][BlockAddrW-1:0] head_addr_q;
+  logic [    CountW-1:0]                 count_q;
+  logic [    CountW-1:0]                 big_q;
+  logic                                  count_pending;
 
-  logic head_write;
-  logic [OrderW-1:0] head_write_order;
-  logic head_write_valid;
-  logic [BlockAddrW-1:0] head_write_addr;
-  logic count_add;
-  logic count_sub;
-  logic [OrderW-1:0] count_order;
+  logic                                  head_write;
+  logic [    OrderW-1:0]                 head_write_order;
+  logic                                  head_write_valid;
+  logic [BlockAddrW-1:0]                 head_write_addr;
+  logic                                  count_add;
+  logic                                  count_sub;
+  logic [    OrderW-1:0]                 count_order;
 
   // SEQUENCER STATE
   state_e state_q, state_d;
@@ -133,7 +133,7 @@ module pys_lpm_alloc_seq
   logic [BlockAddrW-1:0] access_addr_q, access_addr_d;
   alloc_link_t access_link_q, access_link_d;
   alloc_link_t read_link_q, read_link_d;
-  logic  rsp_take;
+  logic        rsp_take;
   alloc_link_t rsp_link;
 
   // FREE-HEAD BITS
@@ -296,8 +296,8 @@ module pys_lpm_alloc_seq
     .link_o (rsp_link)
   );
 
-  assign req_valid_o = (state_q == StBusReq);
-  assign rsp_take    = (state_q == StBusRsp) && rsp_valid_i;
+  assign req_valid_o  = (state_q == StBusReq);
+  assign rsp_take     = (state_q == StBusRsp) && rsp_valid_i;
 
   // FREES
   // Tails and returned ready blocks are pushed by the sequencer itself, so a
@@ -305,9 +305,9 @@ module pys_lpm_alloc_seq
   assign free_ready_o = range_room2 && !(state_q inside {StAllocPick, StAllocPop});
 
   // SEQUENCER
-  logic  [NumOrders-1:0] pick_mask;
-  logic  [   OrderW-1:0] pick_order;
-  logic  [  CursorW-1:0] order_size;
+  logic        [NumOrders-1:0] pick_mask;
+  logic        [   OrderW-1:0] pick_order;
+  logic        [  CursorW-1:0] order_size;
   alloc_link_t                 new_link;
 
   assign order_size = CursorW'(1) << block_order_q;
@@ -687,16 +687,16 @@ module pys_lpm_alloc_seq
   // CONTROL STATE
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q         <= StInit;
-      return_q        <= StInit;
-      init_q          <= '0;
-      op_alloc_q      <= 1'b0;
-      park_valid_q    <= 1'b0;
-      refill_q        <= 1'b0;
-      block_range_q   <= 1'b0;
-      head_valid_q    <= '0;
+      state_q                    <= StInit;
+      return_q                   <= StInit;
+      init_q                     <= '0;
+      op_alloc_q                 <= 1'b0;
+      park_valid_q               <= 1'b0;
+      refill_q                   <= 1'b0;
+      block_range_q              <= 1'b0;
+      head_valid_q               <= '0;
       head_valid_q[BankMaxOrder] <= 1'b1;
-      head_addr_q     <= '0;
+      head_addr_q                <= '0;
     end else begin
       state_q       <= state_d;
       return_q      <= return_d;
@@ -738,7 +738,7 @@ module pys_lpm_alloc_seq
   // STATUS
   assign list_valid_o = head_valid_q;
   assign free_count_o = count_q;
-  assign big_count_o  = big_q;
+  assign big_count_o = big_q;
   assign sweep_done_o = hb_swept && (state_q != StInit);
   assign quiet_o      = (state_q == StIdle) && !range_busy && !park_valid_q && !count_pending
                      && !want_any;
@@ -765,9 +765,10 @@ module pys_lpm_alloc_seq
   `PYS_ASSERT(req_stable_a, req_valid_o && !req_ready_i |=> req_valid_o && $stable(req_o), clk_i,
               rst_ni)
   `PYS_ASSERT(rsp_expected_a, rsp_valid_i |-> state_q == StBusRsp, clk_i, rst_ni)
-  `PYS_ASSERT(popped_is_head_a,
-              state_q == StAllocPop |-> !read_link_q.prev_valid && read_link_q.order == block_order_q,
-              clk_i, rst_ni)
+  `PYS_ASSERT(
+      popped_is_head_a,
+      state_q == StAllocPop |-> !read_link_q.prev_valid && read_link_q.order == block_order_q,
+      clk_i, rst_ni)
   `PYS_ASSERT(
       push_head_order_a,
       state_q == StPushLink |-> read_link_q.order == block_order_q && !read_link_q.prev_valid,

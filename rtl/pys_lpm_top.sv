@@ -91,94 +91,126 @@ module pys_lpm_top
   assign res_length_o   = res.length;
   assign res_status_o   = res.status;
 
-  // UPDATE ACCESS BUS
-  localparam int unsigned NumUpdSrc = 3;
+  // UPDATE ACCESS PATHS
+  // Memory t is bank t below 20, the result memory at 20 and the root table at 21
+  localparam int unsigned NumUpdTargets = NumStages + 2;
+  localparam int unsigned ResultTarget = NumStages;
+  localparam int unsigned RootTarget = NumStages + 1;
 
-  logic     [           NumUpdSrc-1:0] upd_req_valid;
-  logic     [           NumUpdSrc-1:0] upd_req_ready;
-  upd_req_t [           NumUpdSrc-1:0] upd_req;
-  logic     [           NumUpdSrc-1:0] upd_rsp_valid;
-  upd_rsp_t                            upd_rsp;
-  logic     [           NumStages-1:0] bank_up_valid;
-  logic     [           NumStages-1:0] bank_up_ready;
-  logic                                root_up_valid;
-  logic                                root_up_ready;
-  logic                                result_up_valid;
-  logic                                result_up_ready;
-  logic     [ResultLanes*NextHopW-1:0] result_up_rdata;
-  logic                                up_write;
-  logic     [             UpdRowW-1:0] up_row;
-  logic     [         UnitsPerRow-1:0] up_mask;
-  logic     [                RowW-1:0] up_wdata;
+  logic                                             eng_bus_req_valid;
+  logic                                             eng_bus_req_ready;
+  upd_req_t                                         eng_bus_req;
+  logic                                             eng_bus_rsp_valid;
+  upd_rsp_t                                         eng_bus_rsp;
+  logic                                             copy_bus_req_valid;
+  logic                                             copy_bus_req_ready;
+  upd_req_t                                         copy_bus_req;
+  logic                                             copy_bus_rsp_valid;
+  upd_rsp_t                                         copy_bus_rsp;
+  logic     [           AllocMems-1:0]              alloc_req_valid;
+  logic     [           AllocMems-1:0]              alloc_req_ready;
+  upd_req_t [           AllocMems-1:0]              alloc_req_port;
+  logic     [           AllocMems-1:0]              alloc_rsp_port_valid;
+  upd_rsp_t [           AllocMems-1:0]              alloc_rsp_port;
+  logic     [       NumUpdTargets-1:0]              mem_up_valid;
+  logic     [       NumUpdTargets-1:0]              mem_up_ready;
+  upd_req_t [       NumUpdTargets-1:0]              mem_up;
+  logic     [       NumUpdTargets-1:0]              mem_rsp_valid;
+  logic     [       NumUpdTargets-1:0][UpdSrcW-1:0] mem_rsp_tag;
+  logic     [       NumUpdTargets-1:0]              mem_rsp_write;
+  logic     [       NumUpdTargets-1:0][   RowW-1:0] mem_rdata;
+  logic     [ResultLanes*NextHopW-1:0]              result_up_rdata;
 
   pys_lpm_upd_arb u_arb (
     .clk_i            (clk_i),
     .rst_ni           (rst_ni),
-    .req_valid_i      (upd_req_valid),
-    .req_ready_o      (upd_req_ready),
-    .req_i            (upd_req),
-    .rsp_valid_o      (upd_rsp_valid),
-    .rsp_o            (upd_rsp),
-    .bank_up_valid_o  (bank_up_valid),
-    .bank_up_ready_i  (bank_up_ready),
-    .bank_rdata_i     (bank_rdata),
-    .root_up_valid_o  (root_up_valid),
-    .root_up_ready_i  (root_up_ready),
-    .root_rdata_i     (root_rdata),
-    .result_up_valid_o(result_up_valid),
-    .result_up_ready_i(result_up_ready),
-    .result_rdata_i   (result_up_rdata),
-    .up_write_o       (up_write),
-    .up_row_o         (up_row),
-    .up_mask_o        (up_mask),
-    .up_wdata_o       (up_wdata)
+    .eng_req_valid_i  (eng_bus_req_valid),
+    .eng_req_ready_o  (eng_bus_req_ready),
+    .eng_req_i        (eng_bus_req),
+    .eng_rsp_valid_o  (eng_bus_rsp_valid),
+    .eng_rsp_o        (eng_bus_rsp),
+    .copy_req_valid_i (copy_bus_req_valid),
+    .copy_req_ready_o (copy_bus_req_ready),
+    .copy_req_i       (copy_bus_req),
+    .copy_rsp_valid_o (copy_bus_rsp_valid),
+    .copy_rsp_o       (copy_bus_rsp),
+    .alloc_req_valid_i(alloc_req_valid),
+    .alloc_req_ready_o(alloc_req_ready),
+    .alloc_req_i      (alloc_req_port),
+    .alloc_rsp_valid_o(alloc_rsp_port_valid),
+    .alloc_rsp_o      (alloc_rsp_port),
+    .mem_up_valid_o   (mem_up_valid),
+    .mem_up_ready_i   (mem_up_ready),
+    .mem_up_o         (mem_up),
+    .mem_rsp_valid_i  (mem_rsp_valid),
+    .mem_rsp_tag_i    (mem_rsp_tag),
+    .mem_rsp_write_i  (mem_rsp_write),
+    .mem_rdata_i      (mem_rdata)
   );
+
+  for (genvar stage = 0; stage < NumStages; stage++) begin : g_bank_rdata
+    assign mem_rdata[stage] = bank_rdata[stage];
+  end
+  assign mem_rdata[ResultTarget] = RowW'(result_up_rdata);
+  assign mem_rdata[RootTarget]   = RowW'(root_rdata);
 
   // NODE BANKS
   for (genvar stage = 0; stage < NumStages; stage++) begin : g_bank
     pys_lpm_node_bank u_bank (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .lk_valid_i(bank_rd_valid[stage]),
-      .lk_row_i  (bank_rd_row[stage]),
-      .up_valid_i(bank_up_valid[stage]),
-      .up_ready_o(bank_up_ready[stage]),
-      .up_write_i(up_write),
-      .up_row_i  (up_row[RowAddrW-1:0]),
-      .up_mask_i (up_mask),
-      .up_wdata_i(up_wdata),
-      .rdata_o   (bank_rdata[stage])
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .lk_valid_i    (bank_rd_valid[stage]),
+      .lk_row_i      (bank_rd_row[stage]),
+      .up_valid_i    (mem_up_valid[stage]),
+      .up_ready_o    (mem_up_ready[stage]),
+      .up_write_i    (mem_up[stage].write),
+      .up_row_i      (mem_up[stage].row[RowAddrW-1:0]),
+      .up_mask_i     (mem_up[stage].mask),
+      .up_wdata_i    (mem_up[stage].wdata),
+      .up_tag_i      (mem_up[stage].src),
+      .up_rsp_valid_o(mem_rsp_valid[stage]),
+      .up_rsp_tag_o  (mem_rsp_tag[stage]),
+      .up_rsp_write_o(mem_rsp_write[stage]),
+      .rdata_o       (bank_rdata[stage])
     );
   end
 
   // ROOT TABLE
   pys_lpm_root_table u_root (
-    .clk_i     (clk_i),
-    .rst_ni    (rst_ni),
-    .lk_valid_i(root_rd_valid),
-    .lk_index_i(root_rd_index),
-    .up_valid_i(root_up_valid),
-    .up_ready_o(root_up_ready),
-    .up_write_i(up_write),
-    .up_index_i(up_row[RootIdxW-1:0]),
-    .up_wdata_i(up_wdata[RootW-1:0]),
-    .rdata_o   (root_rdata)
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .lk_valid_i    (root_rd_valid),
+    .lk_index_i    (root_rd_index),
+    .up_valid_i    (mem_up_valid[RootTarget]),
+    .up_ready_o    (mem_up_ready[RootTarget]),
+    .up_write_i    (mem_up[RootTarget].write),
+    .up_index_i    (mem_up[RootTarget].row[RootIdxW-1:0]),
+    .up_wdata_i    (mem_up[RootTarget].wdata[RootW-1:0]),
+    .up_tag_i      (mem_up[RootTarget].src),
+    .up_rsp_valid_o(mem_rsp_valid[RootTarget]),
+    .up_rsp_tag_o  (mem_rsp_tag[RootTarget]),
+    .up_rsp_write_o(mem_rsp_write[RootTarget]),
+    .rdata_o       (root_rdata)
   );
 
   // RESULT MEMORY
   pys_lpm_result_mem u_result (
-    .clk_i     (clk_i),
-    .rst_ni    (rst_ni),
-    .lk_valid_i(result_rd_valid),
-    .lk_index_i(result_rd_index),
-    .lk_rdata_o(result_rdata),
-    .up_valid_i(result_up_valid),
-    .up_ready_o(result_up_ready),
-    .up_write_i(up_write),
-    .up_row_i  (up_row[ResultRowAddrW-1:0]),
-    .up_mask_i (up_mask[ResultLanes-1:0]),
-    .up_wdata_i(up_wdata[ResultLanes*NextHopW-1:0]),
-    .up_rdata_o(result_up_rdata)
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .lk_valid_i    (result_rd_valid),
+    .lk_index_i    (result_rd_index),
+    .lk_rdata_o    (result_rdata),
+    .up_valid_i    (mem_up_valid[ResultTarget]),
+    .up_ready_o    (mem_up_ready[ResultTarget]),
+    .up_write_i    (mem_up[ResultTarget].write),
+    .up_row_i      (mem_up[ResultTarget].row[ResultRowAddrW-1:0]),
+    .up_mask_i     (mem_up[ResultTarget].mask[ResultLanes-1:0]),
+    .up_wdata_i    (mem_up[ResultTarget].wdata[ResultLanes*NextHopW-1:0]),
+    .up_tag_i      (mem_up[ResultTarget].src),
+    .up_rsp_valid_o(mem_rsp_valid[ResultTarget]),
+    .up_rsp_tag_o  (mem_rsp_tag[ResultTarget]),
+    .up_rsp_write_o(mem_rsp_write[ResultTarget]),
+    .up_rdata_o    (result_up_rdata)
   );
 
   // ARRAY COPIER
@@ -194,11 +226,11 @@ module pys_lpm_top
     .copy_ready_o(copy_ready),
     .copy_i      (copy_req),
     .done_o      (copy_done),
-    .req_valid_o (upd_req_valid[UpdSrcCopy]),
-    .req_ready_i (upd_req_ready[UpdSrcCopy]),
-    .req_o       (upd_req[UpdSrcCopy]),
-    .rsp_valid_i (upd_rsp_valid[UpdSrcCopy]),
-    .rsp_i       (upd_rsp)
+    .req_valid_o (copy_bus_req_valid),
+    .req_ready_i (copy_bus_req_ready),
+    .req_o       (copy_bus_req),
+    .rsp_valid_i (copy_bus_rsp_valid),
+    .rsp_i       (copy_bus_rsp)
   );
 
   // ALLOCATOR
@@ -226,11 +258,11 @@ module pys_lpm_top
     .free_valid_i         (free_valid),
     .free_ready_o         (free_ready),
     .free_req_i           (free_req),
-    .bus_req_valid_o      (upd_req_valid[UpdSrcAlloc]),
-    .bus_req_ready_i      (upd_req_ready[UpdSrcAlloc]),
-    .bus_req_o            (upd_req[UpdSrcAlloc]),
-    .bus_rsp_valid_i      (upd_rsp_valid[UpdSrcAlloc]),
-    .bus_rsp_i            (upd_rsp),
+    .mem_req_valid_o      (alloc_req_valid),
+    .mem_req_ready_i      (alloc_req_ready),
+    .mem_req_o            (alloc_req_port),
+    .mem_rsp_valid_i      (alloc_rsp_port_valid),
+    .mem_rsp_i            (alloc_rsp_port),
     .sweep_done_o         (sweep_done),
     .idle_o               (alloc_idle),
     .bank_free_units_o    (bank_free_units),
@@ -289,11 +321,11 @@ module pys_lpm_top
     .cpl_valid_o      (cpl_valid),
     .cpl_ready_i      (cpl_ready),
     .cpl_o            (cpl),
-    .bus_req_valid_o  (upd_req_valid[UpdSrcEngine]),
-    .bus_req_ready_i  (upd_req_ready[UpdSrcEngine]),
-    .bus_req_o        (upd_req[UpdSrcEngine]),
-    .bus_rsp_valid_i  (upd_rsp_valid[UpdSrcEngine]),
-    .bus_rsp_i        (upd_rsp),
+    .bus_req_valid_o  (eng_bus_req_valid),
+    .bus_req_ready_i  (eng_bus_req_ready),
+    .bus_req_o        (eng_bus_req),
+    .bus_rsp_valid_i  (eng_bus_rsp_valid),
+    .bus_rsp_i        (eng_bus_rsp),
     .alloc_valid_o    (alloc_valid),
     .alloc_ready_i    (alloc_ready),
     .alloc_req_o      (alloc_req),
@@ -314,28 +346,64 @@ module pys_lpm_top
     .stall_o          (engine_stall)
   );
 
+  // RESULT FAMILY
+  // The result record carries no family, so the lookup family is delayed
+  // by the pipeline latency for the per-family counters.
+  logic [LookupLatency-1:0] family_delay_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      family_delay_q <= '0;
+    end else begin
+      family_delay_q <= {family_delay_q[LookupLatency-2:0], lkp_family_i};
+    end
+  end
+
   // REGISTER BLOCK
+  // No unit reports an internal error or the reclamation queue level yet, so those inputs are tied
+  // off and their register fields read zero.
+  logic cpl_taken;
+
+  assign cpl_taken = cpl_valid && cpl_ready;
+
   pys_lpm_regs u_regs (
-    .clk_i    (clk_i),
-    .rst_ni   (rst_ni),
-    .psel_i   (psel_i),
-    .penable_i(penable_i),
-    .pwrite_i (pwrite_i),
-    .paddr_i  (paddr_i),
-    .pwdata_i (pwdata_i),
-    .pstrb_i  (pstrb_i),
-    .pprot_i  (pprot_i),
-    .prdata_o (prdata_o),
-    .pready_o (pready_o),
-    .pslverr_o(pslverr_o),
-    .irq_o    (irq_o)
+    .clk_i                (clk_i),
+    .rst_ni               (rst_ni),
+    .psel_i               (psel_i),
+    .penable_i            (penable_i),
+    .pwrite_i             (pwrite_i),
+    .paddr_i              (paddr_i),
+    .pwdata_i             (pwdata_i),
+    .pstrb_i              (pstrb_i),
+    .pprot_i              (pprot_i),
+    .prdata_o             (prdata_o),
+    .pready_o             (pready_o),
+    .pslverr_o            (pslverr_o),
+    .irq_o                (irq_o),
+    .res_valid_i          (res_valid_o),
+    .res_family_i         (family_e'(family_delay_q[LookupLatency-1])),
+    .res_status_i         (res.status),
+    .cpl_event_i          (cpl_taken),
+    .cpl_status_i         (cpl.status),
+    .cpl_tag_i            (cpl.tag),
+    .engine_busy_i        (engine_busy),
+    .engine_stall_i       (engine_stall),
+    .engine_error_i       (1'b0),
+    .version_i            (table_version_o),
+    .cmd_level_i          (cmd_level),
+    .cpl_level_i          (cpl_level),
+    .reclaim_level_i      ('0),
+    .sweep_done_i         (sweep_done),
+    .alloc_idle_i         (alloc_idle),
+    .alloc_error_i        (1'b0),
+    .bank_free_units_i    (bank_free_units),
+    .result_free_entries_i(result_free_entries)
   );
 
-  // Status that only the register block will read, which is not built yet
+  // Commit and completion pulses of the engine are not counted on their own
   // verilator lint_off UNUSEDSIGNAL
   logic unused_status;
-  assign unused_status = ^{bank_free_units, result_free_entries, cmd_level, cpl_level,
-                           engine_busy, engine_commit, engine_cpl_event, engine_stall};
+  assign unused_status = ^{engine_commit, engine_cpl_event};
   // verilator lint_on UNUSEDSIGNAL
 
   // CHECKS

@@ -4,7 +4,9 @@
 module pys_lpm_upd_arb
   import pys_lpm_pkg::*;
 #(
-  localparam int unsigned NumTargets = NumStages + 2,  // banks, result memory, root table
+  parameter int unsigned NumBanks = NumStages,  // smaller only in the proof
+  localparam int unsigned NumAlloc = NumBanks + 1,
+  localparam int unsigned NumTargets = NumBanks + 2,  // banks, result memory, root table
   localparam int unsigned TargetW = $clog2(NumTargets)
 ) (
   input logic clk_i,
@@ -28,25 +30,25 @@ module pys_lpm_upd_arb
   output upd_rsp_t copy_rsp_o,
 
   // ALLOCATOR, ONE PORT PER BANK AND FOR THE RESULT MEMORY
-  input  logic     [AllocMems-1:0] alloc_req_valid_i,
-  output logic     [AllocMems-1:0] alloc_req_ready_o,
-  input  upd_req_t [AllocMems-1:0] alloc_req_i,
-  output logic     [AllocMems-1:0] alloc_rsp_valid_o,
-  output upd_rsp_t [AllocMems-1:0] alloc_rsp_o,
+  input  logic     [NumAlloc-1:0] alloc_req_valid_i,
+  output logic     [NumAlloc-1:0] alloc_req_ready_o,
+  input  upd_req_t [NumAlloc-1:0] alloc_req_i,
+  output logic     [NumAlloc-1:0] alloc_rsp_valid_o,
+  output upd_rsp_t [NumAlloc-1:0] alloc_rsp_o,
 
   // MEMORIES
-  output logic     [NumTargets-1:0]               mem_up_valid_o,
-  input  logic     [NumTargets-1:0]               mem_up_ready_i,
-  output upd_req_t [NumTargets-1:0]               mem_up_o,
-  input  logic     [NumTargets-1:0]               mem_rsp_valid_i,
-  input  logic     [NumTargets-1:0][UpdSrcW-1:0]  mem_rsp_tag_i,
-  input  logic     [NumTargets-1:0]               mem_rsp_write_i,
-  input  logic     [NumTargets-1:0][   RowW-1:0]  mem_rdata_i
+  output logic     [NumTargets-1:0]              mem_up_valid_o,
+  input  logic     [NumTargets-1:0]              mem_up_ready_i,
+  output upd_req_t [NumTargets-1:0]              mem_up_o,
+  input  logic     [NumTargets-1:0]              mem_rsp_valid_i,
+  input  logic     [NumTargets-1:0][UpdSrcW-1:0] mem_rsp_tag_i,
+  input  logic     [NumTargets-1:0]              mem_rsp_write_i,
+  input  logic     [NumTargets-1:0][   RowW-1:0] mem_rdata_i
 );
 
   localparam int unsigned NumSrc = 3;
-  localparam logic [TargetW-1:0] ResultTarget = TargetW'(NumStages);
-  localparam logic [TargetW-1:0] RootTarget = TargetW'(NumStages + 1);
+  localparam logic [TargetW-1:0] ResultTarget = TargetW'(NumBanks);
+  localparam logic [TargetW-1:0] RootTarget = TargetW'(NumBanks + 1);
   localparam int unsigned PendW = 3;
 
   // Index of a master in the per-memory round robin, equal to its source tag
@@ -68,22 +70,22 @@ module pys_lpm_upd_arb
   endfunction
   // verilator lint_on UNUSEDSIGNAL
 
-  logic active_q;  // nothing is taken in reset or in the first cycle after it
+  logic               active_q;  // nothing is taken in reset or in the first cycle after it
 
   // ONE MEMORY PER MASTER
   // The engine and the copier may have requests outstanding in one memory at
   // a time, so their answers come from that memory alone, in order and at
   // most one per cycle. A master may move on in the cycle its last answer arrives.
-  logic     [  PendW-1:0] eng_pend_q;
-  logic     [TargetW-1:0] eng_pend_target_q;
-  logic     [  PendW-1:0] copy_pend_q;
-  logic     [TargetW-1:0] copy_pend_target_q;
-  logic     [TargetW-1:0] eng_target;
-  logic     [TargetW-1:0] copy_target;
-  logic                   eng_free;
-  logic                   copy_free;
-  logic                   eng_taken;
-  logic                   copy_taken;
+  logic [  PendW-1:0] eng_pend_q;
+  logic [TargetW-1:0] eng_pend_target_q;
+  logic [  PendW-1:0] copy_pend_q;
+  logic [TargetW-1:0] copy_pend_target_q;
+  logic [TargetW-1:0] eng_target;
+  logic [TargetW-1:0] copy_target;
+  logic               eng_free;
+  logic               copy_free;
+  logic               eng_taken;
+  logic               copy_taken;
 
   assign eng_target = target_of(eng_req_i);
   assign copy_target = target_of(copy_req_i);
@@ -102,7 +104,7 @@ module pys_lpm_upd_arb
     logic           alloc_valid;
     upd_req_t       alloc_req;
 
-    if (t < AllocMems) begin : g_alloc_port
+    if (t < NumAlloc) begin : g_alloc_port
       assign alloc_valid = alloc_req_valid_i[t];
       assign alloc_req   = alloc_req_i[t];
     end else begin : g_no_alloc_port
@@ -111,11 +113,11 @@ module pys_lpm_upd_arb
     end
 
     always_comb begin
-      eligible[t][Eng] = eng_req_valid_i && (eng_target == TargetW'(t)) && eng_free;
-      eligible[t][Copy] = copy_req_valid_i && (copy_target == TargetW'(t)) && copy_free;
+      eligible[t][Eng]   = eng_req_valid_i && (eng_target == TargetW'(t)) && eng_free;
+      eligible[t][Copy]  = copy_req_valid_i && (copy_target == TargetW'(t)) && copy_free;
       eligible[t][Alloc] = alloc_valid;
 
-      pick = first_q[t];
+      pick               = first_q[t];
       for (int step = NumSrc - 1; step >= 0; step--) begin
         if (eligible[t][(32'(first_q[t])+step)%NumSrc]) begin
           pick = 2'((32'(first_q[t]) + step) % NumSrc);
@@ -154,10 +156,10 @@ module pys_lpm_upd_arb
     eng_taken  = 1'b0;
     copy_taken = 1'b0;
     for (int unsigned t = 0; t < NumTargets; t++) begin
-      eng_taken  |= grant[t][Eng];
+      eng_taken |= grant[t][Eng];
       copy_taken |= grant[t][Copy];
     end
-    for (int unsigned m = 0; m < AllocMems; m++) begin
+    for (int unsigned m = 0; m < NumAlloc; m++) begin
       alloc_req_ready_o[m] = grant[m][Alloc];
     end
   end
@@ -185,11 +187,11 @@ module pys_lpm_upd_arb
         copy_rsp_o.rdata = mem_rdata_i[t];
       end
     end
-    for (int unsigned m = 0; m < AllocMems; m++) begin
-      alloc_rsp_valid_o[m]   = mem_rsp_valid_i[m] && (mem_rsp_tag_i[m] == UpdSrcAlloc);
-      alloc_rsp_o[m].src     = UpdSrcAlloc;
-      alloc_rsp_o[m].write   = mem_rsp_write_i[m];
-      alloc_rsp_o[m].rdata   = mem_rdata_i[m];
+    for (int unsigned m = 0; m < NumAlloc; m++) begin
+      alloc_rsp_valid_o[m] = mem_rsp_valid_i[m] && (mem_rsp_tag_i[m] == UpdSrcAlloc);
+      alloc_rsp_o[m].src   = UpdSrcAlloc;
+      alloc_rsp_o[m].write = mem_rsp_write_i[m];
+      alloc_rsp_o[m].rdata = mem_rdata_i[m];
     end
   end
 
@@ -228,8 +230,8 @@ module pys_lpm_upd_arb
   for (genvar t = 0; t < NumTargets; t++) begin : g_target_checks
     `PYS_ASSERT(one_grant_a, $onehot0(grant[t]), clk_i, rst_ni)
     `PYS_ASSERT(offer_taken_a, mem_up_valid_o[t] |-> mem_up_ready_i[t], clk_i, rst_ni)
-    `PYS_ASSERT(offer_routed_a, mem_up_valid_o[t] |-> target_of(mem_up_o[t]) == TargetW'(t),
-                clk_i, rst_ni)
+    `PYS_ASSERT(offer_routed_a, mem_up_valid_o[t] |-> target_of(mem_up_o[t]) == TargetW'(t), clk_i,
+                rst_ni)
   end
 
   `PYS_ASSERT(eng_one_memory_a, $onehot0(eng_answers), clk_i, rst_ni)
@@ -243,14 +245,17 @@ module pys_lpm_upd_arb
   `PYS_ASSERT(eng_pend_range_a, eng_pend_q <= PendW'(3), clk_i, rst_ni)
   `PYS_ASSERT(copy_pend_range_a, copy_pend_q <= PendW'(3), clk_i, rst_ni)
   `PYS_ASSERT(eng_hold_a, eng_req_valid_i && !eng_req_ready_o |=> eng_req_valid_i && $stable
-              (eng_req_i), clk_i, rst_ni)
+                          (eng_req_i), clk_i, rst_ni)
   `PYS_ASSERT(copy_hold_a, copy_req_valid_i && !copy_req_ready_o |=> copy_req_valid_i && $stable
-              (copy_req_i), clk_i, rst_ni)
+                           (copy_req_i), clk_i, rst_ni)
   `PYS_ASSERT(closed_after_reset_a, !active_q |-> mem_up_valid_o == '0, clk_i, rst_ni)
-  `PYS_ASSERT(root_no_alloc_answer_a, !(mem_rsp_valid_i[RootTarget] && mem_rsp_tag_i[RootTarget]
-              == UpdSrcAlloc), clk_i, rst_ni)
+  `PYS_ASSERT(root_no_alloc_answer_a,
+              !(mem_rsp_valid_i[RootTarget] && mem_rsp_tag_i[RootTarget] == UpdSrcAlloc), clk_i,
+              rst_ni)
   `PYS_COVER(parallel_grants_c, $countones(mem_up_valid_o) > 1, clk_i, rst_ni)
-  `PYS_COVER(eng_switch_c, eng_taken && eng_pend_q == PendW'(1) && eng_rsp_valid_o
-             && eng_pend_target_q != eng_target, clk_i, rst_ni)
+  `PYS_COVER(
+      eng_switch_c,
+      eng_taken && eng_pend_q == PendW'(1) && eng_rsp_valid_o && eng_pend_target_q != eng_target,
+      clk_i, rst_ni)
 
 endmodule
