@@ -182,6 +182,8 @@ In every cycle each arbiter picks one request among those aimed at its memory, i
 
 For a read, ``rdata`` holds the bank row, the root entry in bits [64:0] or the eight result lanes in bits [159:0], zero above. No request is taken in reset or in the first cycle after it.
 
+``make formal`` proves the arbiters unbounded with two banks (``NumBanks`` set to 2, so four memories), against memory models that keep the contract above: every offer is taken and goes to its own memory, the engine and the copier have requests outstanding in one memory at most, their answers carry the data of that memory, allocator answers go to the port of their memory, and an allocator port is taken within three ready cycles of its memory.
+
 Array copier
 ------------
 

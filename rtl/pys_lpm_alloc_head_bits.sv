@@ -36,8 +36,10 @@ module pys_lpm_alloc_head_bits
     assign row       = addr_i[HeadRowW-1:0];
     assign bit_index = BitW'(addr_i[BlockAddrW-1:HeadRowW]);
   end else begin : g_bank_map
-    assign row       = addr_i[UnitAddrW-1:BitW];
-    assign bit_index = addr_i[BitW-1:0];
+    logic unused_high;  // a bank address has 15 bits
+    assign row         = addr_i[UnitAddrW-1:BitW];
+    assign bit_index   = addr_i[BitW-1:0];
+    assign unused_high = ^addr_i[BlockAddrW-1:UnitAddrW];
   end
 
   logic [HeadRowW-1:0] sweep_row_q;

@@ -25,7 +25,6 @@ module pys_lpm_alloc_port
   localparam bit IsResult = (MemIndex == NumStages);
   localparam int unsigned PairW = 2 * NextHopW;
   localparam int unsigned PairsPerRow = ResultLanes / 2;
-  localparam int unsigned MemBlocks = IsResult ? ResultPairs : BankUnits;
 
   // LINK FORMATS
   function automatic logic [UnitW-1:0] bank_pack(input alloc_link_t link);
@@ -102,11 +101,14 @@ module pys_lpm_alloc_port
     end
   end
 
-  // Writes need no data back
-  logic unused_rsp;
-  assign unused_rsp = ^{rsp_i.src, rsp_i.write};
+  // Writes need no data back, and the clock, reset and valid serve the checks alone
+  logic unused_inputs;
+  assign unused_inputs = ^{rsp_i.src, rsp_i.write, clk_i, rst_ni, valid_i};
 
   // ASSERTIONS
+`ifndef SYNTHESIS
+  localparam int unsigned MemBlocks = IsResult ? ResultPairs : BankUnits;
+`endif
   `PYS_ASSERT(addr_in_memory_a, valid_i |-> 32'(addr_i) < MemBlocks, clk_i, rst_ni)
   `PYS_ASSERT(
       link_in_memory_a,

@@ -735,6 +735,10 @@ module pys_lpm_alloc_seq
     alloc_base_q   <= alloc_base_d;
   end
 
+  // The end of the oldest range is read by a check only
+  logic unused_head_end;
+  assign unused_head_end = ^range_head_end;
+
   // STATUS
   assign list_valid_o = head_valid_q;
   assign free_count_o = count_q;

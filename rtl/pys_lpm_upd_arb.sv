@@ -216,7 +216,8 @@ module pys_lpm_upd_arb
     end
   end
 
-  // ASSERTIONS
+  // CHECKS
+`ifndef SYNTHESIS
   logic [NumTargets-1:0] eng_answers;
   logic [NumTargets-1:0] copy_answers;
 
@@ -226,7 +227,9 @@ module pys_lpm_upd_arb
       copy_answers[t] = mem_rsp_valid_i[t] && (mem_rsp_tag_i[t] == UpdSrcCopy);
     end
   end
+`endif
 
+  // ASSERTIONS
   for (genvar t = 0; t < NumTargets; t++) begin : g_target_checks
     `PYS_ASSERT(one_grant_a, $onehot0(grant[t]), clk_i, rst_ni)
     `PYS_ASSERT(offer_taken_a, mem_up_valid_o[t] |-> mem_up_ready_i[t], clk_i, rst_ni)
