@@ -470,11 +470,12 @@ class Bench {
   }
 
   // DIRECT MASTERS
-  void new_master_request(BusReq& r) {
+  // The allocator slot never reaches the root table, as the allocator does not
+  void new_master_request(BusReq& r, bool alloc_slot) {
     r = BusReq();
     r.valid = true;
     int pick = rand_below(10);
-    r.mem = pick < 6 ? kMemBank : (pick < 8 ? kMemRoot : kMemResult);
+    r.mem = pick < 6 ? kMemBank : (pick < 8 && !alloc_slot ? kMemRoot : kMemResult);
     r.stage = rand_below(kStages);
     r.write = chance(50);
     bool near_copy = (copy_active || copy_presented) && chance(60);
@@ -513,7 +514,10 @@ class Bench {
 
   void drive_masters() {
     for (int m = 0; m < 2; m++) {
-      if (!master[m].valid && !in_reset && chance(master_percent)) new_master_request(master[m]);
+      // Each allocator port serves one memory, so the slot keeps to one memory at a time
+      bool slot_free = m == 0 || pend_count[kSrcAlloc] == 0;
+      if (!master[m].valid && !in_reset && slot_free && chance(master_percent))
+        new_master_request(master[m], m == 1);
       if (in_reset) master[m].valid = false;
     }
     top->m_valid_i = (master[0].valid ? 1 : 0) | (master[1].valid ? 2 : 0);
@@ -735,12 +739,13 @@ class Bench {
     bool granted[3] = {(bool)(ready & 1), (bool)top->cp_ready_o, (bool)(ready & 2)};
     int mems[3] = {master[0].mem, (int)top->cp_mem_o, master[1].mem};
     int stages[3] = {master[0].stage, (int)top->cp_stage_o, master[1].stage};
-    int grants = 0;
+    // Every memory has its own arbiter, so grants in different memories may meet
+    std::map<int, int> grants;
     for (int k = 0; k < 3; k++) {
       bool eligible = valid[k] && target_ready(mems[k], stages[k]) &&
                       one_memory_ok(k, mems[k], stages[k]);
       if (granted[k]) {
-        grants++;
+        grants[mem_id(mems[k], stages[k])]++;
         if (!valid[k] || !target_ready(mems[k], stages[k]))
           fail("ready given to a source that is not valid or whose target is busy");
         else if (!eligible)
@@ -754,7 +759,8 @@ class Bench {
       rr_wait[k] = (eligible && !granted[k]) ? rr_wait[k] + 1 : 0;
       if (rr_wait[k] > 2) fail("round-robin: an eligible source waited more than two grants");
     }
-    if (grants > 1) fail("more than one source taken in a cycle");
+    for (auto& memory : grants)
+      if (memory.second > 1) fail("more than one source taken in one memory in a cycle");
 
     for (int k = 0; k < 3; k++)
       if (expect_rsp[k].valid) pend_count[k]--;

@@ -61,33 +61,30 @@ module pys_lpm_copy_tb
 );
 
   localparam int unsigned NumSrc = 3;
+  localparam int unsigned MemIdxBits = $clog2(AllocMems);
+  localparam int unsigned NumTargets = NumStages + 2;
+  localparam int unsigned ResultTarget = NumStages;
+  localparam int unsigned RootTarget = NumStages + 1;
 
-  copy_req_t                             copy_req;
-  logic     [NumSrc-1:0]                 req_valid;
-  logic     [NumSrc-1:0]                 req_ready;
-  upd_req_t [NumSrc-1:0]                 req;
-  upd_rsp_t [NumSrc-1:0]                 rsp;
-  logic     [NumStages-1:0]              bank_up_valid;
-  logic     [NumStages-1:0]              bank_up_ready;
-  logic                                  root_up_valid;
-  logic                                  root_up_ready;
-  logic                                  result_up_valid;
-  logic                                  result_up_ready;
-  logic [ResultLanes*NextHopW-1:0]       result_up_rdata;
-  logic     [NumStages-1:0]              bank_rsp_valid;
-  logic     [NumStages-1:0][UpdSrcW-1:0] bank_rsp_tag;
-  logic     [NumStages-1:0]              bank_rsp_write;
-  logic                                  root_rsp_valid;
-  logic     [UpdSrcW-1:0]                root_rsp_tag;
-  logic                                  root_rsp_write;
-  logic                                  result_rsp_valid;
-  logic     [UpdSrcW-1:0]                result_rsp_tag;
-  logic                                  result_rsp_write;
-  logic                                  up_write;
-  logic     [UpdRowW-1:0]                up_row;
-  logic     [UnitsPerRow-1:0]            up_mask;
-  logic     [RowW-1:0]                   up_wdata;
-  logic     [UpdSrcW-1:0]                up_tag;
+  copy_req_t                                   copy_req;
+  logic     [    NumSrc-1:0]                   req_valid;
+  logic     [    NumSrc-1:0]                   req_ready;
+  upd_req_t [    NumSrc-1:0]                   req;
+  upd_rsp_t [    NumSrc-1:0]                   rsp;
+  logic     [ AllocMems-1:0]                   alloc_valid;
+  logic     [ AllocMems-1:0]                   alloc_ready;
+  upd_req_t [ AllocMems-1:0]                   alloc_req;
+  logic     [ AllocMems-1:0]                   alloc_rsp_valid;
+  upd_rsp_t [ AllocMems-1:0]                   alloc_rsp;
+  logic     [NumTargets-1:0]                   mem_up_valid;
+  logic     [NumTargets-1:0]                   mem_up_ready;
+  upd_req_t [NumTargets-1:0]                   mem_up;
+  logic     [NumTargets-1:0]                   mem_rsp_valid;
+  logic     [NumTargets-1:0][     UpdSrcW-1:0] mem_rsp_tag;
+  logic     [NumTargets-1:0]                   mem_rsp_write;
+  logic     [NumTargets-1:0][        RowW-1:0] mem_rdata;
+  logic     [ResultLanes*NextHopW-1:0]         result_up_rdata;
+  logic     [   MemIdxBits-1:0]                alloc_target;
 
   // STIMULUS PACKING
   always_comb begin
@@ -124,6 +121,32 @@ module pys_lpm_copy_tb
     end
   end
 
+  // The allocator slot reaches the port of the memory it targets. The
+  // testbench keeps it to one memory at a time and off the root table, as the
+  // allocator sequencers are.
+  assign alloc_target = (req[UpdSrcAlloc].mem == MEM_RESULT) ? MemIdxBits'(ResultTarget) :
+      MemIdxBits'(req[UpdSrcAlloc].stage);
+
+  always_comb begin
+    alloc_valid = '0;
+    alloc_valid[alloc_target] = req_valid[UpdSrcAlloc] && (req[UpdSrcAlloc].mem != MEM_ROOT);
+    for (int m = 0; m < AllocMems; m++) begin
+      alloc_req[m] = req[UpdSrcAlloc];
+    end
+  end
+
+  assign req_ready[UpdSrcAlloc] = alloc_ready[alloc_target];
+
+  always_comb begin
+    rsp_valid_o[UpdSrcAlloc] = (alloc_rsp_valid != '0);
+    rsp[UpdSrcAlloc] = '0;
+    for (int m = 0; m < AllocMems; m++) begin
+      if (alloc_rsp_valid[m]) begin
+        rsp[UpdSrcAlloc] = alloc_rsp[m];
+      end
+    end
+  end
+
   assign m_ready_o = {req_ready[UpdSrcAlloc], req_ready[UpdSrcEngine]};
 
   // COPIER
@@ -141,96 +164,94 @@ module pys_lpm_copy_tb
     .rsp_i       (rsp[UpdSrcCopy])
   );
 
-  // BUS
+  // UPDATE PATHS
   pys_lpm_upd_arb u_arb (
     .clk_i            (clk_i),
     .rst_ni           (rst_ni),
-    .req_valid_i      (req_valid),
-    .req_ready_o      (req_ready),
-    .req_i            (req),
-    .rsp_valid_o      (rsp_valid_o),
-    .rsp_o            (rsp),
-    .bank_up_valid_o  (bank_up_valid),
-    .bank_up_ready_i  (bank_up_ready),
-    .bank_rsp_valid_i (bank_rsp_valid),
-    .bank_rsp_tag_i   (bank_rsp_tag),
-    .bank_rsp_write_i (bank_rsp_write),
-    .bank_rdata_i     (bank_rdata_o),
-    .root_up_valid_o  (root_up_valid),
-    .root_up_ready_i  (root_up_ready),
-    .root_rsp_valid_i (root_rsp_valid),
-    .root_rsp_tag_i   (root_rsp_tag),
-    .root_rsp_write_i (root_rsp_write),
-    .root_rdata_i     (root_rdata_o),
-    .result_up_valid_o(result_up_valid),
-    .result_up_ready_i(result_up_ready),
-    .result_rsp_valid_i(result_rsp_valid),
-    .result_rsp_tag_i (result_rsp_tag),
-    .result_rsp_write_i(result_rsp_write),
-    .result_rdata_i   (result_up_rdata),
-    .up_write_o       (up_write),
-    .up_row_o         (up_row),
-    .up_mask_o        (up_mask),
-    .up_wdata_o       (up_wdata),
-    .up_tag_o         (up_tag)
+    .eng_req_valid_i  (req_valid[UpdSrcEngine]),
+    .eng_req_ready_o  (req_ready[UpdSrcEngine]),
+    .eng_req_i        (req[UpdSrcEngine]),
+    .eng_rsp_valid_o  (rsp_valid_o[UpdSrcEngine]),
+    .eng_rsp_o        (rsp[UpdSrcEngine]),
+    .copy_req_valid_i (req_valid[UpdSrcCopy]),
+    .copy_req_ready_o (req_ready[UpdSrcCopy]),
+    .copy_req_i       (req[UpdSrcCopy]),
+    .copy_rsp_valid_o (rsp_valid_o[UpdSrcCopy]),
+    .copy_rsp_o       (rsp[UpdSrcCopy]),
+    .alloc_req_valid_i(alloc_valid),
+    .alloc_req_ready_o(alloc_ready),
+    .alloc_req_i      (alloc_req),
+    .alloc_rsp_valid_o(alloc_rsp_valid),
+    .alloc_rsp_o      (alloc_rsp),
+    .mem_up_valid_o   (mem_up_valid),
+    .mem_up_ready_i   (mem_up_ready),
+    .mem_up_o         (mem_up),
+    .mem_rsp_valid_i  (mem_rsp_valid),
+    .mem_rsp_tag_i    (mem_rsp_tag),
+    .mem_rsp_write_i  (mem_rsp_write),
+    .mem_rdata_i      (mem_rdata)
   );
 
   // MEMORIES
   for (genvar s = 0; s < NumStages; s++) begin : g_bank
     pys_lpm_node_bank u_bank (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .lk_valid_i(bank_lk_valid_i[s]),
-      .lk_row_i  (bank_lk_row_i),
-      .up_valid_i(bank_up_valid[s]),
-      .up_ready_o(bank_up_ready[s]),
-      .up_write_i(up_write),
-      .up_row_i  (up_row[RowAddrW-1:0]),
-      .up_mask_i (up_mask),
-      .up_wdata_i(up_wdata),
-      .up_tag_i  (up_tag),
-      .up_rsp_valid_o(bank_rsp_valid[s]),
-      .up_rsp_tag_o  (bank_rsp_tag[s]),
-      .up_rsp_write_o(bank_rsp_write[s]),
-      .rdata_o   (bank_rdata_o[s])
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .lk_valid_i    (bank_lk_valid_i[s]),
+      .lk_row_i      (bank_lk_row_i),
+      .up_valid_i    (mem_up_valid[s]),
+      .up_ready_o    (mem_up_ready[s]),
+      .up_write_i    (mem_up[s].write),
+      .up_row_i      (mem_up[s].row[RowAddrW-1:0]),
+      .up_mask_i     (mem_up[s].mask),
+      .up_wdata_i    (mem_up[s].wdata),
+      .up_tag_i      (mem_up[s].src),
+      .up_rsp_valid_o(mem_rsp_valid[s]),
+      .up_rsp_tag_o  (mem_rsp_tag[s]),
+      .up_rsp_write_o(mem_rsp_write[s]),
+      .rdata_o       (bank_rdata_o[s])
     );
+    assign mem_rdata[s] = bank_rdata_o[s];
   end
 
   pys_lpm_root_table u_root (
-    .clk_i     (clk_i),
-    .rst_ni    (rst_ni),
-    .lk_valid_i(root_lk_valid_i),
-    .lk_index_i(root_lk_index_i),
-    .up_valid_i(root_up_valid),
-    .up_ready_o(root_up_ready),
-    .up_write_i(up_write),
-    .up_index_i(up_row[RootIdxW-1:0]),
-    .up_wdata_i(up_wdata[RootW-1:0]),
-    .up_tag_i  (up_tag),
-    .up_rsp_valid_o(root_rsp_valid),
-    .up_rsp_tag_o  (root_rsp_tag),
-    .up_rsp_write_o(root_rsp_write),
-    .rdata_o   (root_rdata_o)
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .lk_valid_i    (root_lk_valid_i),
+    .lk_index_i    (root_lk_index_i),
+    .up_valid_i    (mem_up_valid[RootTarget]),
+    .up_ready_o    (mem_up_ready[RootTarget]),
+    .up_write_i    (mem_up[RootTarget].write),
+    .up_index_i    (mem_up[RootTarget].row[RootIdxW-1:0]),
+    .up_wdata_i    (mem_up[RootTarget].wdata[RootW-1:0]),
+    .up_tag_i      (mem_up[RootTarget].src),
+    .up_rsp_valid_o(mem_rsp_valid[RootTarget]),
+    .up_rsp_tag_o  (mem_rsp_tag[RootTarget]),
+    .up_rsp_write_o(mem_rsp_write[RootTarget]),
+    .rdata_o       (root_rdata_o)
   );
 
   pys_lpm_result_mem u_result (
-    .clk_i     (clk_i),
-    .rst_ni    (rst_ni),
-    .lk_valid_i(result_lk_valid_i),
-    .lk_index_i(result_lk_index_i),
-    .lk_rdata_o(result_lk_rdata_o),
-    .up_valid_i(result_up_valid),
-    .up_ready_o(result_up_ready),
-    .up_write_i(up_write),
-    .up_row_i  (up_row[ResultRowAddrW-1:0]),
-    .up_mask_i (up_mask[ResultLanes-1:0]),
-    .up_wdata_i(up_wdata[ResultLanes*NextHopW-1:0]),
-    .up_tag_i  (up_tag),
-    .up_rsp_valid_o(result_rsp_valid),
-    .up_rsp_tag_o  (result_rsp_tag),
-    .up_rsp_write_o(result_rsp_write),
-    .up_rdata_o(result_up_rdata)
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .lk_valid_i    (result_lk_valid_i),
+    .lk_index_i    (result_lk_index_i),
+    .lk_rdata_o    (result_lk_rdata_o),
+    .up_valid_i    (mem_up_valid[ResultTarget]),
+    .up_ready_o    (mem_up_ready[ResultTarget]),
+    .up_write_i    (mem_up[ResultTarget].write),
+    .up_row_i      (mem_up[ResultTarget].row[ResultRowAddrW-1:0]),
+    .up_mask_i     (mem_up[ResultTarget].mask[ResultLanes-1:0]),
+    .up_wdata_i    (mem_up[ResultTarget].wdata[ResultLanes*NextHopW-1:0]),
+    .up_tag_i      (mem_up[ResultTarget].src),
+    .up_rsp_valid_o(mem_rsp_valid[ResultTarget]),
+    .up_rsp_tag_o  (mem_rsp_tag[ResultTarget]),
+    .up_rsp_write_o(mem_rsp_write[ResultTarget]),
+    .up_rdata_o    (result_up_rdata)
   );
+
+  assign mem_rdata[ResultTarget] = RowW'(result_up_rdata);
+  assign mem_rdata[RootTarget]   = RowW'(root_rdata_o);
 
   // MONITOR
   always_comb begin
@@ -241,9 +262,9 @@ module pys_lpm_copy_tb
     end
   end
 
-  assign bank_up_ready_o   = bank_up_ready;
-  assign root_up_ready_o   = root_up_ready;
-  assign result_up_ready_o = result_up_ready;
+  assign bank_up_ready_o   = mem_up_ready[NumStages-1:0];
+  assign root_up_ready_o   = mem_up_ready[RootTarget];
+  assign result_up_ready_o = mem_up_ready[ResultTarget];
   assign cp_valid_o  = req_valid[UpdSrcCopy];
   assign cp_ready_o  = req_ready[UpdSrcCopy];
   assign cp_write_o  = req[UpdSrcCopy].write;
