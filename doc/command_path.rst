@@ -1,7 +1,7 @@
 Command path
 ============
 
-Route commands enter through the command intake (``pys_lpm_cmd_in``), which frames the AXI4-Stream beats, decodes each command into a ``cmd_t`` and queues it for the update engine. The engine answers every command with one ``cpl_t``, which the completion queue (``pys_lpm_cpl_out``) turns into a completion beat. Both queues are instances of the flop-based FIFO ``pys_lpm_fifo``. The APB4 port belongs to the register block, described in :doc:`registers`.
+Route commands enter through the command intake (``pys_lpm_cmd_in``), which frames the AXI4-Stream beats, decodes each command into a ``cmd_t`` and queues it for the update engine. The engine answers every command with one ``cpl_t``, which the completion queue (``pys_lpm_cpl_out``) turns into a completion beat. Both queues are instances of the flop-based FIFO ``pys_lpm_fifo``. The APB4 port belongs to the register block, which has its own note.
 
 The framing and the completion format seen at the ports are defined in the Commands and Completions sections of ``interface.rst``. This section covers what the units add to them.
 

@@ -1,7 +1,7 @@
 Register block
 ==============
 
-The register block (``pys_lpm_regs``) serves the APB4 port. Its map, field layout and the rules seen by software are in the Registers section of :doc:`interface`. This note covers how the block is built and wired.
+The register block (``pys_lpm_regs``) serves the APB4 port. Its map, field layout and the rules seen by software are in the Registers section of the interface specification. This note covers how the block is built and wired.
 
 Structure
 ---------
@@ -111,7 +111,7 @@ Assertions
 Verification
 ------------
 
-The unit testbench in ``dv/unit/regs`` drives ``pys_lpm_regs`` from C++ with assertions on and from random initial state. It compiles the C header and takes every offset, reset value and access mask from it. A cycle model written from the Registers section of :doc:`interface` predicts ``prdata_o``, ``pready_o``, ``pslverr_o`` and ``irq_o`` in every cycle. Each seed runs:
+The unit testbench in ``dv/unit/regs`` drives ``pys_lpm_regs`` from C++ with assertions on and from random initial state. It compiles the C header and takes every offset, reset value and access mask from it. A cycle model written from the Registers section of the interface specification predicts ``prdata_o``, ``pready_o``, ``pslverr_o`` and ``irq_o`` in every cycle. Each seed runs:
 
 - a read of every register from the first cycle after reset, compared with the header's reset values;
 - a write of ones and one of zeros to every register, checking ``pslverr_o`` against the access type and the read-back of RW, W1C, REARM and reserved bits, and byte strobes on RW and W1C bits;
