@@ -351,6 +351,27 @@ void run_counters(Harness& harness, const CounterRun& plan) {
   }
   drain(harness);
 
+  // Completions held back until both queues are full and the engine holds one more
+  if (plan.commands > 0) {
+    harness.hold_completions(6000);
+    for (int i = 0; i < 16; ++i) {
+      u128 prefix = address(harness, kIpv4, "172.16.0.0") | (static_cast<u128>(i) << 104);
+      pool.add(kIpv4, vrfs[1], prefix, 24);
+      harness.insert(kIpv4, vrfs[1], prefix, 24, 100 + i);
+    }
+    const uint32_t full = (8u << PYS_LPM_STATUS_CPL_LEVEL_SHIFT) | (4u << PYS_LPM_STATUS_CMD_LEVEL_SHIFT) |
+                          PYS_LPM_STATUS_ENGINE_BUSY_MASK;
+    const uint32_t levels = PYS_LPM_STATUS_CPL_LEVEL_MASK | PYS_LPM_STATUS_CMD_LEVEL_MASK |
+                            PYS_LPM_STATUS_ENGINE_BUSY_MASK;
+    harness.run_until([&] { return (port.read(PYS_LPM_STATUS_OFFSET) & levels) == full; }, 2000,
+                      "STATUS with 8 completions and 4 commands queued and the engine busy");
+    harness.run(200);
+    uint32_t status = port.read(PYS_LPM_STATUS_OFFSET);
+    if ((status & levels) != full) harness.error("STATUS reads " + hex(status) + " while completions are held back");
+    harness.hold_completions(0);
+    drain(harness);
+  }
+
   // Updates stall while lookups take every cycle, so the full-rate run sends no commands
   bool full_rate = plan.lookup_cycles > 0;
   uint64_t end_cycle = harness.cycle() + plan.lookup_cycles;
