@@ -351,9 +351,10 @@ void run_counters(Harness& harness, const CounterRun& plan) {
   }
   drain(harness);
 
-  // Completions held back until both queues are full and the engine holds one more
+  // Completions held back until both queues are full and the engine holds one more. The engine can take
+  // a few hundred cycles to finish the command that it holds, so the hold lasts well beyond that.
   if (plan.commands > 0) {
-    harness.hold_completions(6000);
+    harness.hold_completions(8000);
     for (int i = 0; i < 16; ++i) {
       u128 prefix = address(harness, kIpv4, "172.16.0.0") | (static_cast<u128>(i) << 104);
       pool.add(kIpv4, vrfs[1], prefix, 24);
@@ -365,9 +366,11 @@ void run_counters(Harness& harness, const CounterRun& plan) {
                             PYS_LPM_STATUS_ENGINE_BUSY_MASK;
     harness.run_until([&] { return (port.read(PYS_LPM_STATUS_OFFSET) & levels) == full; }, 2000,
                       "STATUS with 8 completions and 4 commands queued and the engine busy");
-    harness.run(200);
+    harness.run(3000);
     uint32_t status = port.read(PYS_LPM_STATUS_OFFSET);
     if ((status & levels) != full) harness.error("STATUS reads " + hex(status) + " while completions are held back");
+    printf("INFO completions held back: %llu commands taken, STATUS %s\n",
+           static_cast<unsigned long long>(harness.stats.commands), hex(status).c_str());
     harness.hold_completions(0);
     drain(harness);
   }
