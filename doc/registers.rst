@@ -136,7 +136,7 @@ The top-level tests in ``dv/tests/reg_tests.cpp`` go through the APB4 port of ``
    * - ``reg_unmapped``
      - Every unmapped word and a misaligned address in every register, read and written, and that a refused write changes nothing.
    * - ``reg_counters``
-     - 700 random commands (malformed ones included) under lookups at 50 to 100 percent load, with wide reads of the lookup counters at random times compared exactly with the model's results, then every counter and VERSION against the model. CNT_UPD_STALL must be non-zero and must not move while the block is quiet.
+     - Completions held back until the completion queue holds 8, the command queue 4 and the engine one more, with STATUS read against those levels. Then 700 random commands (malformed ones included) under lookups at 50 to 100 percent load, with wide reads of the lookup counters at random times compared exactly with the model's results, and finally every counter and VERSION against the model. CNT_UPD_STALL must be non-zero and must not move while the block is quiet.
    * - ``reg_wide_reads``
      - Wide reads, with gaps of up to 40 cycles between the halves, while a lookup enters in every cycle for 30,000 cycles.
    * - ``reg_interrupts``
