@@ -25,8 +25,8 @@ The plan was reviewed before design work by reviewers who had no part in it and 
    * - A result memory of 256K entries with power-of-two arrays fills at 163,840 routes, and a 256K BGP-like table needs about 282K entries.
      - Capacity missed
      - 393,216 result entries and arrays trimmed to their exact size in pairs.
-     - Capacity run of 256K BGP-like IPv4 routes
-     - Not built yet
+     - ``capacity_ipv4`` in ``make capacity``
+     - Fails, first no-memory at route 50,301 of 262,144 (a bank fragmented below the reserve order)
    * - Result entries packed several to a word and copied whole, so growing one array into the free half of a word overwrote a neighbour's live entry.
      - Data corruption
      - The result memory has one RAM per entry lane with its own enable, and copies write only their own entries.
@@ -45,35 +45,145 @@ The plan was reviewed before design work by reviewers who had no part in it and 
    * - A 16K IPv4 table spread evenly has about 14K lone prefixes, which at 16-byte leaves and power-of-two arrays cost about 23.8 bytes per prefix.
      - Density missed
      - 8-byte IPv4 leaves and exact-size arrays.
-     - Density run on the BGP-like 16K table with the evenly spread table beside it
-     - Not built yet
+     - Top-level tests ``density_bgp`` and ``density_even``
+     - Passes, 11.09 bytes per prefix on the BGP-like table
    * - With 18 stages each IPv6 level had three banks, too few for 8,192 customer /56s with eight /64s each or 64K /48s eight to a /41.
      - IPv6 capacity missed
      - 20 stages, so each IPv6 level has five banks, and 16-entry lists.
-     - IPv6 capacity runs of both profiles
-     - Not built yet
+     - ``capacity_customers`` and ``capacity_aggregates`` in ``make capacity``
+     - Both fail, first no-memory near route 17,000 of 65,536
    * - A /128 below a level-0 node needs 119 skipped bits, more than a 128-bit leaf holds, so chains of single-entry lists filled three banks.
      - IPv6 capacity missed
      - 256-bit IPv6 leaves that hold the whole prefix.
      - Top-level test ``review_deep_host``, capacity run of 64K random /128s
-     - Directed test passes, capacity run not built yet
+     - Directed test passes. ``capacity_hosts`` fails, first no-memory at route 18,077 of 65,536
    * - 32,768 IPv6 /64 regions, each holding two /128 hosts that first differ at bit 126, need a list node at each of levels 8 to 15 per pair, about 8 MiB against 3 MiB of banks those levels may use.
      - IPv6 capacity missed
      - None yet. A skip node that lets an internal node stand for a run of single-child levels would fix it.
-     - IPv6 capacity run of this profile
-     - Open, in the known-issues list
+     - Top-level test ``review_ipv6_pairs`` (cost per pair, projected), ``capacity_ipv6_pairs`` in ``make capacity``
+     - Open. ``review_ipv6_pairs`` fails and is listed as a known failure
    * - An early small table puts a level-0 node in the emptiest bank (16), which confines a later large IPv4 table's levels 1 to 3 to banks 17 to 19 and fails at about 32K routes.
      - IPv4 capacity missed
      - Internal nodes take the earliest legal bank with at least 4,096 free units, and only leaves take the emptiest bank. A copy refused in its full bank moves the node's whole group: a leaf group to any bank after the node, an internal group to a bank between the node and its old bank.
-     - Engine unit test ``copy_move`` (both groups), capacity run after an early small table
-     - Placement fixed. Moving is specified and not built, so ``copy_move`` fails and is listed as a known failure. The capacity run is not built yet.
+     - Engine unit test ``copy_move`` (both groups), top-level test ``review_early_bank`` (projected), ``capacity_early_bank`` in ``make capacity``
+     - Placement fixed. Moving is specified and not built, so ``copy_move`` and ``review_early_bank`` fail and are listed as known failures.
    * - With memory full apart from the reserve, a small delete takes one pair from the reserve and the old pairs are freed elsewhere, so the next large delete finds no block of the reserve's size and fails.
      - Control-plane lockup
      - The allocator flags a block granted only through the reserve. After such a delete the engine keeps the old block, waits out the commit spacing, copies the new array back into it, rewrites the anchor without a new version and frees the reserve block, all before the next command.
-     - Directed test of the sequence with the result memory full apart from the reserve
-     - Specified, not built. The test needs the allocator flag and is not written yet.
+     - Top-level test ``review_reserve_restore`` (the same sequence in a full bank)
+     - Specified, not built. ``review_reserve_restore`` fails and is listed as a known failure. The allocator flag is not built.
    * - 8,192 /17 regions holding two /24s each cost a 32-byte list and two results per pair, 18.5 bytes per prefix against a target of 16.
      - Density missed for clustered pairs
      - None yet. A 2-unit list for up to four entries would bring such pairs to about 10.5 bytes per prefix.
-     - Density run of this profile beside the BGP-like table
-     - Open, in the known-issues list
+     - Top-level test ``review_pair_density`` (projected), ``capacity_pair_density`` in ``make capacity``
+     - Open. ``review_pair_density`` measures 18.76 bytes per prefix, fails and is listed as a known failure
+
+Allocator and update path rebuild
+---------------------------------
+
+Giving every memory its own allocator sequencer and update path changed the allocator's structure and the update bus, so the changed specification was reviewed before its RTL by a reviewer with no part in it. The rows below are the faults it showed, and one found while writing the allocator tests.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 10 30 20 10
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+     - Status
+   * - With update requests held until the memory is free, a commit taken at t can be performed much later. Frees queued and the version raised from the take let a block be reused while lookups that read the old anchor are still in flight.
+     - Data corruption
+     - The commit counts from the answer of the anchor write, one cycle after it is performed, for the version, commit spacing and deferred frees.
+     - Engine unit tests with accesses performed one to four cycles after the take, top-level ``publication_*`` tests and the harness reclamation check
+     - Passes
+   * - A block parked in its merge chain resumes after an allocation popped its buddy, reads a stale head with a matching order and unlinks a live block, so the next allocation overlaps it.
+     - Data corruption
+     - A parked block resumes from the start of its merge step and tests the buddy's head bit again.
+     - Allocator unit test ``preempt_merge_chain``, with the audit after every operation
+     - Passes
+   * - A request placed on stale list heads reaches its sequencer after a merge, a refill or an earlier pop took the block. Nothing said what the sequencer does then.
+     - Hang or false no-memory
+     - The sequencer reports a miss, and the front end drains the memory and places the request again.
+     - Allocator unit tests ``tail_returning_bank``, ``tail_returning_result`` and ``random_stream``
+     - Passes
+   * - The drain waited for a quiet memory, which included no refill due, while refills were barred until the answer, so the drain never ended.
+     - Hang
+     - The drain of a memory ends when its range queue is empty, nothing is in progress or parked, no access is outstanding and no ready block is held.
+     - Allocator unit tests ``ready_giveback`` and ``tail_returning_bank``
+     - Passes
+   * - Tails were pushed without the merge test, so a returned ready block or a free that overtook its own tail left free buddies split for good.
+     - False no-memory
+     - Tails get the merge test, the tail is queued in the cycle of the answer, and returned ready blocks queue behind the ranges already there.
+     - Allocator unit tests ``ready_giveback`` and ``random_quiet``, with an audit that the free blocks are the canonical ones
+     - Passes
+   * - Free costs counted list-head unlinks only. Result arrays above about 100 entries overran the idle cycles of the result memory at 74.4 percent lookup load.
+     - Update rate missed
+     - A range is cut from its high end and absorbs its own lower part without port accesses, so a freed array costs one merge step per tail block and one push.
+     - Top-level ``measure_updates``
+     - Passes, see the README for the figure
+   * - The reclamation-lag bound used a range queue depth that was not given and left out allocations that go ahead of ranges.
+     - Unclear specification
+     - The range queue depth of four and the allocation pops are counted, for a bound of 6,500 cycles under the stated load.
+     - Top-level ``reclaim_lag``
+     - Passes, worst lag 4,576 cycles
+   * - Several documents still said an update request is performed in the cycle it is taken.
+     - Unclear specification
+     - Every unit section now gives the held-request contract of the memory wrappers.
+     - Lint and the unit tests of the copier and engine under the new contract
+     - Passes
+   * - A free and an allocation in the same memory in the same cycle, with memory full, refused the allocation because the free was still in the reclamation queue.
+     - False no-memory
+     - The drain passes every free that the reclamation queue took no later than the request, waiting out deferred ones, before placing again.
+     - Allocator unit test ``free_alloc_same_cycle``
+     - Passes
+
+Shrink, moves and reserve restoration
+-------------------------------------
+
+The specification of shrink on delete, moving a copied array to another bank and restoring the reserve was reviewed before its RTL in the same way.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 10 30 20 10
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+     - Status
+   * - Deleting 11.1.0.0/16 from a level-0 list holding 10.0.0.0/8 and a leaf for 11.1.0.0/16 built the collapsed leaf from the command's key, giving 11.0.0.0/8 with the next hop of 10/8.
+     - Data corruption
+     - The leaf takes the path bits from the key and the remaining route's bits from its own bitmap position.
+     - Engine unit test ``collapse`` with a shape and lookup audit after every command
+     - Passes
+   * - A collapse under a parent freed the top of the chain twice, and a bitmap shrink freed the bitmap node twice and could free the result array it kept.
+     - Data corruption
+     - Collapse and shrink have their own rows in the table of freed blocks, so each block is freed once and only when it is unlinked.
+     - Engine unit test ``collapse`` with an ownership audit after every command. Shrink is not built.
+     - Passes for collapse
+   * - A collapse where the remaining route and the deleted entry are of different kinds leaked one array, and a later delete after a collapse that was left out had no stated frees.
+     - False no-memory under churn
+     - Both arrays of the collapsed node are freed, and after a left-out collapse the plain delete frees apply.
+     - Engine unit tests ``collapse`` and ``collapse_refused`` with a leak audit
+     - Passes
+   * - After a reserve restoration the freed reserve block was still in the reclamation queue when the next delete allocated, so a later large delete found no block of the reserve's order.
+     - False no-memory on a delete
+     - The engine waits for the allocator to go idle after a restoration before it completes the command.
+     - Top-level ``review_reserve_restore``
+     - Not built, listed as a known failure
+   * - A group move during a list-to-bitmap conversion copied the parent's list array unchanged, so a lookup for the next list child walked the wrong subtree.
+     - Data corruption
+     - Every array of a moving group is copied with its own edit. Only inserts move groups.
+     - Engine unit test ``copy_move``
+     - Not built, listed as a known failure
+   * - An internal group placed in the stage right after its node could never move, so an IPv6 split got no-memory while later stages were nearly empty.
+     - Capacity missed
+     - An internal group may also move to a later bank, up to the limit of its level and before the smallest child stage of its nodes.
+     - Engine unit test ``copy_move``, top-level ``review_early_bank``
+     - Not built, listed as known failures
+   * - The rules for a shrink that was left out were unclear, and a refusal while the allocator was busy could leave it out at random.
+     - Unclear specification
+     - A refused shrink waits for the allocator to go idle and tries once more. A node left out waits for a delete of its own entries.
+     - Engine unit test ``collapse_refused``
+     - Passes

@@ -34,10 +34,10 @@ The figures below were produced by ``make formal``. A bounded proof states the n
      - Proved, unbounded
      - 18 s
    * - ``pys_lpm_upd_arb``
-     - Full size (3 masters, 20 banks), data narrowed
+     - Two banks (four memories), data narrowed
      - abc pdr
      - Proved, unbounded
-     - 14 s
+     - ARB_TIME
    * - ``pys_lpm_reclaim``
      - ``Depth`` 2, payload narrowed
      - abc bmc3
@@ -50,16 +50,16 @@ The figures below were produced by ``make formal``. A bounded proof states the n
      - 25 s
    * - ``pys_lpm_node_bank``
      - Full ports, RAM model of 4 rows
-     - smtbmc yices, k-induction depth 4
+     - smtbmc yices, k-induction
      - Proved, unbounded
-     - 1 s
+     - NB_TIME
    * - ``pys_lpm_root_table``
      - Full ports and valid flops, RAM model of 4 rows
-     - smtbmc yices, k-induction depth 4
+     - smtbmc yices, k-induction
      - Proved, unbounded
-     - 16 s
+     - RT_TIME
 
-Every proof was also run against a copy of its unit with one planted fault (for example a skipped round-robin step, a read pointer that jumps, or a holding time one cycle short), and each fault was reported as a failed assertion.
+The proofs of the FIFO, the reclamation queue, the command intake and the node bank were also run against a copy of their unit with one planted fault (for example a read pointer that jumps, a holding time one cycle short, or a wrong row in one column), and each fault was reported as a failed assertion. The per-memory arbiter and the root table proofs have not been run against a planted fault since their units were rebuilt.
 
 Properties
 ----------
@@ -92,30 +92,24 @@ The reclamation queue checks sort each free by its deferred flag at the ports. T
    * - ``fifo.tracked_in_order_a``
      - Every element pushed leaves exactly once, in order, with its data
      - ``tracked_in_order_a``
-   * - ``upd_arb.one_grant_a``
-     - At most one ``req_ready_o`` bit is set
-     - ``one_grant_a``
-   * - ``upd_arb.one_target_a``
-     - At most one target valid is set
-     - ``one_target_a``
-   * - ``upd_arb.ready_rule_a``
-     - A master's ready is set only with its valid and its target's ready
-     - ``ready_rule_a``
-   * - ``upd_arb.bank_valid_a``, ``root_valid_a``, ``result_valid_a``
-     - The target valid goes to the memory and stage of the taken request
-     - ``bank_valid_a``, ``root_valid_a``, ``result_valid_a``
-   * - ``upd_arb.fields_routed_a``
-     - Write flag, row, mask and write data are those of the taken request
-     - ``fields_routed_a``
-   * - ``upd_arb.answer_next_a``
-     - ``rsp_valid_o`` is set in exactly the cycle after a take, for that master only
-     - ``answer_next_a``, ``answer_only_a``
-   * - ``upd_arb.answer_fields_a``
-     - The answer carries the master's source, the write flag and the target's read data
-     - ``answer_fields_a``
-   * - ``upd_arb.served_in_time_a``
-     - A master whose target is ready in every cycle is served within 3 cycles
-     - ``served_in_time_a``
+   * - ``upd_arb.offer_taken_a``, ``offer_target_a``
+     - Every request offered to a memory is taken, and it goes to the memory it names
+     - ``offer_taken_a``, ``offer_routed_a``
+   * - ``upd_arb.eng_one_memory_a``, ``copy_one_memory_a``
+     - The engine and the copier have requests outstanding in one memory at most
+     - ``eng_one_memory_a``, ``copy_one_memory_a``
+   * - ``upd_arb.eng_answer_a``, ``copy_answer_a``, ``eng_answer_data_a``, ``copy_answer_data_a``
+     - The engine and the copier get an answer exactly when their memory answers, with that memory's data
+     - ``eng_answer_target_a``, ``copy_answer_target_a``, ``eng_answer_pending_a``, ``copy_answer_pending_a``
+   * - ``upd_arb.eng_ready_rule_a``, ``copy_ready_rule_a``, ``alloc_ready_rule_a``
+     - A master's ready is set only with its valid, outside reset and the cycle after it
+     - ``closed_after_reset_a``, ``one_grant_a``
+   * - ``upd_arb.alloc_answer_a``, ``alloc_answer_data_a``
+     - An allocator answer from memory m goes to allocator port m with the data of memory m
+     - ``root_no_alloc_answer_a``
+   * - ``upd_arb.alloc_served_a``
+     - A waiting allocator port is taken within three ready cycles of its memory
+     - none, the counter lives in the proof wrapper only
    * - ``reclaim.tracked_same_a``
      - Every free leaves exactly once, deferred frees in order, with their data
      - ``tracked_same_a``, ``slot_same_a``, ``deferred_held_a``
@@ -146,18 +140,21 @@ The reclamation queue checks sort each free by its deferred flag at the ports. T
    * - ``cmd_in.tracked_in_order_a``
      - The records leave in TLAST order, each with the header fields of its first beat
      - ``tracked_in_order_a``
-   * - ``node_bank.ready_when_idle_a``, ``root_table.ready_when_idle_a``
-     - ``up_ready_o`` equals ``!lk_valid_i``
-     - ``ready_when_idle_a`` in both units
-   * - ``node_bank.write_columns_a``
-     - A taken write enables exactly the columns in its mask, with write enable, row and column data, in that cycle
-     - ``write_columns_a``
+   * - ``node_bank.ready_rule_a``, ``root_table.ready_rule_a``
+     - ``up_ready_o`` is set exactly when the update register is empty or the lookup side leaves the memory free in that cycle
+     - ``ready_rule_a`` in both units
+   * - ``node_bank.perform_columns_a``, ``root_table.perform_entry_a``
+     - A held request is performed in the first cycle without a lookup, on exactly its enabled columns, or its entry, with its row and data
+     - ``perform_columns_a``, ``held_has_column_a``, ``write_mask_a`` in the node bank, ``held_kind_a`` in the root table
    * - ``node_bank.lookup_reads_a``, ``root_table.lookup_reads_a``
      - A lookup reads every column, or the entry, at its own row without writing
      - ``lookup_reads_a`` in both units
-   * - ``root_table.write_entry_a``
-     - A taken write writes its entry and data in that cycle
-     - ``write_entry_a``
+   * - ``node_bank.idle_column_a``, ``root_table.idle_entry_a``
+     - No RAM is enabled without a lookup or a held request
+     - ``idle_column_a``, ``idle_entry_a``
+   * - ``node_bank.answer_a``, ``answer_fields_a`` and the same in the root table
+     - The answer comes exactly one cycle after the request is performed, with its tag and write flag
+     - ``response_after_perform_a``, ``response_only_a`` in both units
    * - ``root_table.write_sets_valid_a``
      - The valid flop of a written entry is set in the next cycle
      - ``write_sets_valid_a``
@@ -169,7 +166,7 @@ Reductions
 
 We reduced some widths and sizes to keep each proof within two minutes:
 
-- The arbiter proof takes write and read data free in their low 4 bits and zero above. Every data bit passes through the same mux, and with full widths PDR had not finished after 10 minutes.
+- The arbiter proof takes write and read data free in their low 4 bits and zero above, and sets ``NumBanks`` to 2, so it has four memories. Every data bit passes through the same mux, and every memory has its own copy of the same arbiter.
 - The reclamation queue proof runs at ``Depth`` 2, with only the low 2 address bits and the deferred flag free. ``LookupLatency`` stays at 46, because it comes from the package.
 - The memory wrappers are built over ``formal/pys_lpm_ram_sp_model.sv``, which replaces ``pys_lpm_ram_sp`` with a RAM of four rows aliased on the low address bits. The properties read the RAM ports of the wrapper directly, so the array contents do not matter.
 
@@ -179,5 +176,6 @@ Not proved
 - The reclamation queue is bounded to 64 cycles. The release bound is therefore checked only for a free taken in about the first 10 cycles after reset, and the timer never wraps in the search. An unbounded proof needs an invariant that ties each stamp to the free-running timer, which PDR did not find within two minutes.
 - Reset is applied only at the start. Reset under traffic is left to the unit tests.
 - The command intake proof checks the header fields of each record and not the decoded prefix, the malformed flag or the length checks, which the unit tests compare against the model.
-- The memory wrappers are not checked for read data, and the result memory is not covered.
+- The memory wrappers are not checked for read data, and the result memory has no proof. Its update port is checked by its concurrent assertions in the copier unit testbench and the top-level tests.
+- The allocator's range queue and sequencers have no proof. They are checked by the allocator unit testbench.
 - The handshake assumptions of ``pys_lpm_cmd_in`` are not used, because no property needs them.

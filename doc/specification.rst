@@ -204,7 +204,7 @@ The units meet on the structs of ``pys_lpm_pkg``. Every channel below is a valid
 Memory ports
 ~~~~~~~~~~~~
 
-Each node bank, the root table and the result memory has a lookup port and an update port on one single-port array. A lookup read presented in cycle t returns its data in cycle t+1. The lookup side drives its read enable straight from a pipeline register, so the memory knows at the start of a cycle whether the lookup side uses it. The update port is ready in exactly the cycles in which the lookup side does not use that memory, and a write taken in a cycle writes all of its enabled columns in that cycle.
+Each node bank, the root table and the result memory has a lookup port and an update port on one single-port array. A lookup read presented in cycle t returns its data in cycle t+1. The lookup side drives its read enable straight from a pipeline register, so the memory knows at the start of a cycle whether the lookup side uses it. An update request taken in cycle t is held in the wrapper's update register and performed in the first cycle from t+1 on in which the lookup side does not use that memory, with all its enabled columns or lanes in that one cycle. Its answer comes in the cycle after it was performed. The update port is ready when the register is empty or is being performed in that cycle. ``memories.rst`` gives the contract in full.
 
 .. list-table:: Memory ports
    :header-rows: 1
@@ -222,15 +222,15 @@ Each node bank, the root table and the result memory has a lookup port and an up
      - entry index (19 bits), returns the 20-bit next hop
      - row (16 bits), 8 lane enables, lane k in data bits [20k+19:20k]
 
-Update access bus
-~~~~~~~~~~~~~~~~~
+Update access paths
+~~~~~~~~~~~~~~~~~~~
 
-The update engine, the array copier and the allocator reach the memories through one shared bus of ``upd_req_t`` requests, tagged by source. The bus arbiter picks in round-robin order among the waiting sources whose target memory is ready in that cycle, so a source waiting for a busy bank never holds up an access to another memory. Nothing is taken in reset or in the first cycle after it. A request taken in cycle t is performed in cycle t and answered in cycle t+1 by one ``upd_rsp_t``, with the row data for a read. A write's answer means it has been performed.
+Each memory has its own arbiter among the update engine, the array copier and that memory's allocator sequencer, so accesses to different memories are taken in the same cycle and a memory that the lookups are using holds up no other memory. Requests are ``upd_req_t`` records tagged by source, and each answer is an ``upd_rsp_t`` routed back by its tag, with the row data for a read. A write's answer means it has been performed. The engine and the copier each keep their outstanding requests in one memory at a time, so their answers arrive in request order. Nothing is taken in reset or in the first cycle after it. ``memories.rst`` has the ports and rules.
 
 Allocator
 ~~~~~~~~~
 
-An ``alloc_req_t`` asks for ``size`` units in one bank of the range ``stage_lo`` to ``stage_hi``, or for ``size`` entries in the result memory. The allocator chooses the bank by the policy, takes the smallest power-of-two block that holds the request and answers with one ``alloc_rsp_t``, in request order. The unused tail goes back to the free lists in the background. ``ok`` is clear when no bank in the range has a large enough block. Because a tail still on its way back is neither free nor allocated, a refusal is final only when the allocator was idle at the request, which is why the engine waits for idle before its one retry. Result memory requests are rounded up to pairs.
+An ``alloc_req_t`` asks for ``size`` units in one bank of the range ``stage_lo`` to ``stage_hi``, or for ``size`` entries in the result memory. The allocator chooses the bank by the policy, takes the smallest power-of-two block that holds the request and answers with one ``alloc_rsp_t``, in request order. The unused tail goes back to the free lists in the background. ``ok`` is clear only when no bank in the range has a large enough block after every tail and free that the allocator has taken for those memories has reached its lists, so a refusal does not depend on timing. Frees still held in the reclamation queue are not counted, which is why the engine waits for the allocator to go idle before its one retry. Result memory requests are rounded up to pairs.
 
 A ``free_req_t`` returns a range that was allocated earlier, or a slice of one, which the allocator splits into aligned power-of-two blocks and merges with free buddies. A deferred free is held in the reclamation queue for at least the pipeline latency after it was queued, so the engine queues a block only once the commit that unlinked it has been performed. A free that is not deferred, for blocks that were never published, goes straight back. A full queue holds off ``free_req`` and never drops a block.
 
@@ -254,4 +254,5 @@ Each unit has its own section:
 - ``allocator.rst``: buddy allocators, placement and the reclamation queue.
 - ``update_engine.rst``: the update algorithm for every case, publication and failure handling.
 - ``command_path.rst``: command intake, completion queue and the APB4 port.
+- ``registers.rst``: the APB4 register block.
 - ``publication_model.rst``: the Murphi models of update publication and what they settled.

@@ -33,6 +33,7 @@ void Backdoor::add(const std::string& raw_path, const std::string& kind, uint32_
   static const std::regex bank_re(R"(g_bank\[(\d+)\]\.u_bank\.g_col\[(\d+)\]\.u_ram$)");
   static const std::regex root_re(R"(u_root\.u_ram$)");
   static const std::regex lane_re(R"(u_result\.g_lane\[(\d+)\]\.u_ram$)");
+  static const std::regex head_re(R"(g_mem\[(\d+)\]\.u_seq\.u_head_bits\.u_ram$)");
   std::smatch match;
 
   if (!scope) {
@@ -56,6 +57,13 @@ void Backdoor::add(const std::string& raw_path, const std::string& kind, uint32_
       errors_.push_back("bad result memory " + path);
     else
       result_[lane] = scope;
+  } else if (std::regex_search(path, match, head_re)) {
+    uint32_t memory = std::stoul(match[1]);
+    uint32_t width_expected = memory < kStages ? 16 : 96;
+    if (memory > kStages || depth != 2048 || width != width_expected)
+      errors_.push_back("bad head bit memory " + path);
+    else
+      head_bits_[memory] = scope;
   } else if (std::regex_search(path, match, root_re)) {
     if (depth != kRootEntries || width != 65)
       errors_.push_back("bad root memory " + path);
@@ -78,6 +86,9 @@ std::string Backdoor::missing(bool need_alloc) const {
   if (!root_valid_) out += "root valid flops not registered; ";
   if (need_alloc) {
     if (!alloc_) out += "allocator not registered; ";
+    uint32_t heads = 0;
+    for (void* head : head_bits_) heads += head != nullptr;
+    if (heads != kStages + 1) out += std::to_string(heads) + " of 21 head bit memories registered; ";
   }
   return out;
 }
@@ -139,11 +150,13 @@ uint32_t Backdoor::ready_units(uint32_t memory) const {
   return units;
 }
 
+// A bank keeps the head bit of unit u at row u[14:4], bit u[3:0], and the result memory that of pair p at
+// row p[10:0], bit p[17:11]
 bool Backdoor::head_bit(uint32_t memory, uint32_t addr) const {
-  svBit value = 0;
-  svSetScope(alloc_);
-  pys_lpm_alloc_head_bit(memory, addr, &value);
-  return value;
+  if (memory > kStages || !head_bits_[memory]) return false;
+  uint32_t row = memory < kStages ? (addr >> 4) & 2047 : addr & 2047;
+  uint32_t bit = memory < kStages ? addr & 15 : (addr >> 11) & 127;
+  return (peek(head_bits_[memory], row) >> bit) & 1;
 }
 
 bool Backdoor::ready_block(uint32_t memory, uint32_t slot, uint32_t& addr, uint32_t& order) const {

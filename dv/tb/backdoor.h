@@ -60,6 +60,7 @@ class Backdoor : public MemoryView {
   void* root_ram_ = nullptr;
   void* root_valid_ = nullptr;
   void* alloc_ = nullptr;
+  void* head_bits_[kStages + 1] = {};  // free-head bit RAM of each allocator sequencer
   std::vector<std::string> errors_;
 };
 

@@ -13,7 +13,7 @@ Paysandu-LPM is a longest-prefix-match route lookup block for IPv4 and IPv6 unic
                root table  bank 0   ...    bank 19              result memory   status)
                    |          |               |                       |
                    +----------+-------+-------+-----------------------+
-                                      | update access bus (idle cycles only)
+                                      | update paths, one arbiter per memory (idle cycles only)
                  +--------------------+---------------------+
                  |                    |                     |
            +-----------+        +-----------+        +-------------+
@@ -22,7 +22,8 @@ Paysandu-LPM is a longest-prefix-match route lookup block for IPv4 and IPv6 unic
            +-----------+        +-----------+        | reclamation |
              ^       |                               +-------------+
    commands  |       | completions
-   (AXI4-S) -+       +-> (AXI4-S)           APB4 register block (stub)
+   (AXI4-S) -+       +-> (AXI4-S)           APB4 register block (status,
+                                             counters, errors, interrupt)
 ```
 
 ## Features
@@ -30,16 +31,20 @@ Paysandu-LPM is a longest-prefix-match route lookup block for IPv4 and IPv6 unic
 - One lookup accepted in every cycle with no backpressure, result exactly 46 cycles later for every key, family and table.
 - 8,192 tables (IPv4 and IPv6, 4,096 VRFs each), /0 to /32 and /0 to /128 prefixes, 20-bit next-hop indices, hit, default or miss.
 - Bitmap nodes (16 units), list nodes (4 units), 1-unit IPv4 leaves and 4-unit IPv6 leaves, per-quarter child arrays with popcount indexing, two child stages per node.
-- Node memory of 20 banks of 32,768 64-bit units and a result memory of 393,216 entries, each behind a lookup port with priority and an update port granted in idle cycles.
-- Update engine with walk, plan, copy-on-write build, write fence, commit spacing of one pipeline latency, deferred reclamation, and completions in command order with the table version.
-- Buddy allocators per bank and for the result memory, with exact-size arrays, order-checked merges and a sweep after reset.
+- Node memory of 20 banks of 32,768 64-bit units and a result memory of 393,216 entries, each behind a lookup port with priority and a registered update port that performs a held request in the next cycle the lookups leave free.
+- One update arbiter per memory, so accesses to different memories proceed in the same cycle.
+- Update engine with walk, plan, copy-on-write build, write fence, a commit counted from the answer of its anchor write, commit spacing of one pipeline latency, deferred reclamation, and completions in command order with the table version.
+- Deletes collapse a list left with a single route, and the chain of single-entry lists above it, into one leaf.
+- A buddy allocator sequencer per bank and for the result memory, each with its own free lists, range queue, ready blocks and head-bit RAM, exact-size arrays, order-checked merges, a sweep after reset and a no-memory answer given only after every pending tail and free of the memory has reached its lists.
+- APB4 register block with status, free units and low-water marks per memory, the table version, 48-bit counters of lookups and commands read atomically, sticky errors with the first and last failing command tag, an interrupt with its mask, and a C header generated from the same register table as the RTL package (`sw/pys_lpm_regs.h`, by `sw/gen_regs.py`).
 
 ## Documents
 
-- `doc/interface.rst`: ports, formats, statuses, timing, ordering and reset as seen at the boundary.
-- `doc/specification.rst`: trie geometry, node formats, memory arithmetic, placement and unit interfaces, with a section per unit (`doc/lookup_pipeline.rst`, `doc/memories.rst`, `doc/allocator.rst`, `doc/update_engine.rst`, `doc/command_path.rst`).
+- `doc/interface.rst`: ports, formats, statuses, timing, ordering, the register map and reset as seen at the boundary.
+- `doc/specification.rst`: trie geometry, node formats, memory arithmetic, placement and unit interfaces, with a section per unit (`doc/lookup_pipeline.rst`, `doc/memories.rst`, `doc/allocator.rst`, `doc/update_engine.rst`, `doc/command_path.rst`, `doc/registers.rst`).
 - `doc/publication_model.rst`: the Murphi models of update publication.
 - `doc/formal.rst`: the SymbiYosys proofs and their matching assertions.
+- `doc/route_tables.rst`: the generated route tables used for density, update-rate and capacity runs.
 - `doc/design_review.rst`, `doc/verification_plan.rst`, `doc/implementation.rst`.
 
 ## Building and testing
@@ -55,10 +60,11 @@ make lint elab test formal mutants
 | `make lint` | Verilator `-Wall` and slang on the shipped build |
 | `make elab` | Yosys reads the whole design and checks for latches, loops, undriven and multiply driven nets |
 | `make test` | unit testbenches, then the top-level tests of `dv/tests/test_list.txt` |
-| `make formal` | SymbiYosys proofs of the FIFO, bus arbiter, reclamation queue, command intake and memory ports |
-| `make mutants` | the 30 drawn one-line RTL faults of `dv/mutants/mutants.tsv`, each applied to a copy and run against its unit test; listed survivors are in `dv/mutants/known_survivors.txt` |
+| `make formal` | SymbiYosys proofs of the FIFO, update arbiters, reclamation queue, command intake, node bank and root table |
+| `make mutants` | the drawn one-line RTL faults of `dv/mutants/mutants.tsv`, each applied to a copy and run against its unit test; listed survivors are in `dv/mutants/known_survivors.txt` |
+| `make capacity` | the long loads of `dv/tests/capacity_list.txt` (outside CI, several hours) |
 | `make model` | Murphi models with rumur (outside CI, needs the Debian package `rumur`) |
-| `make synth` | ASAP7 synthesis and timing through the OpenROAD flow (outside CI, needs `FLOW_HOME`) |
+| `make synth` | ASAP7 synthesis and timing through the OpenROAD flow (outside CI, needs `FLOW_HOME`, about 90 minutes) |
 
 Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys, g++ and Python 3 are needed. `.ci/run` checks for them and runs the test command.
 
@@ -80,23 +86,26 @@ The update-rate run loads a random table of its own, not the BGP-like table of t
 
 ## Known issues
 
-Each line is a missing feature, a missed or unmeasured target, a failing test or a weakness found by a probe or by reasoning.
+Each line is a missing feature, a missed or unmeasured target, a failing test or a weakness found by a probe or by reasoning. Failing top-level tests are also in `dv/tests/known_failures.txt` and do not fail CI.
 
-- The register block is a stub: every APB4 access completes with PSLVERR and `irq_o` stays low. Status, counters and error reporting are not reachable by software yet.
-- Synthesis of the full design at 400 MHz fails setup at the slow corner before placement by -1,979 ps from the update bus into the 192 result memory macros, where one gate drives every macro address pin. A register on the update side of the result memory is proposed and not built. The full design was synthesized once, before the update engine's decode was rebuilt, when the engine also failed by -5,856 ps. The engine alone now passes with +167 ps.
-- The density target (16 bytes per prefix on a 16K BGP-like IPv4 table) is not measured, and no BGP-like table generator exists yet.
-- The update-rate target is not measured under its own conditions (a loaded BGP-like table at 297.6 Mpps).
-- Capacity runs (256K IPv4, the IPv6 profiles, 64K IPv6 /128 routes) are not built. The fill test held 18,885 IPv6 /48 pairs before no-memory, with banks 10 to 19 empty, because a copied array stays in its bank even when that bank is full and other legal banks are free.
-- IPv6 internal nodes have no path compression. 32,768 /64 regions holding two /128 hosts each need a list node per level from 8 to 15, about 8 MiB against 3 MiB of banks those levels may use.
-- Regions of two prefixes cost a 32-byte list and two results, 18.5 bytes per prefix, above the density target. A 2-unit list for up to four entries is not built.
-- The update engine does not collapse a list with one prefix and no children back into a leaf, and does not shrink a bitmap node back into a list. Deleting every route still returns every block.
+- CNT_UPD_STALL counts every cycle in which the engine's update request waits, including waits caused by the copier and the allocator, not only by lookups.
+- The register block has no rows in the mutant table yet. Its share is to be drawn.
+- No unit reports an internal error yet, so the engine and allocator error bits of ERR_STATUS never set, and STATUS.RECLAIM_LEVEL reads zero because the allocator does not export the level of its reclamation queue.
+- Every `make capacity` run that has been run misses its target. The first no-memory comes at route 50,301 of 262,144 BGP-like IPv4 routes and between routes 17,040 and 18,077 of 65,536 in the three IPv6 profiles, when one bank has no free block above the reserve order while other legal banks are nearly empty. These runs were measured before the allocator was rebuilt with a sequencer per memory. The full-size review and churn runs of that list have not been run.
+- A copied array whose bank is full does not move to another legal bank (engine unit test `copy_move`, top-level `review_early_bank`). Moving is specified, not built, and needs a source stage in the copier. A 131,072-route /24 table is projected to overflow its level-2 bank at about 32,700 routes.
+- A bank whose arrays grow by copying refuses new arrays from about 57 percent occupancy, because its free space breaks into blocks of 4 to 32 units (`churn_bank_full`, `churn_bank_busy`).
+- A delete that used the reserve does not restore it, so a later large delete in a full memory can complete with no-memory (`review_reserve_restore`). The restoration is specified and needs a flag from the allocator that is not built.
+- IPv6 internal nodes have no path compression. A /128 pair below its own /64 costs 32 units on levels 8 to 15, so stages 8 to 19 hold 12,288 such pairs instead of 32,768 (`review_ipv6_pairs`).
+- A /17 region holding two prefixes costs a 32-byte list and two results, 18.76 bytes per prefix against the 16-byte density target (`review_pair_density`). A 2-unit list for up to four entries is not built. The BGP-like table of the density target meets it.
+- Deletes collapse lists into leaves, but a bitmap node left with 12 entries or fewer is not rebuilt as a list (engine unit test `bitmap_shrink`, top-level `node_transitions`, `churn_ipv4`), so a churned table can hold more memory than a fresh load of the same routes.
 - Completion and freeing do not overlap the walk of the next command.
-- The reserve is one block per memory. A delete that needs two large arrays in the same full memory can still get no-memory, and a delete that used the reserve does not restore it.
-- An allocation can be refused while the tail of an earlier allocation is still on its way back to the free lists. The engine retries once after the allocator is idle, so only a second such refusal in the retry would complete a command with a false no-memory.
-- Blocks unlinked by a commit reached the free lists only about 5,600 cycles after the commit in the `publication_freed_block` test, and the allocator once held 33,191 bank units while it returned the tail of a split block. The allocator does its background work one step at a time, so a command that needs that memory waits. The minimum hold of one pipeline latency is met.
-- `pys_lpm_alloc_buddy.sv` holds about 940 lines of logic, above the house limit of about 600.
-- Five drawn mutants survive their unit tests (`dv/mutants/known_survivors.txt`): four reset or default values that no test can observe and whose equivalence is not yet proved, and one in the allocator's testbench backdoor that the draw should have skipped.
-- The reclamation queue proof is bounded to depth 64.
-- The unit testbenches still take numbered seeds. Only the top-level tests use named seeds.
+- The top-level directed allocation tests (a tail still returning as the only fitting block, in a bank and in the result memory, and a free and an allocation in the same cycle) exist only in the allocator unit testbench.
+- The full design has not been synthesized since the allocator was rebuilt and list collapse was added. The figures below are from the design with registered memory update ports and the earlier allocator. Slack after resizing, cells and area by unit are not recorded.
+- The synthesized netlist has not been run in a top-level test, and the gate-level reset check from unknown values (`make -C syn gate-reset`) is written but has not been run.
+- `pys_lpm_alloc_seq.sv` holds about 640 lines of logic and `pys_lpm_upd_engine.sv` about 960, above the house limit of about 600.
+- Three drawn mutants survive their unit tests (`dv/mutants/known_survivors.txt`): reset values that no test can observe, whose equivalence is not yet proved.
+- The reclamation queue proof is bounded to depth 64. The allocator's range queue and sequencers and the result memory have no proof.
+- The full-size engine churn test runs only from `make -C dv/unit/engine run-long`, about 7 minutes, outside CI.
+- The unit testbenches other than the register block's still take numbered seeds.
 - Line and branch coverage is not collected.
-- Placement and routing (`make pnr`) and the gate-level simulation of the netlist are not run.
+- Placement and routing (`make pnr`) is not run.
