@@ -17,7 +17,7 @@ Unbounded proofs use ``abc pdr``, or k-induction with ``smtbmc yices`` where the
 Results
 -------
 
-The figures below were produced by ``make formal``. A bounded proof states the number of cycles searched from reset.
+The figures below were produced by ``make formal`` on a machine busy with other runs. A bounded proof states the number of cycles searched from reset.
 
 .. list-table::
    :header-rows: 1
@@ -32,32 +32,32 @@ The figures below were produced by ``make formal``. A bounded proof states the n
      - ``Width`` 8, ``Depth`` 8
      - abc pdr
      - Proved, unbounded
-     - 18 s
+     - 25 s
    * - ``pys_lpm_upd_arb``
      - Two banks (four memories), data narrowed
      - abc pdr
      - Proved, unbounded
-     - ARB_TIME
+     - 125 s
    * - ``pys_lpm_reclaim``
      - ``Depth`` 2, payload narrowed
      - abc bmc3
      - Passed, bounded to 64 cycles
-     - 25 s
+     - 34 s
    * - ``pys_lpm_cmd_in``
      - ``QueueDepth`` 4
      - abc pdr
      - Proved, unbounded
-     - 25 s
+     - 33 s
    * - ``pys_lpm_node_bank``
      - Full ports, RAM model of 4 rows
      - smtbmc yices, k-induction
      - Proved, unbounded
-     - NB_TIME
+     - 87 s
    * - ``pys_lpm_root_table``
      - Full ports and valid flops, RAM model of 4 rows
      - smtbmc yices, k-induction
      - Proved, unbounded
-     - RT_TIME
+     - 28 s
 
 The proofs of the FIFO, the reclamation queue, the command intake and the node bank were also run against a copy of their unit with one planted fault (for example a read pointer that jumps, a holding time one cycle short, or a wrong row in one column), and each fault was reported as a failed assertion. The per-memory arbiter and the root table proofs have not been run against a planted fault since their units were rebuilt.
 

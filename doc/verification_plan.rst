@@ -44,7 +44,7 @@ Tests
    * - Allocator
      - Unit
      - Buddy allocation with tail trimming, merge only of free heads of matching order, ready blocks, the reserve, and frees held for at least the pipeline latency, with every memory's sequencer behind its own port model. Includes the allocate A, B, C and free B, A sequence of the design review, a tail still returning when it is the only block that fits (bank and result memory), a free and an allocation in the same cycle, twenty memories freed while one bank is held busy, and an allocation at every point of a merge chain.
-     - ALLOC_STATUS
+     - Passes, three seeds
    * - Command path
      - Unit
      - Framing, decode and host-bit clearing against an independent decoder, every malformed kind, both queues full, random backpressure, reset in mid-command and a command in the first cycle after reset, TREADY held low until the sweep is done.
@@ -52,7 +52,7 @@ Tests
    * - Update engine
      - Unit
      - The engine alone with modelled memories, allocator and copier. After every command the whole memory image is decoded and compared with a reference prefix set, with random lookups against a brute-force longest match. Publication rules (fence, single commit write, spacing, deferred frees), refusal at every allocation of multi-allocation inserts, long bus stalls, every node-kind transition, 255 prefixes and 256 children in one node, and cycles per command.
-     - ENGINE_STATUS
+     - Passes, 20 tests. ``copy_move`` (moving a copied array) and ``bitmap_shrink`` fail and are listed as known failures in its Makefile
    * - Walk-through
      - Top
      - The table 0.0.0.0/0, 192.168.0.0/16, 192.168.1.0/24 and 192.168.1.128/25 of the Step-by-Step Example in "Understanding Routing Table Lookup Algorithm: Network Algorithm", loaded through the command port. Lookups of 192.168.1.200, 192.168.1.10 and 8.8.8.8 must return the /25, the /24 and the default route.
@@ -96,19 +96,19 @@ Tests
    * - Update rate
      - Top
      - The 16K BGP-like table loaded, then 2,000 single-prefix inserts and deletes with lookups at 297.6 Mpps (74.4 percent of cycles at 400 MHz). The clock stops when the allocator is quiet after the last completion, and the average must stay within 400 cycles per update.
-     - RATE_STATUS
+     - Passes (``measure_updates``), 81.7 cycles per update
    * - Reclamation lag
      - Top
      - Every block that a commit unlinks is followed until it is on a free list or in a ready block, and its lag is checked against the 6,500-cycle bound of the allocator specification at 74.4 percent lookup load.
-     - LAG_STATUS
+     - Passes (``reclaim_lag``), at most 574 cycles
    * - Density
      - Top
      - The team-generated 16K BGP-like IPv4 table loaded through the update path, counting every allocated block in the node banks and the result memory. The target is at most 16 bytes per prefix. The evenly spread table is reported beside it.
-     - DENSITY_STATUS
+     - Passes (``density_bgp``), 11.09 bytes per prefix, and 13.19 for the evenly spread table (``density_even``)
    * - Node shape and churn
      - Top
      - After loads and churn, the node kinds in memory are compared node by node with the trie that the specification gives for the same routes (``node_transitions``, ``churn_ipv4``, ``churn_ipv6``), and a bank filled with small lists is churned with lookups at 74.4 percent of cycles until it ends on its starting table (``churn_bank_full``, ``churn_bank_busy``). Free units of every memory must return to their starting figures.
-     - CHURN_STATUS
+     - ``churn_ipv4``, ``churn_ipv6`` and ``churn_bank_busy`` pass. ``node_transitions`` fails because bitmap nodes are not shrunk, and ``churn_bank_full`` fails because its load is refused from about 57 percent of a bank. Both are listed as known failures.
    * - Second review cases
      - Top
      - IPv6 /128 pairs below their own /64s, an early small table before a large one, the reserve broken by a small delete, and /17 regions holding two prefixes, each measured at a size CI can run and projected to full size (``review_ipv6_pairs``, ``review_early_bank``, ``review_reserve_restore``, ``review_pair_density``).
@@ -120,7 +120,7 @@ Tests
    * - Registers
      - Top and unit
      - Reset values, every access type, unmapped accesses, counters against the model's counts after a random run, atomic wide reads while counting, the interrupt raised and cleared for each error source, reset in mid-traffic on every port and an access on every port in the first cycle after reset. The C header is checked against the RTL register package.
-     - REG_STATUS
+     - Passes (``reg_*`` tests and the register unit testbench)
 
 Cover points
 ------------

@@ -76,13 +76,19 @@ Each figure names the make target that measured it.
 | --- | --- | --- | --- |
 | Lookups accepted | `make test` (`measure_latency`) | 20,000 lookups in 20,000 cycles | one per cycle |
 | Lookup latency, IPv4 and IPv6 | `make test` (`measure_latency`) | 46 cycles, minimum and maximum | identical, at most 48 |
-| Update rate, 2,000 updates, lookups in about 72 percent of cycles | `make test` (`measure_updates`) | 137.0 cycles per update, 2.92 million per second | at least 1 million per second |
-| Update engine alone, root table and result memory busy 74.4 percent | `make test` (engine unit test, `cost`) | 53.8 cycles per command on average, 98 at worst | |
-| Worst setup slack at the slow corner, before placement, full design | `make synth` | -5,856 ps (update engine), -1,979 ps (result memory) | 0 ps or more |
-| Same, update engine alone after its decode was rebuilt | `make -C syn synth DESIGN_NAME=pys_lpm_upd_engine` | +167 ps | 0 ps or more |
-| Standard cells and macros | `make synth` | 624,707 cells, 75,898 um2, 856 macros | |
+| Update rate, 2,000 single-prefix updates into the loaded BGP-like 16K table, lookups in 74.4 percent of cycles, clock stopped when the allocator is quiet | `make test` (`measure_updates`) | 81.7 cycles per update, 4.90 million per second | at least 1 million per second |
+| Reclamation lag at 74.4 percent lookup load, 2,462 unlinked blocks | `make test` (`reclaim_lag`) | at most 574 cycles | 6,500 cycles, the allocator specification's bound |
+| Density, BGP-like 16K IPv4 table (`bgp-ipv4-16k`), every allocated block | `make test` (`density_bgp`) | 11.09 bytes per prefix | at most 16 |
+| Density, evenly spread 16K IPv4 table, for information | `make test` (`density_even`) | 13.19 bytes per prefix | |
+| Update engine alone, root table and result memory busy 74.4 percent | `make test` (engine unit test, `cost`) | 64.3 cycles per command on average, 113 at worst | |
+| Capacity, 256K BGP-like IPv4 routes | `make capacity` (`capacity_ipv4`) | first no-memory at route 50,301 | 262,144 routes |
+| Capacity, 8,192 IPv6 /56s with eight /64s each | `make capacity` (`capacity_customers`) | first no-memory at route 17,360 | 65,536 routes |
+| Capacity, 64K IPv6 /48s eight to a /41 | `make capacity` (`capacity_aggregates`) | first no-memory at route 17,040 | 65,536 routes |
+| Capacity, 64K random IPv6 /128s | `make capacity` (`capacity_hosts`) | first no-memory at route 18,077 | 65,536 routes |
+| Worst setup slack at the slow corner, before placement, full design with registered memory update ports | `make synth` | +141.3 ps as synthesized | 0 ps or more |
+| Standard cells and macros, same design | `make synth` | 715,905 cells, 92,475 um2 of standard cells, 856 macros | |
 
-The update-rate run loads a random table of its own, not the BGP-like table of the requirement, so it is not yet the requirement's measurement. The density, capacity and placed-and-routed figures have not been measured.
+The capacity and synthesis figures were measured before the allocator was rebuilt with a sequencer per memory and before list collapse was added. The update-rate run also reports that up to 1,483 bank units and 65,416 result entries were held at once by the reclamation queue, returning tails and ready blocks. Its reclamation lag has a median of 519 cycles, but one block was seen free only after 47,456 cycles, an upper bound because a block parked in a ready block is seen only when it is used. The placed-and-routed figures have not been measured.
 
 ## Known issues
 
@@ -93,14 +99,14 @@ Each line is a missing feature, a missed or unmeasured target, a failing test or
 - No unit reports an internal error yet, so the engine and allocator error bits of ERR_STATUS never set, and STATUS.RECLAIM_LEVEL reads zero because the allocator does not export the level of its reclamation queue.
 - Every `make capacity` run that has been run misses its target. The first no-memory comes at route 50,301 of 262,144 BGP-like IPv4 routes and between routes 17,040 and 18,077 of 65,536 in the three IPv6 profiles, when one bank has no free block above the reserve order while other legal banks are nearly empty. These runs were measured before the allocator was rebuilt with a sequencer per memory. The full-size review and churn runs of that list have not been run.
 - A copied array whose bank is full does not move to another legal bank (engine unit test `copy_move`, top-level `review_early_bank`). Moving is specified, not built, and needs a source stage in the copier. A 131,072-route /24 table is projected to overflow its level-2 bank at about 32,700 routes.
-- A bank whose arrays grow by copying refuses new arrays from about 57 percent occupancy, because its free space breaks into blocks of 4 to 32 units (`churn_bank_full`, `churn_bank_busy`).
+- A bank whose arrays grow by copying refuses new arrays while about a third of it is free, because its free space breaks into blocks of 4 to 32 units (`churn_bank_full`: 10,096 free units at the first refusal).
 - A delete that used the reserve does not restore it, so a later large delete in a full memory can complete with no-memory (`review_reserve_restore`). The restoration is specified and needs a flag from the allocator that is not built.
 - IPv6 internal nodes have no path compression. A /128 pair below its own /64 costs 32 units on levels 8 to 15, so stages 8 to 19 hold 12,288 such pairs instead of 32,768 (`review_ipv6_pairs`).
 - A /17 region holding two prefixes costs a 32-byte list and two results, 18.76 bytes per prefix against the 16-byte density target (`review_pair_density`). A 2-unit list for up to four entries is not built. The BGP-like table of the density target meets it.
-- Deletes collapse lists into leaves, but a bitmap node left with 12 entries or fewer is not rebuilt as a list (engine unit test `bitmap_shrink`, top-level `node_transitions`, `churn_ipv4`), so a churned table can hold more memory than a fresh load of the same routes.
+- Deletes collapse lists into leaves, but a bitmap node left with 12 entries or fewer is not rebuilt as a list (engine unit test `bitmap_shrink`, top-level `node_transitions`), so a churned table can hold more memory than a fresh load of the same routes.
 - Completion and freeing do not overlap the walk of the next command.
 - The top-level directed allocation tests (a tail still returning as the only fitting block, in a bank and in the result memory, and a free and an allocation in the same cycle) exist only in the allocator unit testbench.
-- The full design has not been synthesized since the allocator was rebuilt and list collapse was added. The figures below are from the design with registered memory update ports and the earlier allocator. Slack after resizing, cells and area by unit are not recorded.
+- The full design has not been synthesized since the allocator was rebuilt and list collapse was added. The synthesis figures above are from the design with registered memory update ports and the earlier allocator. Slack after resizing, cells and area by unit are not recorded.
 - The synthesized netlist has not been run in a top-level test, and the gate-level reset check from unknown values (`make -C syn gate-reset`) is written but has not been run.
 - `pys_lpm_alloc_seq.sv` holds about 640 lines of logic and `pys_lpm_upd_engine.sv` about 960, above the house limit of about 600.
 - Three drawn mutants survive their unit tests (`dv/mutants/known_survivors.txt`): reset values that no test can observe, whose equivalence is not yet proved.
