@@ -109,7 +109,7 @@ Each line is a missing feature, a missed or unmeasured target, a failing test or
 - The full design has not been synthesized since the allocator was rebuilt and list collapse was added. The synthesis figures above are from the design with registered memory update ports and the earlier allocator. Slack after resizing, cells and area by unit are not recorded.
 - The synthesized netlist has not been run in a top-level test, and the gate-level reset check from unknown values (`make -C syn gate-reset`) is written but has not been run.
 - `pys_lpm_alloc_seq.sv` holds about 640 lines of logic and `pys_lpm_upd_engine.sv` about 960, above the house limit of about 600.
-- Three drawn mutants survive their unit tests (`dv/mutants/known_survivors.txt`): reset values that no test can observe, whose equivalence is not yet proved.
+- Four drawn mutants survive their unit tests (`dv/mutants/known_survivors.txt`): reset values that no test can observe, whose equivalence is not yet proved. At most two survivors may be waived, so each needs a new test or an equivalence proof.
 - The reclamation queue proof is bounded to depth 64. The allocator's range queue and sequencers and the result memory have no proof.
 - The full-size engine churn test runs only from `make -C dv/unit/engine run-long`, about 7 minutes, outside CI.
 - The unit testbenches other than the register block's still take numbered seeds.
