@@ -49,6 +49,51 @@ void build(const std::vector<const Route*>& routes, uint32_t level, u128 path, u
   }
 }
 
+// Nodes on the path of one prefix, from level 0 down to the deepest node that holds it or its leaf slot
+struct PathNode {
+  uint32_t path_length;
+  u128 path;
+  uint32_t entries;
+};
+
+struct PathWalk {
+  std::vector<PathNode> nodes;
+  bool leaf = false;  // the prefix sits alone in a leaf
+};
+
+PathWalk walk_path(const std::set<std::pair<u128, uint32_t>>& table, uint32_t family, u128 prefix, uint32_t length) {
+  PathWalk walk;
+  std::vector<std::pair<u128, uint32_t>> group;
+  for (const auto& entry : table)
+    if (key_bit(entry.first, 0) == key_bit(prefix, 0)) group.push_back(entry);
+
+  u128 path = static_cast<u128>(key_bit(prefix, 0)) << 127;
+  uint32_t path_length = 1;
+  for (uint32_t level = 0; group.size() >= 2; ++level) {
+    const bool last = level == last_level(family);
+    const uint32_t byte = key_byte(prefix, level);
+    std::set<uint32_t> children;
+    uint32_t prefixes = 0;
+    std::vector<std::pair<u128, uint32_t>> below;
+    for (const auto& entry : group) {
+      if (entry.second <= 8 * level + 8 || last) {
+        ++prefixes;
+        continue;
+      }
+      uint32_t index = key_byte(entry.first, level);
+      children.insert(index);
+      if (index == byte) below.push_back(entry);
+    }
+    walk.nodes.push_back({path_length, path, prefixes + static_cast<uint32_t>(children.size())});
+    if (length <= 8 * level + 8 || last) return walk;
+    path |= static_cast<u128>(byte) << (119 - 8 * level);
+    path_length += 8;
+    group.swap(below);
+  }
+  walk.leaf = group.size() == 1 && group.front() == std::make_pair(prefix, length);
+  return walk;
+}
+
 auto node_key(const ShapeNode& node) {
   return std::make_tuple(node.family, node.vrf, node.path_length, node.path);
 }
@@ -116,6 +161,88 @@ std::vector<std::string> compare_shape(const std::vector<ShapeNode>& found, cons
   }
   for (const auto& missing : wanted) report("memory lacks " + missing.second->str());
   return errors;
+}
+
+const char* shape_event_name(uint32_t event) {
+  static const char* names[] = {"none to leaf",  "leaf to list", "list to bitmap",
+                                "bitmap to list", "list to leaf", "chain to leaf",
+                                "leaf to none",   "bitmap kept in the gap", "bitmap kept over a delete below"};
+  return event < kEventCount ? names[event] : "unknown";
+}
+
+void ShapeTracker::commit(const Command& command) {
+  if (command.malformed || command.length == 0) return;
+  const uint32_t width = family_width(command.family);
+  const uint32_t length = std::min(command.length, width);
+  const u128 prefix = command.prefix & prefix_mask(length) & prefix_mask(width);
+  const bool insert = command.opcode == kOpInsert;
+  Table& table = tables_[{command.family, command.vrf}];
+  const Prefix route{prefix, length};
+  if (insert == (table.prefixes.count(route) > 0)) return;
+
+  PathWalk before = walk_path(table.prefixes, command.family, prefix, length);
+  if (insert)
+    table.prefixes.insert(route);
+  else
+    table.prefixes.erase(route);
+  PathWalk after = walk_path(table.prefixes, command.family, prefix, length);
+
+  uint64_t* count = events_[command.family & 1];
+  std::map<NodeId, uint32_t> old_entries;
+  for (const PathNode& node : before.nodes) old_entries[{node.path_length, node.path}] = node.entries;
+  for (const PathNode& node : after.nodes) old_entries.erase({node.path_length, node.path});
+  for (const auto& gone : old_entries) table.bitmaps.erase(gone.first);
+
+  // Kinds on the path after the command
+  bool below_changed = before.nodes.size() != after.nodes.size() || before.leaf != after.leaf;
+  for (size_t depth = after.nodes.size(); depth-- > 0;) {
+    const PathNode& node = after.nodes[depth];
+    const NodeId id{node.path_length, node.path};
+    const PathNode* old = depth < before.nodes.size() && before.nodes[depth].path_length == node.path_length
+                              ? &before.nodes[depth]
+                              : nullptr;
+    const bool was_bitmap = old && table.bitmaps.count(id);
+    bool bitmap = node.entries > kListEntries;
+    if (was_bitmap && !bitmap) {
+      const bool lost_own = !insert && node.entries < old->entries;
+      bitmap = !(lost_own && node.entries <= kShrinkEntries);
+      if (bitmap && lost_own) ++count[kEventGapKept];
+      if (bitmap && !lost_own && !insert && below_changed) ++count[kEventKeptBelow];
+    }
+    if (old && !was_bitmap && bitmap) ++count[kEventGrow];
+    if (was_bitmap && !bitmap) ++count[kEventShrink];
+    if (bitmap)
+      table.bitmaps.insert(id);
+    else
+      table.bitmaps.erase(id);
+    if (old && old->entries != node.entries) below_changed = true;
+  }
+
+  // Leaves and chains
+  const size_t grown = after.nodes.size() - std::min(after.nodes.size(), before.nodes.size());
+  const size_t lost = before.nodes.size() - std::min(after.nodes.size(), before.nodes.size());
+  if (insert)
+    ++count[grown ? kEventSplit : after.leaf ? kEventLeafAdded : kEventCount];
+  else
+    ++count[lost >= 2 ? kEventChainCollapse : lost ? kEventCollapse : before.leaf ? kEventLeafRemoved : kEventCount];
+}
+
+std::vector<Route> ShapeTracker::routes() const {
+  std::vector<Route> out;
+  for (const auto& table : tables_)
+    for (const Prefix& prefix : table.second.prefixes)
+      out.push_back({table.first.first, table.first.second, prefix.first, prefix.second, 0});
+  return out;
+}
+
+std::vector<ShapeNode> ShapeTracker::shape() const {
+  std::vector<ShapeNode> nodes = expected_shape(routes());
+  for (ShapeNode& node : nodes) {
+    if (node.kind == kKindLeaf) continue;
+    auto table = tables_.find({node.family, node.vrf});
+    if (table != tables_.end() && table->second.bitmaps.count({node.path_length, node.path})) node.kind = kKindBitmap;
+  }
+  return nodes;
 }
 
 ShapeTotals shape_totals(const std::vector<ShapeNode>& nodes, uint32_t family, uint32_t vrf) {

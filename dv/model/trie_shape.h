@@ -2,6 +2,7 @@
 
 #include <cstdint>
 #include <map>
+#include <set>
 #include <string>
 #include <vector>
 
@@ -58,5 +59,47 @@ std::vector<std::string> compare_shape(const std::vector<ShapeNode>& found, cons
                                        bool churned, size_t max_errors = 12);
 
 ShapeTotals shape_totals(const std::vector<ShapeNode>& nodes, uint32_t family, uint32_t vrf);
+
+// NODE KIND HISTORY
+// Kind changes that one committed command makes on its route's path
+enum ShapeEvent : uint32_t {
+  kEventLeafAdded,     // a route fills an empty slot or root pointer
+  kEventSplit,         // a leaf turns into a chain of lists
+  kEventGrow,          // a list turns into a bitmap node
+  kEventShrink,        // a bitmap node is rebuilt as a list
+  kEventCollapse,      // one list collapses into a leaf
+  kEventChainCollapse, // two or more nodes collapse into one leaf
+  kEventLeafRemoved,   // a leaf leaves its slot or root pointer
+  kEventGapKept,       // a bitmap node keeps its kind with 13 to 16 entries after losing one of its own
+  kEventKeptBelow,     // a bitmap node in the gap keeps its kind while a delete changes a node below it
+  kEventCount
+};
+
+const char* shape_event_name(uint32_t event);
+
+// The trie that the update engine leaves after a sequence of committed commands. It differs from a fresh load
+// only in bitmap nodes kept in the hysteresis gap: a node keeps its kind until a delete removes one of its own
+// entries, and only then are the thresholds applied again.
+class ShapeTracker {
+ public:
+  // Takes a command that completed as inserted, replaced or deleted
+  void commit(const Command& command);
+  void clear() { tables_.clear(); }
+
+  std::vector<Route> routes() const;
+  std::vector<ShapeNode> shape() const;
+  uint64_t events(uint32_t family, uint32_t event) const { return events_[family & 1][event]; }
+
+ private:
+  using Prefix = std::pair<u128, uint32_t>;
+  using NodeId = std::pair<uint32_t, u128>;  // {path length, path}
+  struct Table {
+    std::set<Prefix> prefixes;
+    std::set<NodeId> bitmaps;
+  };
+
+  std::map<ShapeKey, Table> tables_;
+  uint64_t events_[2][kEventCount + 1] = {};  // the last counts changes of no kind
+};
 
 }  // namespace pys

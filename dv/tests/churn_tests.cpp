@@ -91,6 +91,9 @@ struct Churn {
   std::vector<bool> is_out;
   std::vector<bool> is_added;
   size_t limit = 64;
+  double outward = 0.5;  // share of steps that take a starting route out or add a new one
+  size_t most_out = 0;
+  size_t most_added = 0;
 
   void run(Harness& harness, uint32_t vrf, uint32_t commands, const std::function<void()>& between) {
     std::mt19937_64& rng = harness.rng;
@@ -103,6 +106,8 @@ struct Churn {
       else
         harness.remove(route.family, vrf, route.prefix, route.length);
       ++sent;
+      most_out = std::max(most_out, out.size());
+      most_added = std::max(most_added, added.size());
       harness.run_until([&harness] { return harness.commands_outstanding() + harness.beats_queued() / 3 < 4; },
                         100000, "churn commands");
       if (between) between();
@@ -117,6 +122,7 @@ struct Churn {
 
     while (sent + out.size() + added.size() < commands) {
       uint32_t choice = rng() % 4;
+      if (outward > 0.5 && (choice & 1) && rng() % 1024 < (2 * outward - 1) * 1024) choice &= 2;
       if (choice == 0 && out.size() < limit) {
         size_t index = rng() % start.size();
         if (is_out[index]) continue;
@@ -150,7 +156,8 @@ struct Churn {
       send(fresh[index], false);
     }
     drain(harness);
-    printf("INFO churn: %u commands on vrf %u\n", sent, vrf);
+    printf("INFO churn: %u commands on vrf %u, at most %zu starting routes out and %zu new routes in at once\n", sent,
+           vrf, most_out, most_added);
   }
 };
 
@@ -227,6 +234,147 @@ void test_churn_ipv4_full(Harness& harness, TestContext&) {
 void test_churn_ipv6_full(Harness& harness, TestContext&) {
   harness.cycle_limit = 200000000;
   churn_against_fresh(harness, kIpv6, 16384, 10000);
+}
+
+// CHURNED AGAINST FRESH
+// The specification allows a churned table exactly H more bitmap nodes and H fewer lists than the same routes
+// loaded fresh, where H counts the bitmap nodes of 13 to 16 entries in the churned table, and 12 H more node units.
+// Leaves and result pairs must be equal.
+struct FreshPlan {
+  std::string name;
+  uint32_t family;
+  uint32_t commands;
+  double lookup_load;
+};
+
+struct TableFigures {
+  ShapeTotals shape;
+  uint32_t gap_bitmaps = 0;
+  uint64_t reachable_units = 0;
+  uint64_t reachable_entries = 0;
+};
+
+TableFigures table_figures(const AuditReport& audit, uint32_t family, uint32_t vrf) {
+  TableFigures figures;
+  figures.shape = shape_totals(audit.shape, family, vrf);
+  for (const ShapeNode& node : audit.shape)
+    if (node.family == family && node.vrf == vrf && node.kind == kKindBitmap && node.entries() > kShrinkEntries &&
+        node.entries() <= kListEntries)
+      ++figures.gap_bitmaps;
+  for (uint32_t stage = 0; stage < kStages; ++stage) figures.reachable_units += audit.bank_units[stage];
+  figures.reachable_entries = audit.result_entries;
+  return figures;
+}
+
+void churn_fresh(Harness& harness, const FreshPlan& plan, const std::vector<Route>& table, Churn& churn) {
+  const uint32_t churned_vrf = 130;
+  const uint32_t fresh_vrf = 131;
+  const uint32_t family = plan.family;
+  printf("INFO table %s, first %zu routes: %s\n", plan.name.c_str(), table.size(), length_histogram(table).c_str());
+  ShapeTracker tracker;
+  track_shape(harness, tracker);
+
+  // Load, then churn under lookups until the table is back where it started
+  load(harness, table, churned_vrf);
+  settle(harness, "after the first load");
+  KeyPool pool;
+  for (const Route& route : table) pool.add(family, churned_vrf, route.prefix, route.length);
+  for (size_t i = 0; i < churn.fresh.size(); i += 4) pool.add(family, churned_vrf, churn.fresh[i].prefix, churn.fresh[i].length);
+  if (plan.lookup_load > 0)
+    harness.set_load(plan.lookup_load, LoadShape::kEven, [&pool](std::mt19937_64& rng) { return pool.pick(rng); });
+  churn.start = table;
+  uint64_t begin = harness.cycle();
+  churn.run(harness, churned_vrf, plan.commands, nullptr);
+  harness.stop_load();
+  flush_lookups(harness);
+  printf("INFO churn took %llu cycles, %llu lookups checked\n", static_cast<unsigned long long>(harness.cycle() - begin),
+         static_cast<unsigned long long>(harness.stats.results_checked));
+  settle(harness, "after the churn");
+  check_tracked_shape(harness, tracker, "of the churned table", {{family, churned_vrf}});
+  TableFigures churned = table_figures(harness.last_audit, family, churned_vrf);
+  uint32_t predicted = 0;
+  for (const ShapeNode& node : tracker.shape())
+    if (node.vrf == churned_vrf && node.kind == kKindBitmap && node.entries() <= kListEntries) ++predicted;
+
+  // The same routes into an empty VRF, so that the audit difference is the fresh table alone
+  load(harness, table, fresh_vrf);
+  settle(harness, "after the fresh load");
+  check_tracked_shape(harness, tracker, "of the fresh table", {{family, fresh_vrf}});
+  TableFigures both = table_figures(harness.last_audit, family, fresh_vrf);
+  TableFigures fresh = both;
+  fresh.reachable_units -= churned.reachable_units;
+  fresh.reachable_entries -= churned.reachable_entries;
+  churned.shape = shape_totals(harness.last_audit.shape, family, churned_vrf);
+
+  const uint32_t held = churned.gap_bitmaps;
+  const uint32_t extra_units = held * (node_units(kKindBitmap, family) - node_units(kKindList, family));
+  printf("MEASURE churned table: %s, %llu units and %llu result entries reachable\n", churned.shape.str().c_str(),
+         static_cast<unsigned long long>(churned.reachable_units),
+         static_cast<unsigned long long>(churned.reachable_entries));
+  printf("MEASURE fresh table:   %s, %llu units and %llu result entries reachable\n", fresh.shape.str().c_str(),
+         static_cast<unsigned long long>(fresh.reachable_units), static_cast<unsigned long long>(fresh.reachable_entries));
+  printf("MEASURE H = %u bitmap nodes of 13 to 16 entries in the churned table (shape model %u), %u nodes of 13 to 16 "
+         "entries in the fresh table, bound %u extra node units\n",
+         held, predicted, fresh.shape.gap_nodes, extra_units);
+  cover(harness, churned.shape.kinds[kKindBitmap] > 0 && churned.shape.kinds[kKindList] > 0,
+        "lists and bitmap nodes in the churned table");
+
+  // The rule, each figure on its own
+  auto expect = [&harness](const std::string& what, uint64_t churned_value, uint64_t wanted) {
+    if (churned_value != wanted)
+      harness.error(what + " of the churned table is " + std::to_string(churned_value) + ", the rule gives " +
+                    std::to_string(wanted));
+  };
+  expect("leaf count", churned.shape.kinds[kKindLeaf], fresh.shape.kinds[kKindLeaf]);
+  expect("bitmap node count", churned.shape.kinds[kKindBitmap], fresh.shape.kinds[kKindBitmap] + held);
+  expect("list count", churned.shape.kinds[kKindList] + held, fresh.shape.kinds[kKindList]);
+  expect("node units by shape", churned.shape.node_units, fresh.shape.node_units + extra_units);
+  expect("result entries by shape", churned.shape.result_entries, fresh.shape.result_entries);
+  expect("reachable node units", churned.reachable_units, fresh.reachable_units + extra_units);
+  expect("reachable result entries", churned.reachable_entries, fresh.reachable_entries);
+  expect("H", held, predicted);
+}
+
+// IPv4 takes the BGP-like table of the density run, or its first routes in load order
+void churn_fresh_ipv4(Harness& harness, uint32_t routes, uint32_t commands) {
+  start(harness);
+  quiet_load(harness);
+  BgpTableMaker maker("bgp-ipv4-16k", 16384);
+  std::vector<Route> table = maker.table(130);
+  table.resize(std::min<size_t>(routes, table.size()));
+  Churn churn;
+  for (int i = 0; i < 4096; ++i) churn.fresh.push_back(maker.another(130));
+  churn.limit = 2048;
+  churn.outward = 0.7;
+  churn_fresh(harness, {"bgp-ipv4-16k", kIpv4, commands, 0.25}, table, churn);
+}
+
+// IPv6 takes a clustered table fixed by its name
+void churn_fresh_ipv6(Harness& harness, uint32_t routes, uint32_t commands) {
+  start(harness);
+  quiet_load(harness);
+  std::mt19937_64 rng(table_seed("churn-ipv6-16k"));
+  std::vector<Route> table = clustered_table(rng, kIpv6, 130, 16384);
+  table.resize(std::min<size_t>(routes, table.size()));
+  Churn churn;
+  churn.fresh = fresh_routes(rng, table, 4096);
+  churn.limit = 2048;
+  churn.outward = 0.7;
+  churn_fresh(harness, {"churn-ipv6-16k", kIpv6, commands, 0.25}, table, churn);
+}
+
+// CI runs a quarter of each table and of the churn, the full sizes run under make capacity
+void test_churn_fresh_ipv4(Harness& harness, TestContext&) { churn_fresh_ipv4(harness, 4096, 2500); }
+void test_churn_fresh_ipv6(Harness& harness, TestContext&) { churn_fresh_ipv6(harness, 4096, 2500); }
+
+void test_churn_fresh_ipv4_full(Harness& harness, TestContext&) {
+  harness.cycle_limit = 200000000;
+  churn_fresh_ipv4(harness, 16384, 10000);
+}
+
+void test_churn_fresh_ipv6_full(Harness& harness, TestContext&) {
+  harness.cycle_limit = 200000000;
+  churn_fresh_ipv6(harness, 16384, 10000);
 }
 
 // FULL BANK CHURN
@@ -381,6 +529,10 @@ const TestEntry kChurnTests[] = {
     {"churn_ipv6", true, test_churn_ipv6, nullptr},
     {"churn_ipv4_full", true, test_churn_ipv4_full, nullptr},
     {"churn_ipv6_full", true, test_churn_ipv6_full, nullptr},
+    {"churn_fresh_ipv4", true, test_churn_fresh_ipv4, nullptr},
+    {"churn_fresh_ipv6", true, test_churn_fresh_ipv6, nullptr},
+    {"churn_fresh_ipv4_full", true, test_churn_fresh_ipv4_full, nullptr},
+    {"churn_fresh_ipv6_full", true, test_churn_fresh_ipv6_full, nullptr},
     {"churn_bank_full", true, test_churn_bank_full, nullptr},
     {"churn_bank_busy", true, test_churn_bank_busy, nullptr},
     {"churn_bank_full_long", true, test_churn_bank_full_long, nullptr},

@@ -2,7 +2,9 @@
 
 #include <algorithm>
 #include <fstream>
+#include <set>
 #include <sstream>
+#include <tuple>
 
 namespace pys {
 
@@ -116,6 +118,44 @@ void add_chain(Harness& harness, uint32_t vrf, uint32_t index, uint32_t next_hop
 void prefill_early_banks(Harness& harness, uint32_t vrf) {
   for (uint32_t index = 0; index < 6; ++index) add_chain(harness, vrf, index, 500 + 2 * index);
   drain(harness);
+}
+
+void track_shape(Harness& harness, ShapeTracker& tracker) {
+  auto earlier = harness.on_completion;
+  harness.on_completion = [&tracker, earlier](const Command& command, const Completion& completion) {
+    if (completion.status <= kDeleted) tracker.commit(command);
+    if (earlier) earlier(command, completion);
+  };
+}
+
+bool check_tracked_shape(Harness& harness, const ShapeTracker& tracker, const std::string& when,
+                         const TableList& tables) {
+  if (!harness.audit(false, when)) return false;
+  auto wanted = [&tables](uint32_t family, uint32_t vrf) {
+    return tables.empty() || std::find(tables.begin(), tables.end(), std::make_pair(family, vrf)) != tables.end();
+  };
+
+  // The tracker sees completions and the audit sees memory, so both must hold the same routes
+  std::set<std::tuple<uint32_t, uint32_t, u128, uint32_t>> tracked, modelled;
+  for (const Route& route : tracker.routes())
+    if (wanted(route.family, route.vrf)) tracked.insert({route.family, route.vrf, route.prefix, route.length});
+  for (const Route& route : harness.model.routes(harness.design_version()))
+    if (route.length > 0 && wanted(route.family, route.vrf))
+      modelled.insert({route.family, route.vrf, route.prefix, route.length});
+  if (tracked != modelled) {
+    harness.error("node shape " + when + ": the shape tracker holds " + std::to_string(tracked.size()) +
+                  " routes and the model " + std::to_string(modelled.size()));
+    return false;
+  }
+
+  std::vector<ShapeNode> found, expected;
+  for (const ShapeNode& node : harness.last_audit.shape)
+    if (wanted(node.family, node.vrf)) found.push_back(node);
+  for (const ShapeNode& node : tracker.shape())
+    if (wanted(node.family, node.vrf)) expected.push_back(node);
+  std::vector<std::string> problems = compare_shape(found, expected, false);
+  for (const std::string& problem : problems) harness.error("node shape " + when + ": " + problem);
+  return problems.empty();
 }
 
 }  // namespace pys

@@ -25,6 +25,14 @@ u128 chain_base(uint32_t index);
 void add_chain(Harness& harness, uint32_t vrf, uint32_t index, uint32_t next_hop);
 void prefill_early_banks(Harness& harness, uint32_t vrf);
 
+// NODE KIND TRACKING
+using TableList = std::vector<std::pair<uint32_t, uint32_t>>;  // {family, vrf}, every table when empty
+// Feeds each command that commits to the tracker, keeping any completion hook already set
+void track_shape(Harness& harness, ShapeTracker& tracker);
+// Audits, then compares the tables in memory node by node, kinds included, with the tracker's trie
+bool check_tracked_shape(Harness& harness, const ShapeTracker& tracker, const std::string& when,
+                         const TableList& tables);
+
 
 // Random lookups near known prefixes, in their tables and in others
 struct KeyPool {

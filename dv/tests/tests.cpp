@@ -276,124 +276,6 @@ void test_first_cycle(Harness& harness, TestContext&) {
   settle(harness, "after commands in the first cycles");
 }
 
-// One region of a table grows through every node kind and shrinks back, checked against the expected trie
-// after every command. With an anchor, the region hangs below a level-0 node instead of a root pointer.
-struct TransitionPlan {
-  uint32_t family;
-  uint32_t vrf;
-  bool anchored;
-};
-
-void transition_step(Harness& harness, const TransitionPlan& plan, const std::string& when) {
-  drain(harness);
-  harness.check_shape(when, true, {{plan.family, plan.vrf}});
-}
-
-void run_transitions(Harness& harness, KeyPool& pool, const TransitionPlan& plan) {
-  const bool v6 = plan.family == kIpv6;
-  const std::string table = std::string(v6 ? "ipv6" : "ipv4") + " vrf " + std::to_string(plan.vrf);
-  u128 region = v6 ? address(harness, kIpv6, "2001:db8:1::") : address(harness, kIpv4, "10.1.0.0");
-  const uint32_t length = v6 ? 56 : 24;
-  const uint32_t shift = 128 - length;
-
-  // Anchor routes that make a level-0 list above the region
-  if (plan.anchored) {
-    u128 first = v6 ? address(harness, kIpv6, "2000::") : address(harness, kIpv4, "10.0.0.0");
-    u128 second = v6 ? address(harness, kIpv6, "2100::") : address(harness, kIpv4, "11.0.0.0");
-    harness.insert(plan.family, plan.vrf, first, 8, 70);
-    harness.insert(plan.family, plan.vrf, second, 8, 71);
-    pool.add(plan.family, plan.vrf, first, 8);
-    pool.add(plan.family, plan.vrf, second, 8);
-    transition_step(harness, plan, table + " with its anchor");
-  }
-
-  std::vector<u128> prefixes;
-  for (uint32_t i = 0; i < 20; ++i) {
-    prefixes.push_back(region | (static_cast<u128>(2 * i + 1) << shift));
-    pool.add(plan.family, plan.vrf, prefixes.back(), length);
-  }
-  auto insert = [&](uint32_t i) {
-    harness.insert(plan.family, plan.vrf, prefixes[i], length, 5000 + 32 * plan.vrf + i);
-    transition_step(harness, plan, table + " after inserting route " + std::to_string(i));
-  };
-  auto remove = [&](uint32_t i) {
-    harness.remove(plan.family, plan.vrf, prefixes[i], length);
-    transition_step(harness, plan, table + " after deleting route " + std::to_string(i));
-  };
-  auto region_node = [&]() -> const ShapeNode* {
-    const ShapeNode* deepest = nullptr;
-    for (const ShapeNode& node : harness.last_audit.shape)
-      if (node.family == plan.family && node.vrf == plan.vrf && node.kind != kKindLeaf && node.prefixes > 0)
-        deepest = &node;
-    return deepest;
-  };
-
-  // None to leaf, leaf to list, list to bitmap
-  for (uint32_t i = 0; i < 17; ++i) insert(i);
-  const ShapeNode* node = region_node();
-  cover(harness, node && node->kind == kKindBitmap, table + ": a bitmap node after 17 routes");
-
-  // At the boundary the bitmap node must stay, then shrink below the gap
-  remove(16);
-  node = region_node();
-  cover(harness, node && node->kind == kKindBitmap, table + ": the bitmap node kept at 16 entries");
-  insert(16);
-  for (uint32_t i = 16; i >= kShrinkEntries; --i) remove(i);
-  node = region_node();
-  cover(harness, node && node->kind == kKindList, table + ": a list again at " + std::to_string(kShrinkEntries) + " entries");
-
-  // List to leaf, leaf to none, then up again from a leaf
-  for (uint32_t i = kShrinkEntries - 1; i >= 1; --i) remove(i);
-  remove(0);
-  insert(3);
-  insert(4);
-  remove(3);
-  remove(4);
-}
-
-void test_node_transitions(Harness& harness, TestContext&) {
-  start(harness);
-  KeyPool pool;
-  harness.set_load(0.6, LoadShape::kRandom, [&pool](std::mt19937_64& rng) { return pool.pick(rng); });
-  const TransitionPlan plans[] = {{kIpv4, 50, false}, {kIpv4, 51, true}, {kIpv6, 52, false}, {kIpv6, 53, true}};
-  for (const TransitionPlan& plan : plans) run_transitions(harness, pool, plan);
-
-  // Chains of lists under one root, and a chain that a leaf can cover again
-  const TransitionPlan chain{kIpv6, 54, false};
-  for (const char* text : {"::1", "::2", "::1:0:0:2"}) {
-    pool.add(kIpv6, 54, address(harness, kIpv6, text), 128);
-    harness.insert(kIpv6, 54, address(harness, kIpv6, text), 128, 61);
-    transition_step(harness, chain, std::string("ipv6 vrf 54 after inserting ") + text);
-  }
-  for (const char* text : {"::1", "::2"}) {
-    harness.remove(kIpv6, 54, address(harness, kIpv6, text), 128);
-    transition_step(harness, chain, std::string("ipv6 vrf 54 after deleting ") + text);
-  }
-  cover(harness, harness.last_audit.kinds[kKindLeaf] > 0, "a leaf left after a chain emptied");
-
-  // IPv4 host routes in one /24, a list that fills and turns into a bitmap
-  const TransitionPlan hosts_plan{kIpv4, 55, false};
-  std::vector<u128> hosts;
-  for (uint32_t i = 0; i < 24; ++i) {
-    hosts.push_back(address(harness, kIpv4, "192.0.2.0") | (static_cast<u128>(i * 9) << 96));
-    pool.add(kIpv4, 55, hosts.back(), 32);
-  }
-  for (size_t i = 0; i < hosts.size(); ++i) {
-    harness.insert(kIpv4, 55, hosts[i], 32, 3000 + static_cast<uint32_t>(i));
-    transition_step(harness, hosts_plan, "ipv4 vrf 55 after inserting host " + std::to_string(i));
-  }
-  for (size_t i = 0; i < hosts.size(); ++i) {
-    harness.remove(kIpv4, 55, hosts[i], 32);
-    transition_step(harness, hosts_plan, "ipv4 vrf 55 after deleting host " + std::to_string(i));
-  }
-  harness.stop_load();
-  flush_lookups(harness);
-  for (const Route& route : pool.prefixes) probe(harness, route.family, route.vrf, route.prefix, route.length);
-  flush_lookups(harness);
-  cover(harness, harness.stats.newer_version_results > 0, "a lookup that reflects a commit made during its flight");
-  settle(harness, "after node kind transitions");
-}
-
 void test_root_replacement(Harness& harness, TestContext&) {
   start(harness);
   const uint32_t vrf = 77;
@@ -558,6 +440,10 @@ struct RandomPlan {
 
 void test_random(Harness& harness, TestContext&, const RandomPlan& plan) {
   start(harness);
+  harness.audit_each_commit = true;
+  harness.reclaim_check = true;
+  ShapeTracker tracker;
+  track_shape(harness, tracker);
   std::mt19937_64& rng = harness.rng;
   PrefixMaker maker(rng);
   KeyPool pool;
@@ -619,11 +505,25 @@ void test_random(Harness& harness, TestContext&, const RandomPlan& plan) {
   cover(harness, harness.stats.most_nodes[1] > 0, "a leaf in memory");
   cover(harness, harness.stats.most_nodes[2] > 0, "a list node in memory");
   cover(harness, harness.stats.most_nodes[3] > 0, "a bitmap node in memory");
+
+  // Each commit is followed by its own audit, and the settle adds one more
+  const Stats& stats = harness.stats;
+  uint64_t commits = stats.status_count[kInserted] + stats.status_count[kReplaced] + stats.status_count[kDeleted];
+  uint64_t audits = stats.audits;
   settle(harness, "at the end of random traffic");
-  printf("INFO %zu routes at the end, %llu lookups saw the commit landing during their flight\n",
-         harness.model.route_count(), static_cast<unsigned long long>(harness.stats.newer_version_results));
-  printf("INFO most nodes in one audit: %u leaves, %u lists, %u bitmaps\n", harness.stats.most_nodes[1],
-         harness.stats.most_nodes[2], harness.stats.most_nodes[3]);
+  if (audits < commits)
+    harness.error(std::to_string(audits) + " audits for " + std::to_string(commits) + " commits");
+  printf("INFO %zu routes at the end, %llu commits, %llu audits, %llu lookups saw the commit landing during their flight\n",
+         harness.model.route_count(), static_cast<unsigned long long>(commits), static_cast<unsigned long long>(audits),
+         static_cast<unsigned long long>(stats.newer_version_results));
+  printf("INFO most nodes in one audit: %u leaves, %u lists, %u bitmaps\n", stats.most_nodes[1], stats.most_nodes[2],
+         stats.most_nodes[3]);
+  for (uint32_t family = 0; family < 2; ++family) {
+    std::string counts;
+    for (uint32_t event = 0; event < kEventCount; ++event)
+      counts += std::string(event ? ", " : "") + shape_event_name(event) + " " + std::to_string(tracker.events(family, event));
+    printf("INFO %s node kind changes by the shape model: %s\n", family ? "ipv6" : "ipv4", counts.c_str());
+  }
 }
 
 void test_random_ipv4(Harness& harness, TestContext& context) { test_random(harness, context, {1, 1500, 4}); }
@@ -1001,7 +901,6 @@ const TestEntry kTests[] = {
     {"malformed", true, test_malformed, nullptr},
     {"completion_backpressure", true, test_completion_backpressure, nullptr},
     {"first_cycle", true, test_first_cycle, nullptr},
-    {"node_transitions", true, test_node_transitions, nullptr},
     {"root_replacement", true, test_root_replacement, nullptr},
     {"review_stage_order", true, test_review_stage_order, nullptr},
     {"review_doc_order", true, test_review_doc_order, nullptr},
