@@ -254,6 +254,7 @@ struct TableFigures {
   uint64_t reachable_entries = 0;
 };
 
+// Figures of the one table in memory, by node kind and by the blocks the audit reached
 TableFigures table_figures(const AuditReport& audit, uint32_t family, uint32_t vrf) {
   TableFigures figures;
   figures.shape = shape_totals(audit.shape, family, vrf);
@@ -267,44 +268,54 @@ TableFigures table_figures(const AuditReport& audit, uint32_t family, uint32_t v
 }
 
 void churn_fresh(Harness& harness, const FreshPlan& plan, const std::vector<Route>& table, Churn& churn) {
-  const uint32_t churned_vrf = 130;
-  const uint32_t fresh_vrf = 131;
+  const uint32_t vrf = table.front().vrf;
   const uint32_t family = plan.family;
   printf("INFO table %s, first %zu routes: %s\n", plan.name.c_str(), table.size(), length_histogram(table).c_str());
   ShapeTracker tracker;
   track_shape(harness, tracker);
 
   // Load, then churn under lookups until the table is back where it started
-  load(harness, table, churned_vrf);
+  load(harness, table, vrf);
   settle(harness, "after the first load");
   KeyPool pool;
-  for (const Route& route : table) pool.add(family, churned_vrf, route.prefix, route.length);
-  for (size_t i = 0; i < churn.fresh.size(); i += 4) pool.add(family, churned_vrf, churn.fresh[i].prefix, churn.fresh[i].length);
+  for (const Route& route : table) pool.add(family, vrf, route.prefix, route.length);
+  for (size_t i = 0; i < churn.fresh.size(); i += 4)
+    pool.add(family, vrf, churn.fresh[i].prefix, churn.fresh[i].length);
   if (plan.lookup_load > 0)
     harness.set_load(plan.lookup_load, LoadShape::kEven, [&pool](std::mt19937_64& rng) { return pool.pick(rng); });
   churn.start = table;
   uint64_t begin = harness.cycle();
-  churn.run(harness, churned_vrf, plan.commands, nullptr);
+  uint64_t before[kEventCount];
+  for (uint32_t event = 0; event < kEventCount; ++event) before[event] = tracker.events(family, event);
+  churn.run(harness, vrf, plan.commands, nullptr);
   harness.stop_load();
   flush_lookups(harness);
   printf("INFO churn took %llu cycles, %llu lookups checked\n", static_cast<unsigned long long>(harness.cycle() - begin),
          static_cast<unsigned long long>(harness.stats.results_checked));
+
+  // The churn must reach the gap from both sides, or the comparison below proves little
+  std::string counts;
+  for (uint32_t event = 0; event < kEventCount; ++event)
+    counts += std::string(event ? ", " : "") + shape_event_name(event) + " " +
+              std::to_string(tracker.events(family, event) - before[event]);
+  printf("INFO node kind changes in the churn: %s\n", counts.c_str());
+  for (uint32_t event : {kEventGrow, kEventShrink, kEventGapKept})
+    cover(harness, tracker.events(family, event) > before[event], std::string("churn event ") + shape_event_name(event));
+
   settle(harness, "after the churn");
-  check_tracked_shape(harness, tracker, "of the churned table", {{family, churned_vrf}});
-  TableFigures churned = table_figures(harness.last_audit, family, churned_vrf);
+  check_tracked_shape(harness, tracker, "of the churned table", {{family, vrf}});
+  TableFigures churned = table_figures(harness.last_audit, family, vrf);
   uint32_t predicted = 0;
   for (const ShapeNode& node : tracker.shape())
-    if (node.vrf == churned_vrf && node.kind == kKindBitmap && node.entries() <= kListEntries) ++predicted;
+    if (node.kind == kKindBitmap && node.entries() <= kListEntries) ++predicted;
 
-  // The same routes into an empty VRF, so that the audit difference is the fresh table alone
-  load(harness, table, fresh_vrf);
+  // The same routes after a reset, so that memory holds the fresh table alone
+  start(harness);
+  tracker.clear();
+  load(harness, table, vrf);
   settle(harness, "after the fresh load");
-  check_tracked_shape(harness, tracker, "of the fresh table", {{family, fresh_vrf}});
-  TableFigures both = table_figures(harness.last_audit, family, fresh_vrf);
-  TableFigures fresh = both;
-  fresh.reachable_units -= churned.reachable_units;
-  fresh.reachable_entries -= churned.reachable_entries;
-  churned.shape = shape_totals(harness.last_audit.shape, family, churned_vrf);
+  check_tracked_shape(harness, tracker, "of the fresh table", {{family, vrf}});
+  TableFigures fresh = table_figures(harness.last_audit, family, vrf);
 
   const uint32_t held = churned.gap_bitmaps;
   const uint32_t extra_units = held * (node_units(kKindBitmap, family) - node_units(kKindList, family));
@@ -316,8 +327,6 @@ void churn_fresh(Harness& harness, const FreshPlan& plan, const std::vector<Rout
   printf("MEASURE H = %u bitmap nodes of 13 to 16 entries in the churned table (shape model %u), %u nodes of 13 to 16 "
          "entries in the fresh table, bound %u extra node units\n",
          held, predicted, fresh.shape.gap_nodes, extra_units);
-  cover(harness, churned.shape.kinds[kKindBitmap] > 0 && churned.shape.kinds[kKindList] > 0,
-        "lists and bitmap nodes in the churned table");
 
   // The rule, each figure on its own
   auto expect = [&harness](const std::string& what, uint64_t churned_value, uint64_t wanted) {
@@ -349,18 +358,25 @@ void churn_fresh_ipv4(Harness& harness, uint32_t routes, uint32_t commands) {
   churn_fresh(harness, {"bgp-ipv4-16k", kIpv4, commands, 0.25}, table, churn);
 }
 
-// IPv6 takes a clustered table fixed by its name
+// IPv6 takes the same table moved below 2001:db8::/32, so that its levels 4 to 7 hold the nodes of IPv4 levels
+// 0 to 3 with 4-unit leaves
+Route below_documentation_prefix(const Route& route) {
+  const u128 base = static_cast<u128>(0x20010db8u) << 96;
+  return {kIpv6, route.vrf, base | (route.prefix >> 32), route.length + 32, route.next_hop};
+}
+
 void churn_fresh_ipv6(Harness& harness, uint32_t routes, uint32_t commands) {
   start(harness);
   quiet_load(harness);
-  std::mt19937_64 rng(table_seed("churn-ipv6-16k"));
-  std::vector<Route> table = clustered_table(rng, kIpv6, 130, 16384);
+  BgpTableMaker maker("bgp-ipv4-16k", 16384);
+  std::vector<Route> table;
+  for (const Route& route : maker.table(130)) table.push_back(below_documentation_prefix(route));
   table.resize(std::min<size_t>(routes, table.size()));
   Churn churn;
-  churn.fresh = fresh_routes(rng, table, 4096);
+  for (int i = 0; i < 4096; ++i) churn.fresh.push_back(below_documentation_prefix(maker.another(130)));
   churn.limit = 2048;
   churn.outward = 0.7;
-  churn_fresh(harness, {"churn-ipv6-16k", kIpv6, commands, 0.25}, table, churn);
+  churn_fresh(harness, {"bgp-ipv4-16k below 2001:db8::/32", kIpv6, commands, 0.25}, table, churn);
 }
 
 // CI runs a quarter of each table and of the churn, the full sizes run under make capacity

@@ -24,6 +24,13 @@ Route child_route(uint32_t family, uint32_t vrf, u128 base, uint32_t level, uint
   return {family, vrf, prefix, 8 * level + 16, 0};
 }
 
+// Two /8 routes that make a level-0 list above 10.1.0.0/16 or 2001:db8::/32
+std::vector<Route> level0_anchors(Harness& harness, uint32_t family, uint32_t vrf) {
+  const bool v6 = family == kIpv6;
+  return {{family, vrf, v6 ? address(harness, kIpv6, "2000::") : address(harness, kIpv4, "10.0.0.0"), 8, 0},
+          {family, vrf, v6 ? address(harness, kIpv6, "2100::") : address(harness, kIpv4, "11.0.0.0"), 8, 0}};
+}
+
 std::string table_name(uint32_t family, uint32_t vrf) {
   return std::string(family == kIpv6 ? "ipv6" : "ipv4") + " vrf " + std::to_string(vrf);
 }
@@ -109,16 +116,14 @@ void run_region(Transitions& bench, const RegionPlan& plan) {
   const bool v6 = plan.family == kIpv6;
   const std::string table = table_name(plan.family, plan.vrf);
   const uint32_t level = plan.level0 ? 0 : v6 ? 6 : 2;
-  const u128 base = plan.level0 ? 0 : v6 ? address(harness, kIpv6, "2001:db8:1::") : address(harness, kIpv4, "10.1.0.0");
+  const u128 deep_base = v6 ? address(harness, kIpv6, "2001:db8:1::") : address(harness, kIpv4, "10.1.0.0");
+  const u128 base = plan.level0 ? 0 : deep_base;
   const uint32_t hop = 5000 + 40 * plan.vrf;
 
-  std::vector<Route> anchors;
   if (plan.default_route) bench.insert({plan.family, plan.vrf, 0, 0, 0}, hop + 39);
-  if (plan.anchored) {
-    anchors.push_back({plan.family, plan.vrf, v6 ? address(harness, kIpv6, "2000::") : address(harness, kIpv4, "10.0.0.0"), 8, 0});
-    anchors.push_back({plan.family, plan.vrf, v6 ? address(harness, kIpv6, "2100::") : address(harness, kIpv4, "11.0.0.0"), 8, 0});
-    for (const Route& anchor : anchors) bench.insert(anchor, hop + 38);
-  }
+  std::vector<Route> anchors;
+  if (plan.anchored) anchors = level0_anchors(harness, plan.family, plan.vrf);
+  for (const Route& anchor : anchors) bench.insert(anchor, hop + 38);
 
   // Odd values keep every prefix of the region in one node
   std::vector<Route> routes;
@@ -238,11 +243,8 @@ void run_chain(Transitions& bench, uint32_t family, uint32_t vrf, bool anchored)
   const Route first{family, vrf, host, width, 0};
   const Route second{family, vrf, host ^ (static_cast<u128>(6) << (128 - width)), width, 0};
   std::vector<Route> anchors;
-  if (anchored) {
-    anchors.push_back({family, vrf, v6 ? address(harness, kIpv6, "2000::") : address(harness, kIpv4, "10.0.0.0"), 8, 0});
-    anchors.push_back({family, vrf, v6 ? address(harness, kIpv6, "2100::") : address(harness, kIpv4, "11.0.0.0"), 8, 0});
-    for (const Route& anchor : anchors) bench.insert(anchor, 700 + vrf);
-  }
+  if (anchored) anchors = level0_anchors(harness, family, vrf);
+  for (const Route& anchor : anchors) bench.insert(anchor, 700 + vrf);
   bench.insert(first, 600 + vrf);
   bench.insert(second, 601 + vrf);
   bench.remove(second);
@@ -265,12 +267,12 @@ void run_deep_chain(Transitions& bench, uint32_t vrf) {
   bench.check_empty_root(kIpv6, vrf, false);
 }
 
-// IPv4 host routes in one /24, a last-level node that fills into a bitmap node and empties again
+// IPv4 host routes in one /25, a last-level node that fills into a bitmap node and empties again
 void run_hosts(Transitions& bench, uint32_t vrf) {
   Harness& harness = bench.harness();
   std::vector<Route> hosts;
   for (uint32_t i = 0; i < 24; ++i)
-    hosts.push_back({kIpv4, vrf, address(harness, kIpv4, "192.0.2.0") | (static_cast<u128>(i * 9) << 96), 32, 0});
+    hosts.push_back({kIpv4, vrf, address(harness, kIpv4, "192.0.2.0") | (static_cast<u128>(i * 5) << 96), 32, 0});
   for (size_t i = 0; i < hosts.size(); ++i) bench.insert(hosts[i], 3000 + static_cast<uint32_t>(i));
   for (const Route& host : hosts) bench.remove(host);
   bench.check_empty_root(kIpv4, vrf, false);
@@ -297,14 +299,15 @@ void test_node_transitions(Harness& harness, TestContext&) {
 
   // Every transition in both families, from the shape model's view of the commands
   for (uint32_t family = 0; family < 2; ++family) {
+    const std::string name = family ? "ipv6" : "ipv4";
     std::string counts;
     for (uint32_t event = 0; event < kEventCount; ++event) {
       uint64_t seen = bench.tracker().events(family, event);
       counts += std::string(event ? ", " : "") + shape_event_name(event) + " " + std::to_string(seen);
-      cover(harness, seen > 0, table_name(family, 0).substr(0, 4) + " transition " + shape_event_name(event));
+      cover(harness, seen > 0, name + " transition " + shape_event_name(event));
     }
-    printf("INFO %s transitions: %s\n", family ? "ipv6" : "ipv4", counts.c_str());
-    cover(harness, bench.empty_roots(family) >= 6, std::string(family ? "ipv6" : "ipv4") + " tables emptied to their root entry");
+    printf("INFO %s transitions: %s\n", name.c_str(), counts.c_str());
+    cover(harness, bench.empty_roots(family) >= 6, name + " tables emptied to their root entry");
   }
 
   harness.stop_load();
