@@ -92,6 +92,7 @@ struct Churn {
   std::vector<bool> is_added;
   size_t limit = 64;
   double outward = 0.5;  // share of steps that take a starting route out or add a new one
+  bool in_runs = false;   // deletes and new routes mostly follow their neighbour in prefix order
   size_t most_out = 0;
   size_t most_added = 0;
 
@@ -99,6 +100,25 @@ struct Churn {
     std::mt19937_64& rng = harness.rng;
     is_out.assign(start.size(), false);
     is_added.assign(fresh.size(), false);
+
+    // Runs of neighbours empty and fill whole nodes, which scattered picks in a large table hardly ever do
+    auto sorted = [](const std::vector<Route>& routes) {
+      std::vector<size_t> order(routes.size());
+      for (size_t i = 0; i < order.size(); ++i) order[i] = i;
+      std::sort(order.begin(), order.end(), [&routes](size_t a, size_t b) {
+        return std::make_pair(routes[a].prefix, routes[a].length) < std::make_pair(routes[b].prefix, routes[b].length);
+      });
+      return order;
+    };
+    std::vector<size_t> start_order = in_runs ? sorted(start) : std::vector<size_t>();
+    std::vector<size_t> fresh_order = in_runs ? sorted(fresh) : std::vector<size_t>();
+    size_t start_at = 0;
+    size_t fresh_at = 0;
+    auto pick = [&](const std::vector<size_t>& order, size_t& at, size_t size) {
+      if (!in_runs) return static_cast<size_t>(rng() % size);
+      at = rng() % 16 ? (at + 1) % size : rng() % size;
+      return order[at];
+    };
     uint32_t sent = 0;
     auto send = [&](const Route& route, bool insert) {
       if (insert)
@@ -124,7 +144,7 @@ struct Churn {
       uint32_t choice = rng() % 4;
       if (outward > 0.5 && (choice & 1) && rng() % 1024 < (2 * outward - 1) * 1024) choice &= 2;
       if (choice == 0 && out.size() < limit) {
-        size_t index = rng() % start.size();
+        size_t index = pick(start_order, start_at, start.size());
         if (is_out[index]) continue;
         is_out[index] = true;
         out.push_back(index);
@@ -134,7 +154,7 @@ struct Churn {
         is_out[index] = false;
         send(start[index], true);
       } else if (choice == 2 && added.size() < limit && !fresh.empty()) {
-        size_t index = rng() % fresh.size();
+        size_t index = pick(fresh_order, fresh_at, fresh.size());
         if (is_added[index]) continue;
         is_added[index] = true;
         added.push_back(index);
@@ -355,6 +375,7 @@ void churn_fresh_ipv4(Harness& harness, uint32_t routes, uint32_t commands) {
   for (int i = 0; i < 4096; ++i) churn.fresh.push_back(maker.another(130));
   churn.limit = 2048;
   churn.outward = 0.7;
+  churn.in_runs = true;
   churn_fresh(harness, {"bgp-ipv4-16k", kIpv4, commands, 0.25}, table, churn);
 }
 
@@ -376,6 +397,7 @@ void churn_fresh_ipv6(Harness& harness, uint32_t routes, uint32_t commands) {
   for (int i = 0; i < 4096; ++i) churn.fresh.push_back(below_documentation_prefix(maker.another(130)));
   churn.limit = 2048;
   churn.outward = 0.7;
+  churn.in_runs = true;
   churn_fresh(harness, {"bgp-ipv4-16k below 2001:db8::/32", kIpv6, commands, 0.25}, table, churn);
 }
 
