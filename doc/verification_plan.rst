@@ -83,7 +83,7 @@ Tests
      - See ``design_review.rst``
    * - Random differential
      - Top
-     - Random inserts, deletes and lookups over many VRFs in both families, with command gaps, completion backpressure, malformed commands and resets in mid-traffic. Tables are shaped random, evenly spread and in bursts.
+     - Random inserts, deletes and lookups over many VRFs in both families, with command gaps, completion backpressure, malformed commands and resets in mid-traffic. Tables are shaped random, evenly spread and in bursts. Each commit is followed by an audit, and a run with fewer audits than commits fails. The node-kind changes that the commands cause are counted by the shape model and logged.
      - Passes (``random_ipv4``, ``random_ipv6``, ``random_mixed``)
    * - Reset
      - Top
@@ -105,10 +105,18 @@ Tests
      - Top
      - The team-generated 16K BGP-like IPv4 table loaded through the update path, counting every allocated block in the node banks and the result memory. The target is at most 16 bytes per prefix. The evenly spread table is reported beside it.
      - Passes (``density_bgp``), 11.09 bytes per prefix, and 13.19 for the evenly spread table (``density_even``)
-   * - Node shape and churn
+   * - Node kinds
      - Top
-     - After loads and churn, the node kinds in memory are compared node by node with the trie that the specification gives for the same routes (``node_transitions``, ``churn_ipv4``, ``churn_ipv6``), and a bank filled with small lists is churned with lookups at 74.4 percent of cycles until it ends on its starting table (``churn_bank_full``, ``churn_bank_busy``). Free units of every memory must return to their starting figures.
-     - ``churn_ipv4``, ``churn_ipv6`` and ``churn_bank_busy`` pass. ``node_transitions`` fails because bitmap nodes are not shrunk, and ``churn_bank_full`` fails because its load is refused from about 57 percent of a bank. Both are listed as known failures.
+     - One command at a time with lookups in 60 percent of cycles, and after each command the table's nodes compared with the shape model, kinds included (``node_transitions``). See Node kinds below.
+     - Fails, listed as a known failure, because bitmap nodes are not shrunk
+   * - Churned against fresh
+     - Top
+     - A table churned back to its starting routes compared with the same routes loaded fresh after a reset, by the rule of the churned-table bound (``churn_fresh_ipv4``, ``churn_fresh_ipv6``). See Node kinds below.
+     - ``churn_fresh_ipv4`` passes. ``churn_fresh_ipv6`` fails, listed as a known failure, because bitmap nodes are not shrunk
+   * - Churn
+     - Top
+     - After loads and churn, the node kinds in memory are compared with the trie that the specification gives for the same routes, a bitmap node of 13 to 16 entries being accepted in either kind (``churn_ipv4``, ``churn_ipv6``), and a bank filled with small lists is churned with lookups at 74.4 percent of cycles until it ends on its starting table (``churn_bank_full``, ``churn_bank_busy``). Free units of every memory must return to their starting figures.
+     - ``churn_ipv4``, ``churn_ipv6`` and ``churn_bank_busy`` pass. ``churn_bank_full`` fails because its load is refused from about 57 percent of a bank, and is listed as a known failure.
    * - Second review cases
      - Top
      - IPv6 /128 pairs below their own /64s, an early small table before a large one, the reserve broken by a small delete, and /17 regions holding two prefixes, each measured at a size CI can run and projected to full size (``review_ipv6_pairs``, ``review_early_bank``, ``review_reserve_restore``, ``review_pair_density``).
@@ -121,6 +129,76 @@ Tests
      - Top and unit
      - Reset values, every access type, unmapped accesses, counters against the model's counts after a random run, atomic wide reads while counting, the interrupt raised and cleared for each error source, reset in mid-traffic on every port and an access on every port in the first cycle after reset. The C header is checked against the RTL register package.
      - Passes (``reg_*`` tests and the register unit testbench)
+
+Node kinds
+----------
+
+The shape model (``dv/model/trie_shape.cpp``) gives the trie that the specification builds for a route set, and follows node kinds through the commands that commit. A new node takes the kind of a fresh load. A list becomes a bitmap node on its 17th entry. A bitmap node keeps its kind until a delete removes one of its own entries, and becomes a list only when that leaves it 12 entries or fewer. Nodes off the command's path never change. The testbench gives the model every command that completes as inserted, replaced or deleted, checks that the model and the reference model hold the same routes, and then compares every node and leaf of the table read through the backdoor with the model's, by path, kind, prefix count and child count.
+
+``node_transitions`` runs these cases in both families, each in its own VRF (0, 4095 and 50 to 63):
+
+- twenty prefixes of one node, grown from a leaf through a list into a bitmap node and deleted again, with the node at level 0 under the root entry, deeper under a chain from the root pointer, and deeper under a level-0 list;
+- a node of 18 entries holding prefixes and leaf, list and bitmap children in all four quarters, taken into the gap by its own deletes, kept there over a collapse of a list child, a delete in its bitmap child and an insert, then shrunk to a list with children of every code, grown again and emptied in a random order;
+- chains of single-entry lists collapsed into one leaf under the root pointer and under a level-0 list, an IPv6 chain parting at level 11, and 24 IPv4 host routes in one last-level node;
+- with and without a /0 route, and after the last route of each VRF is deleted its root entry must have both pointers none and the /0 flag and next hop as the /0 route leaves them.
+
+Lookups check every result against the reference model throughout, and every route is probed at the end.
+
+The churned-table bound of the update engine specification is checked by ``churn_fresh_ipv4`` and ``churn_fresh_ipv6``. A table is loaded into VRF 130 and churned by random inserts and deletes that end on the starting routes with their own next hops, with lookups in 25 percent of cycles. Seven of every ten steps take a starting route out or add a new route from the same address blocks, and 15 of every 16 picks take the neighbour in prefix order of the previous pick, so whole nodes empty and fill. The churn must cause at least one list-to-bitmap change, one bitmap-to-list change and one bitmap node kept in the gap, as counted by the shape model. The block is then reset and the same routes are loaded into the same VRF. We compare after a reset rather than in a second VRF because in an earlier version of ``churn_fresh_ipv4_full`` the fresh load into VRF 131 of the churned memory completed with no-memory at its 13,928th route, with about 30,300 routes in memory. With H the number of bitmap nodes of 13 to 16 entries in the churned table, the test requires that:
+
+- both tables match the shape model node by node, and H equals the model's count;
+- leaves and result entries, counted in pairs, are equal;
+- the churned table has H more bitmap nodes, H fewer lists and 12 H more node units, both by node kind and by the reachable blocks of the audit.
+
+The IPv4 table is ``bgp-ipv4-16k``. The IPv6 table is the same table moved below 2001:db8::/32, so that IPv6 levels 4 to 7 hold the nodes of IPv4 levels 0 to 3 with 4-unit leaves. CI runs the first 4,096 routes of each in load order with 2,500 commands. The full sizes, 16,384 routes and 10,000 commands, run as ``churn_fresh_ipv4_full`` and ``churn_fresh_ipv6_full`` under ``make capacity``.
+
+The results on the design without bitmap shrink are these. Node units and result entries are those of the table's reachable blocks.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Routes, commands
+     - Shrinks in the churn
+     - H
+     - Bitmap nodes, churned and fresh
+     - Node units, churned and fresh
+     - Result entries
+     - Result
+   * - ``churn_fresh_ipv4`` (``make test``)
+     - 4,096, 2,500
+     - 2
+     - 2
+     - 22, 20
+     - 6,088, 6,064
+     - 2,822 in both
+     - Passes
+   * - ``churn_fresh_ipv6`` (``make test``)
+     - 4,096, 2,500
+     - 4
+     - 2
+     - 25, 20
+     - 10,796, 10,736
+     - 2,822 in both
+     - Fails, three bitmap nodes of 7, 12 and 12 entries where the shape model has lists
+   * - ``churn_fresh_ipv4_full`` (``make capacity``)
+     - 16,384, 10,000
+     - FULL4_SHRINKS
+     - FULL4_H
+     - FULL4_BITMAPS
+     - FULL4_UNITS
+     - FULL4_RESULTS
+     - FULL4_STATUS
+   * - ``churn_fresh_ipv6_full`` (``make capacity``)
+     - 16,384, 10,000
+     - FULL6_SHRINKS
+     - FULL6_H
+     - FULL6_BITMAPS
+     - FULL6_UNITS
+     - FULL6_RESULTS
+     - FULL6_STATUS
+
+``churn_fresh_ipv4`` passes on this design only because the two nodes that its churn shrank hold 17 entries or more again when the churn ends.
 
 Cover points
 ------------
@@ -159,8 +237,8 @@ Cover points are either ``PYS_COVER`` properties in the RTL or counters in a tes
      - Each of inserted, replaced, deleted, not-found, no-memory and malformed at the top level
      - Planned
    * - Node-kind transitions
-     - Each of none to leaf, leaf to list, list to bitmap, bitmap to list, list to leaf and leaf to none, under a root pointer and under a node
-     - Planned
+     - Each change of the shape model in both families: none to leaf, leaf to list, list to bitmap, bitmap to list, list to leaf, a chain to one leaf, leaf to none, a bitmap node kept in the gap after its own delete and one kept over a delete below it
+     - Exists (``node_transitions``)
    * - Lookup meets commit
      - A lookup reads the anchor in the cycle before and in the cycle after its commit
      - Planned
