@@ -362,6 +362,7 @@ void churn_fresh(Harness& harness, const FreshPlan& plan, const std::vector<Rout
   expect("reachable node units", churned.reachable_units, fresh.reachable_units + extra_units);
   expect("reachable result entries", churned.reachable_entries, fresh.reachable_entries);
   expect("H", held, predicted);
+  harness.on_completion = nullptr;
 }
 
 // IPv4 takes the BGP-like table of the density run, or its first routes in load order

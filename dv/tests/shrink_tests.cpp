@@ -44,6 +44,11 @@ class Transitions {
     harness_.set_load(kTransitionLoad, LoadShape::kRandom, [this](std::mt19937_64& rng) { return pool_.pick(rng); });
   }
 
+  ~Transitions() {
+    harness_.stop_load();
+    harness_.on_completion = nullptr;
+  }
+
   void insert(const Route& route, uint32_t next_hop) {
     pool_.add(route.family, route.vrf, route.prefix, route.length);
     harness_.insert(route.family, route.vrf, route.prefix, route.length, next_hop);

@@ -524,6 +524,7 @@ void test_random(Harness& harness, TestContext&, const RandomPlan& plan) {
       counts += std::string(event ? ", " : "") + shape_event_name(event) + " " + std::to_string(tracker.events(family, event));
     printf("INFO %s node kind changes by the shape model: %s\n", family ? "ipv6" : "ipv4", counts.c_str());
   }
+  harness.on_completion = nullptr;
 }
 
 void test_random_ipv4(Harness& harness, TestContext& context) { test_random(harness, context, {1, 1500, 4}); }
