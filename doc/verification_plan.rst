@@ -152,7 +152,7 @@ The churned-table bound of the update engine specification is checked by ``churn
 
 The IPv4 table is ``bgp-ipv4-16k``. The IPv6 table is the same table moved below 2001:db8::/32, so that IPv6 levels 4 to 7 hold the nodes of IPv4 levels 0 to 3 with 4-unit leaves. CI runs the first 4,096 routes of each in load order with 2,500 commands. The full sizes, 16,384 routes and 10,000 commands, run as ``churn_fresh_ipv4_full`` and ``churn_fresh_ipv6_full`` under ``make capacity``.
 
-The results on the design without bitmap shrink are these. Node units and result entries are those of the table's reachable blocks.
+A run of the quarter sizes takes about 3 and 4 minutes and a run of the full sizes about 15 and 21 minutes, measured with two tests sharing a loaded eight-core machine. The results on the design without bitmap shrink are these. Node units and result entries are those of the table's reachable blocks.
 
 .. list-table::
    :header-rows: 1
@@ -183,20 +183,20 @@ The results on the design without bitmap shrink are these. Node units and result
      - Fails, three bitmap nodes of 7, 12 and 12 entries where the shape model has lists
    * - ``churn_fresh_ipv4_full`` (``make capacity``)
      - 16,384, 10,000
-     - FULL4_SHRINKS
-     - FULL4_H
-     - FULL4_BITMAPS
-     - FULL4_UNITS
-     - FULL4_RESULTS
-     - FULL4_STATUS
+     - 23
+     - 31
+     - 223, 191
+     - 17,949, 17,565
+     - 15,118 in both
+     - Fails, a bitmap node of 12 prefixes where the shape model has a list, 12 units over the bound
    * - ``churn_fresh_ipv6_full`` (``make capacity``)
      - 16,384, 10,000
-     - FULL6_SHRINKS
-     - FULL6_H
-     - FULL6_BITMAPS
-     - FULL6_UNITS
-     - FULL6_RESULTS
-     - FULL6_STATUS
+     - 18
+     - 30, the shape model 28
+     - 221, 191
+     - 25,468, 25,108
+     - 15,118 in both
+     - Fails, two bitmap nodes of 14 and 16 entries where the shape model has lists, within the bound by count
 
 ``churn_fresh_ipv4`` passes on this design only because the two nodes that its churn shrank hold 17 entries or more again when the churn ends.
 
