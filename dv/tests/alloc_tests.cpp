@@ -180,7 +180,8 @@ struct BankFill {
     harness.audit(false, when);
     printf("INFO %s: %zu nodes, %zu routes held, %zu refused, bank %u holds %u units (%.1f percent), free and ready "
            "space:%s\n",
-           when.c_str(), regions.size(), harness.model.route_count(), refused, bank, harness.last_audit.bank_units[bank],
+           when.c_str(), regions.size(), harness.model.route_count(), refused, bank,
+           harness.last_audit.bank_units[bank],
            100.0 * harness.last_audit.bank_units[bank] / kBankUnits, free_shape(harness, bank).str().c_str());
   }
 };
@@ -213,11 +214,11 @@ uint32_t held_after_first(Harness& harness, uint32_t memory, const Route& route)
 }
 
 // RETURNING BLOCK IN A BANK
-// Node G has nine full regions, 36 units in a block of order 6 whose 28-unit tail is free. Deleting a /24 of its
-// middle region collapses that region into a leaf, so G's list array is copied down to 32 units (order 5) and the
-// old block goes to the reclamation queue. Putting the /24 back copies the array up to 36 units again. The bank is
-// filled until it has no free block of orders 6 to 9 and only the reserve above, so the block the delete frees is
-// the only one that the insert can take.
+// The target node has nine full regions, 36 units in a block of order 6 whose 28-unit tail is free. Deleting a /24
+// of its middle region collapses that region into a leaf, so the list array is copied down to 32 units (order 5)
+// and the old block goes to the reclamation queue. Putting the /24 back copies the array up to 36 units again. The
+// bank is filled until it has no free block of orders 6 to 9 and only the reserve above, so the block the delete
+// frees is the only one that the insert can take.
 constexpr uint32_t kTargetRegions = 9;
 constexpr uint32_t kMiddleRegion = 4;
 constexpr uint32_t kFillers = 64;
@@ -225,12 +226,12 @@ constexpr uint32_t kEaters = 4;
 
 bool returning_state(Harness& harness, uint32_t bank, const std::string& when) {
   FreeShape shape = free_shape(harness, bank);
-  bool reached = shape.units(6, kBankReserveOrder - 1) == 0 && shape.units(kBankReserveOrder, kOrders - 1) <= kReserveUnits &&
-                 shape.count[5] > 0;
+  bool reached = shape.units(6, kBankReserveOrder - 1) == 0 &&
+                 shape.units(kBankReserveOrder, kOrders - 1) <= kReserveUnits && shape.count[5] > 0;
   printf("INFO bank %u %s, free and ready space by order:%s\n", bank, when.c_str(), shape.str().c_str());
   cover(harness, reached,
-        "bank " + std::to_string(bank) + " " + when + " with no free block of orders 6 to 9, at most the reserve above " +
-            "and a block of order 5");
+        "bank " + std::to_string(bank) + " " + when +
+            " with no free block of orders 6 to 9, at most the reserve above and a block of order 5");
   return reached;
 }
 
@@ -250,7 +251,7 @@ void test_alloc_returning_tail_bank(Harness& harness, TestContext&) {
   fill.fill_to_headroom(3 * kFullRegions * kListUnits);
   fill.report("after the whole nodes");
 
-  // Fillers grow in the bank until two order-6 blocks are no longer spare
+  // Fillers grow in the bank while two order-6 blocks are still spare
   size_t grown = 0;
   for (uint32_t node : fillers) {
     FreeShape shape = free_shape(harness, bank);
@@ -300,7 +301,8 @@ void test_alloc_returning_tail_bank(Harness& harness, TestContext&) {
     }
   uint32_t held_at_completion[2] = {};
   for (uint32_t loaded = 0; loaded < 2; ++loaded) {
-    if (loaded) harness.set_load(kPortGroupLoad, LoadShape::kEven, [&pool](std::mt19937_64& rng) { return pool.pick(rng); });
+    if (loaded)
+      harness.set_load(kPortGroupLoad, LoadShape::kEven, [&pool](std::mt19937_64& rng) { return pool.pick(rng); });
     uint64_t before = harness.stats.status_count[kNoMemory];
     held_at_completion[loaded] = held_after_first(harness, bank, middle);
     harness.stop_load();
@@ -315,8 +317,8 @@ void test_alloc_returning_tail_bank(Harness& harness, TestContext&) {
     // The insert must have taken the returned array, so the free space is as it was
     settle(harness, loaded ? "after the pair under load" : "after the pair");
     FreeShape shape = free_shape(harness, bank);
-    printf("INFO bank %u %s, free and ready space by order:%s\n", bank, loaded ? "after the pair under load" : "after the pair",
-           shape.str().c_str());
+    printf("INFO bank %u %s, free and ready space by order:%s\n", bank,
+           loaded ? "after the pair under load" : "after the pair", shape.str().c_str());
     if (!std::equal(shape.count, shape.count + kOrders, start_shape.count))
       harness.error(std::string("free space of bank ") + std::to_string(bank) + " changed by the pair" +
                     (loaded ? " under load" : "") + ", so the insert did not take the returned array");
@@ -449,7 +451,8 @@ void test_alloc_returning_tail_result(Harness& harness, TestContext&) {
     pool.add(route.family, route.vrf, route.prefix, route.length);
   }
   for (uint32_t loaded = 0; loaded < 2; ++loaded) {
-    if (loaded) harness.set_load(kPortGroupLoad, LoadShape::kEven, [&pool](std::mt19937_64& rng) { return pool.pick(rng); });
+    if (loaded)
+      harness.set_load(kPortGroupLoad, LoadShape::kEven, [&pool](std::mt19937_64& rng) { return pool.pick(rng); });
     uint64_t before = harness.stats.status_count[kNoMemory];
     uint32_t held = held_after_first(harness, kResultMemory, middle);
     harness.stop_load();
@@ -505,7 +508,8 @@ void test_alloc_free_and_take(Harness& harness, TestContext&) {
   // taken again by the insert
   uint32_t in_flight = 0, landed = 0, reused = 0, pairs = 0;
   for (uint32_t loaded = 0; loaded < 2; ++loaded) {
-    if (loaded) harness.set_load(kPortGroupLoad, LoadShape::kEven, [&pool](std::mt19937_64& rng) { return pool.pick(rng); });
+    if (loaded)
+      harness.set_load(kPortGroupLoad, LoadShape::kEven, [&pool](std::mt19937_64& rng) { return pool.pick(rng); });
     for (uint32_t step = 0; step <= kDelays; ++step) {
       bool back_to_back = step == kDelays;
       Block freed;
@@ -531,10 +535,11 @@ void test_alloc_free_and_take(Harness& harness, TestContext&) {
             if (now != version && harness.stats.completions > completed && freed.count) {
               std::string problem;
               uint32_t covered = 0;
-              for (const Block& block : free_blocks(backdoor, problem))
-                if (block.memory == bank)
-                  covered += std::max<int64_t>(0, std::min<int64_t>(block.first + block.count, freed.first + freed.count) -
-                                                      std::max<int64_t>(block.first, freed.first));
+              for (const Block& block : free_blocks(backdoor, problem)) {
+                int64_t low = std::max(block.first, freed.first);
+                int64_t high = std::min(block.first + block.count, freed.first + freed.count);
+                if (block.memory == bank && high > low) covered += static_cast<uint32_t>(high - low);
+              }
               bool taken = false;
               for (const Block& block : reachable_blocks(backdoor))
                 taken |= block.memory == bank && block.first < freed.first + freed.count &&
@@ -594,6 +599,7 @@ constexpr uint32_t kChurnLimit = 64;
 
 struct Churn {
   std::vector<Route> start;
+  std::vector<bool> kept;  // starting routes that stay, so that no list group empties and opens elsewhere
   std::vector<Route> fresh;
 
   void run(Harness& harness, uint32_t commands, const std::function<void()>& between) {
@@ -620,7 +626,7 @@ struct Churn {
       uint32_t choice = rng() % 4;
       if (choice == 0 && out.size() < kChurnLimit) {
         size_t index = rng() % start.size();
-        if (is_out[index]) continue;
+        if (is_out[index] || kept[index]) continue;
         is_out[index] = true;
         out.push_back(index);
         issue(start[index], false);
@@ -655,7 +661,7 @@ void churn_group(Harness& harness, uint32_t commands) {
   fillers.push_back(fill.add_node(4));
   fill.find_bank();
   const uint32_t bank = fill.bank;
-  while (fillers.size() < kChurnFillers) fillers.push_back(fill.add_node(1));
+  while (fillers.size() < kChurnFillers) fillers.push_back(fill.add_node(2));
   fill.fill_to_headroom(2 * kFullRegions * kListUnits);
   for (uint32_t node : fillers) {
     if (100.0 * used_units(bank) / kBankUnits >= kGroupFill) break;
@@ -675,10 +681,18 @@ void churn_group(Harness& harness, uint32_t commands) {
   for (uint32_t memory = 0; memory <= kResultMemory; ++memory) free_before.push_back(backdoor.free_units(memory));
 
   // Fresh routes never take a node past 16 entries, so no node changes kind for good
+  // A group that empties opens again wherever the placement policy then points, so the first region of every node
+  // stays in place
   Churn churn;
   churn.start = harness.model.routes();
-  std::set<std::pair<u128, uint32_t>> present;
+  std::set<std::pair<u128, uint32_t>> present, kept;
   for (const Route& route : churn.start) present.insert({route.prefix, route.vrf});
+  for (uint32_t node = 0; node < fill.regions.size(); ++node)
+    for (uint32_t member = 0; member < 2; ++member) {
+      Route route = region_route(node, 0, member);
+      kept.insert({route.prefix, route.vrf});
+    }
+  for (const Route& route : churn.start) churn.kept.push_back(kept.count({route.prefix, route.vrf}) > 0);
   for (uint32_t node = 0; node < fill.regions.size(); ++node) {
     for (uint32_t region = 0; region < fill.regions[node]; ++region) {
       Route third = region_route(node, region, 2);
