@@ -111,7 +111,7 @@ Tests
      - ``churn_ipv4``, ``churn_ipv6`` and ``churn_bank_busy`` pass. ``node_transitions`` fails because bitmap nodes are not shrunk, and ``churn_bank_full`` fails because its load is refused from about 57 percent of a bank. Both are listed as known failures.
    * - Returning block
      - Top
-     - A bank is filled through the command port until its free space, with the ready blocks counted as free, holds no block of orders 6 to 9 and nothing above but the reserve block. A node in that bank keeps nine lists (36 units) in a block of order 6. Deleting a /24 of its middle region collapses the region into a leaf and copies the array down to order 5, and putting the /24 back needs order 6 again, which only the block that the delete freed can give. The delete and the insert are sent back to back, alone and at 74.4 percent lookup load, and must complete as deleted and inserted with the free space of the bank the same as before. The free space is read through the backdoor before the pair and after a rehearsal of each command alone, and the test fails when the state is not reached (``alloc_returning_tail_bank``). The same case in the result memory, with a 33-entry result array, needs the memory filled by about 390,000 inserts and runs with ``make capacity`` (``alloc_returning_tail_result``).
+     - A bank is filled through the command port until its free space, with the ready blocks counted as free, holds no block of orders 6 to 9 and nothing above but the reserve block. A node in that bank keeps nine lists (36 units) in a block of order 6. Deleting a /24 of its middle region collapses the region into a leaf and copies the array down to order 5, and putting the /24 back needs order 6 again, which only the block that the delete freed can give. The delete and the insert are sent back to back, alone and at 74.4 percent lookup load, and must complete as deleted and inserted with the free space of the bank the same as before. The free space is read through the backdoor before the pair and after a rehearsal of each command alone, and the test fails when the state is not reached (``alloc_returning_tail_bank``). Note that a refusal which the engine retries once the allocator is idle also completes as inserted, so the test shows that the command is served but not whether the drain or the retry served it. The same case in the result memory, with a 33-entry result array, needs the memory filled by about 390,000 inserts and runs with ``make capacity`` (``alloc_returning_tail_result``).
      - ``alloc_returning_tail_bank`` passes. ``alloc_returning_tail_result`` has not been run.
    * - Free and allocation together
      - Top
@@ -120,7 +120,7 @@ Tests
    * - Bank group churn
      - Top
      - The list arrays of level-2 nodes may use every bank from the stage after their level-1 node to the level-2 limit, and ``PLACE_EARLY`` fills the earliest of them first. Whole level-1 nodes of 16 regions bring that bank to the headroom of the policy, and small nodes opened early then grow in it to 90 percent. Then 20,000 inserts and deletes at 74.4 percent lookup load delete and restore /24s, which collapses regions into leaves and splits them again, and add and remove third /24s and new regions of the small nodes. No node passes 16 entries, and the run ends on the starting table. The first region of every node is never deleted, because a list group that empties opens again wherever the placement policy then points, which in a full bank is the next one. No command may complete with no-memory, and after settling the audit must pass and the free units of every memory must return to their starting figures (``alloc_churn_group``).
-     - Passes, 20,000 commands with bank 2 at 90.2 percent
+     - Passes, 20,000 commands with bank 2 at 90.2 percent. After the load that bank still has a block of order 11 and four of order 6 free, so no churn command comes near a refusal.
    * - Second review cases
      - Top
      - IPv6 /128 pairs below their own /64s, an early small table before a large one, the reserve broken by a small delete, and /17 regions holding two prefixes, each measured at a size CI can run and projected to full size (``review_ipv6_pairs``, ``review_early_bank``, ``review_reserve_restore``, ``review_pair_density``).
