@@ -345,8 +345,9 @@ constexpr uint32_t kResultReservePairs = 1u << kResultReserveOrder;
 constexpr uint32_t kNodePrefixes = 255;
 constexpr uint32_t kTargetPrefixes = 33;
 constexpr uint32_t kMiddlePosition = 17;
-constexpr uint32_t kResultFillers = 64;
-constexpr uint32_t kFillerPrefixes = 128;  // 64 pairs, order 6
+constexpr uint32_t kResultFillers = 128;
+constexpr uint32_t kFillerPrefixes = 64;  // 32 pairs, order 5
+constexpr uint32_t kWholeNodesUntil = 2560;  // free pairs left for the fillers
 
 Route position_route(uint32_t node, uint32_t position) {
   uint32_t relative = 31 - __builtin_clz(position);
@@ -403,7 +404,7 @@ void test_alloc_returning_tail_result(Harness& harness, TestContext&) {
   for (uint32_t i = 0; i < kResultFillers; ++i) fillers.push_back(fill.add_node(2));
 
   const Backdoor& backdoor = Backdoor::instance();
-  while (backdoor.free_units(kResultMemory) / 2 >= kResultFillers * kFillerPrefixes / 2 + 4 * kNodePrefixes) {
+  while (backdoor.free_units(kResultMemory) / 2 >= kWholeNodesUntil) {
     fill.add_node(kNodePrefixes);
     if (fill.prefixes.size() % 128 == 0)
       printf("INFO cycle %llu: %zu nodes, %u result entries free\n", static_cast<unsigned long long>(harness.cycle()),
@@ -414,7 +415,7 @@ void test_alloc_returning_tail_result(Harness& harness, TestContext&) {
          free_shape(harness, kResultMemory).str().c_str());
 
   for (uint32_t node : fillers) {
-    if (spare_pairs(free_shape(harness, kResultMemory)) < 2 * 64) break;
+    if (spare_pairs(free_shape(harness, kResultMemory)) < 2 * 32) break;
     fill.grow(node, kFillerPrefixes);
     quiet_settle(harness);
   }
