@@ -3,7 +3,7 @@ Update engine
 
 The update engine applies one route command at a time. It walks the table through the update access bus, decides what has to change, takes the blocks it needs from the allocator, builds every new node and array in those blocks, waits until all of them are written, and publishes the change with one write to the anchor. The blocks that the commit unlinks go to the reclamation queue and the completion carries the new table version. A lookup therefore sees the table before the command or after it, never a mix.
 
-The engine is ``pys_lpm_upd_engine``. It holds the control and the registers and instantiates the units below.
+The engine is ``pys_lpm_upd_engine``. It holds the command state machine and the walk, plan and allocation registers, and instantiates the units below.
 
 .. list-table::
    :header-rows: 1
@@ -11,6 +11,8 @@ The engine is ``pys_lpm_upd_engine``. It holds the control and the registers and
 
    * - Module
      - Job
+   * - ``pys_lpm_upd_walk``
+     - The node, parent and leaf rows read by the walk, with the decoders that work on them
    * - ``pys_lpm_upd_node_info``
      - Facts about one node around the command's prefix position and child index: presence, ranks, counts and bases per child code
    * - ``pys_lpm_upd_plan``
@@ -23,6 +25,12 @@ The engine is ``pys_lpm_upd_engine``. It holds the control and the registers and
      - A list or bitmap node with one entry changed and new array bases
    * - ``pys_lpm_upd_build``
      - The data of every build write, copy request and commit write
+   * - ``pys_lpm_upd_steps``
+     - The order of the allocation and build steps of a plan, and the request of each allocation
+   * - ``pys_lpm_upd_access``
+     - Bus and copy requests, the write fence, commit spacing and the table version
+   * - ``pys_lpm_upd_finish``
+     - The completion, the frees after a commit and the return of blocks after a refusal
    * - ``pys_lpm_upd_pkg``
      - The plan, walk and fact records and the request helpers shared by these modules
 

@@ -31,8 +31,12 @@ pys_lpm_upd_node_edit.sv
 pys_lpm_upd_list_conv.sv
 pys_lpm_upd_split.sv
 pys_lpm_upd_collapse.sv
+pys_lpm_upd_walk.sv
 pys_lpm_upd_plan.sv
 pys_lpm_upd_build.sv
+pys_lpm_upd_steps.sv
+pys_lpm_upd_access.sv
+pys_lpm_upd_finish.sv
 pys_lpm_upd_engine.sv
 pys_lpm_regs_counter.sv
 pys_lpm_regs.sv

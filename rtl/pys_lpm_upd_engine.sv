@@ -53,9 +53,6 @@ module pys_lpm_upd_engine
   output logic                stall_o
 );
 
-  localparam int unsigned PendW = 6;
-  localparam int unsigned SpacingW = 6;
-
   // REGISTERS
   upd_state_e                      state_q;
   logic                            started_q;
@@ -74,12 +71,6 @@ module pys_lpm_upd_engine
   logic                            leaf_same_q;
   node_ptr_t   [    MaxLevels-1:0] path_ptr_q;
   logic        [    MaxLevels-1:0] path_single_q;
-  logic        [         RowW-1:0] node_q;
-  logic        [         RowW-1:0] parent_q;
-  logic        [         RowW-1:0] conv_q;
-  logic        [        LeafW-1:0] leaf_q;
-  logic        [        LeafW-1:0] collapse_leaf_q;
-  logic        [    PairLeafW-1:0] bottom_leaf_q;
   logic        [              7:0] cur_pos_q;
   logic        [              7:0] cur_byte_q;
   logic        [              7:0] parent_byte_q;
@@ -98,26 +89,9 @@ module pys_lpm_upd_engine
   step_e                           step_q;
   logic        [      LogIdxW-1:0] chain_index_q;
   logic                            alloc_wait_q;
-  logic        [    FreeSlotW-1:0] free_slot_q;
-  logic        [         LevelW:0] free_level_q;
-  logic        [      LogIdxW-1:0] free_index_q;
-  logic                            cpl_done_q;
-  logic        [        PendW-1:0] write_pending_q;
-  logic        [        PendW-1:0] copy_pending_q;
-  logic        [     SpacingW-1:0] spacing_q;
-  logic        [     VersionW-1:0] version_q;
-
-  // Output registers
-  logic                            bus_valid_q;
-  upd_req_t                        bus_req_q;
-  logic                            copy_valid_q;
-  copy_req_t                       copy_req_q;
   logic                            alloc_valid_q;
   alloc_req_t                      alloc_req_q;
-  logic                            free_valid_q;
-  free_req_t                       free_req_q;
-  logic                            cpl_valid_q;
-  cpl_t                            cpl_q;
+  logic                            cpl_done_q;
 
   // COMMAND VIEW
   logic        [              4:0] leaf_units;
@@ -125,10 +99,8 @@ module pys_lpm_upd_engine
   logic        [              7:0] parent_byte;
   logic        [              2:0] cur_rel;
   logic        [              7:0] cur_pos;
-  logic                            is_insert;
   logic        [     RootIdxW-1:0] root_index;
 
-  assign is_insert   = (cmd_q.op == OP_INSERT);
   assign leaf_units  = (cmd_q.family == FAM_IPV6) ? 5'(Leaf6Units) : 5'(Leaf4Units);
   assign cur_byte    = key_byte(cmd_q.prefix, walk_q.level);
   assign parent_byte = key_byte(cmd_q.prefix, walk_q.level - 1'b1);
@@ -136,105 +108,62 @@ module pys_lpm_upd_engine
   assign cur_pos     = prefix_pos(cur_byte, cur_rel);
   assign root_index  = {cmd_q.family, cmd_q.vrf};
 
-  // BUS RESPONSES
-  logic            rsp_read;
-  logic            rsp_write;
-  logic [RowW-1:0] rsp_data;
+  // WALK ROWS
+  logic                        rsp_read;
+  logic                        rsp_write;
+  logic        [    LeafW-1:0] rsp_data;
+  logic        [    LeafW-1:0] leaf_q;
+  logic        [     RowW-1:0] node_q;
+  logic        [     RowW-1:0] parent_q;
+  logic        [     RowW-1:0] conv_q;
+  logic        [    LeafW-1:0] collapse_leaf_q;
+  logic        [PairLeafW-1:0] bottom_leaf_q;
+  node_facts_t                 node_facts;
+  node_facts_t                 parent_facts;
+  logic                        leaf_same;
+  logic        [     RowW-1:0] leaf_new_hop;
+  logic        [     RowW-1:0] new_leaf;
+  logic        [   LevelW-1:0] split_level;
+  bottom_t                     split_bottom;
+  logic                        dec_capture;
+  logic                        dec_descend;
+  upd_state_e                  dec_state;
+  plan_t                       plan_d;
+  walk_t                       walk_d;
 
-  assign rsp_read  = bus_rsp_valid_i && (bus_rsp_i.src == UpdSrcEngine) && !bus_rsp_i.write;
-  assign rsp_write = bus_rsp_valid_i && (bus_rsp_i.src == UpdSrcEngine) && bus_rsp_i.write;
-
-  always_comb begin
-    logic [3:0] column;
-    column   = (state_q == StLeafWait) ? walk_q.leaf_ptr.addr[3:0] : walk_q.node_ptr.addr[3:0];
-    rsp_data = bus_rsp_i.rdata >> (UnitW * 32'(column));
-  end
-
-  // NODE FACTS
-  node_facts_t node_facts;
-  node_facts_t parent_facts;
-
-  pys_lpm_upd_node_info u_node_info (
-    .clk_i   (clk_i),
-    .rst_ni  (rst_ni),
-    .node_i  (node_q),
-    .bitmap_i(walk_q.node_ptr.code == CODE_BITMAP),
-    .pos_i   (cur_pos_q),
-    .index_i (cur_byte_q),
-    .facts_o (node_facts)
-  );
-
-  pys_lpm_upd_node_info u_parent_info (
-    .clk_i   (clk_i),
-    .rst_ni  (rst_ni),
-    .node_i  (parent_q),
-    .bitmap_i(parent_ptr_q.code == CODE_BITMAP),
-    .pos_i   (8'd1),
-    .index_i (parent_byte_q),
-    .facts_o (parent_facts)
-  );
-
-  // LIST TO BITMAP
-  bitmap_node_t conv_node;
-
-  pys_lpm_upd_list_conv u_list_conv (
-    .clk_i   (clk_i),
-    .rst_ni  (rst_ni),
-    .list_i  (list_node_t'(node_q[$bits(list_node_t)-1:0])),
-    .family_i(cmd_q.family),
-    .bitmap_o(conv_node)
-  );
-
-  // STORED LEAF
-  logic                    leaf_same;
-  logic    [     RowW-1:0] leaf_new_hop;
-  logic    [     RowW-1:0] new_leaf;
-  logic    [   LevelW-1:0] split_level;
-  bottom_t                 split_bottom;
-  logic    [PairLeafW-1:0] split_leaf;
-
-  pys_lpm_upd_split u_split (
-    .clk_i        (clk_i),
-    .rst_ni       (rst_ni),
-    .check_i      ((state_q == StLeafDecode) && is_insert),
-    .leaf_i       (leaf_q),
-    .cmd_i        (cmd_q),
-    .leaf_root_i  (walk_q.leaf_root),
-    .level_i      (walk_q.level),
-    .split_level_i(split_level_q),
-    .same_o       (leaf_same),
-    .new_hop_o    (leaf_new_hop),
-    .new_leaf_o   (new_leaf),
-    .split_level_o(split_level),
-    .bottom_o     (split_bottom),
-    .bottom_leaf_o(split_leaf)
-  );
-
-  // REMAINING ROUTE OF A COLLAPSE
-  logic [LeafW-1:0] collapse_leaf;
-
-  pys_lpm_upd_collapse u_collapse (
-    .clk_i   (clk_i),
-    .rst_ni  (rst_ni),
-    .check_i ((state_q == StCollapseWait) && rsp_read),
-    .family_i(cmd_q.family),
-    .key_i   (cmd_q.prefix),
-    .level_i (walk_q.level),
-    .child_i (walk_q.collapse_child),
-    .pos_i   (walk_q.collapse_pos),
-    .column_i(walk_q.leaf_ptr.addr[3:0]),
-    .lane_i  (walk_q.hop_index[2:0]),
-    .rdata_i (bus_rsp_i.rdata),
-    .leaf_o  (collapse_leaf)
+  pys_lpm_upd_walk u_walk (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .state_i        (state_q),
+    .cmd_i          (cmd_q),
+    .walk_i         (walk_q),
+    .parent_bitmap_i(parent_ptr_q.code == CODE_BITMAP),
+    .cur_pos_i      (cur_pos_q),
+    .cur_byte_i     (cur_byte_q),
+    .parent_byte_i  (parent_byte_q),
+    .split_level_i  (split_level_q),
+    .rsp_read_i     (rsp_read),
+    .bus_rsp_i      (bus_rsp_i),
+    .capture_i      (dec_capture),
+    .descend_i      (dec_descend),
+    .plan_i         (plan_d.plan),
+    .leaf_i         (leaf_q),
+    .rsp_data_o     (rsp_data),
+    .node_o         (node_q),
+    .parent_o       (parent_q),
+    .conv_o         (conv_q),
+    .collapse_leaf_o(collapse_leaf_q),
+    .bottom_leaf_o  (bottom_leaf_q),
+    .node_facts_o   (node_facts),
+    .parent_facts_o (parent_facts),
+    .leaf_same_o    (leaf_same),
+    .leaf_new_hop_o (leaf_new_hop),
+    .new_leaf_o     (new_leaf),
+    .split_level_o  (split_level),
+    .split_bottom_o (split_bottom)
   );
 
   // PLAN
-  logic       dec_capture;
-  logic       dec_descend;
-  upd_state_e dec_state;
-  plan_t      plan_d;
-  walk_t      walk_d;
-
   pys_lpm_upd_plan u_plan (
     .clk_i        (clk_i),
     .rst_ni       (rst_ni),
@@ -259,107 +188,33 @@ module pys_lpm_upd_engine
     .walk_o       (walk_d)
   );
 
-  // ALLOCATION SEQUENCE
+  // STEP ORDER
   step_e      alloc_step_first;
   step_e      alloc_step_next;
   alloc_req_t alloc_next;
+  step_e      build_step_first;
+  step_e      build_step_next;
 
-  assign alloc_step_first = plan_d.ins.need ? StepChain : (plan_d.rem.need ? StepRem : StepDone);
+  pys_lpm_upd_steps u_steps (
+    .cmd_i        (cmd_q),
+    .plan_d_i     (plan_d),
+    .plan_i       (plan_q),
+    .bottom_i     (bottom_q),
+    .step_i       (step_q),
+    .chain_index_i(chain_index_q),
+    .last_stage_i (last_stage_q),
+    .alloc_first_o(alloc_step_first),
+    .alloc_next_o (alloc_step_next),
+    .alloc_req_o  (alloc_next),
+    .build_first_o(build_step_first),
+    .build_next_o (build_step_next)
+  );
 
-  always_comb begin
-    alloc_step_next = StepDone;
-    if ((step_q == StepChain) && ((chain_index_q + 1'b1) < plan_q.chain_count)) begin
-      alloc_step_next = StepChain;
-    end else if ((step_q <= StepChain) && bottom_q.leaf_need) begin
-      alloc_step_next = StepBottomLeaf;
-    end else if ((step_q <= StepBottomLeaf) && bottom_q.result_need) begin
-      alloc_step_next = StepBottomResult;
-    end else if ((step_q <= StepBottomResult) && plan_q.conv.need) begin
-      alloc_step_next = StepConv;
-    end else if ((step_q <= StepConv) && plan_q.rem.need) begin
-      alloc_step_next = StepRem;
-    end
-  end
-
-  always_comb begin
-    alloc_next = plan_q.ins.req;
-    unique case (step_q)
-      StepChain: begin
-        if (chain_index_q != '0) begin
-          alloc_next = bank_req(
-            last_stage_q + 1'b1,
-            stage_limit(
-              cmd_q.family, bottom_q.start + LevelW'(chain_index_q)
-            ),
-            PLACE_EARLY,
-            AllocSizeW'(ListUnits),
-            !is_insert
-          );
-        end
-      end
-      StepBottomLeaf: begin
-        alloc_next = bank_req(last_stage_q + 1'b1, LastStage, PLACE_EMPTY,
-                              AllocSizeW'(bottom_q.leaf_units), !is_insert);
-      end
-      StepBottomResult: begin
-        alloc_next = result_req(AllocSizeW'(bottom_q.result_count), !is_insert);
-      end
-      StepConv: begin
-        alloc_next = plan_q.conv.req;
-        if (plan_q.conv_from_prev) begin
-          alloc_next.stage_lo = last_stage_q + 1'b1;
-        end
-      end
-      StepRem: begin
-        alloc_next = plan_q.rem.req;
-      end
-      default: begin
-      end
-    endcase
-  end
-
-  // BUILD SEQUENCE
-  step_e     build_step_first;
-  step_e     build_step_next;
+  // BUILD DATA
   logic      build_copy;
   upd_req_t  build_write;
   copy_req_t build_copy_req;
   upd_req_t  commit_write;
-
-  always_comb begin
-    if (plan_q.chain_count > LogIdxW'(1)) begin
-      build_step_first = StepChain;
-    end else if (bottom_q.leaf_need) begin
-      build_step_first = StepBottomLeaf;
-    end else if (bottom_q.result_need) begin
-      build_step_first = StepBottomResult;
-    end else if (plan_q.conv.need) begin
-      build_step_first = StepConv;
-    end else if (plan_q.ins.need) begin
-      build_step_first = StepIns;
-    end else if (plan_q.rem.need) begin
-      build_step_first = StepRem;
-    end else begin
-      build_step_first = StepDone;
-    end
-  end
-
-  always_comb begin
-    build_step_next = StepDone;
-    if ((step_q == StepChain) && ((chain_index_q + 1'b1) < plan_q.chain_count)) begin
-      build_step_next = StepChain;
-    end else if ((step_q <= StepChain) && bottom_q.leaf_need) begin
-      build_step_next = StepBottomLeaf;
-    end else if ((step_q <= StepBottomLeaf) && bottom_q.result_need) begin
-      build_step_next = StepBottomResult;
-    end else if ((step_q <= StepBottomResult) && plan_q.conv.need) begin
-      build_step_next = StepConv;
-    end else if ((step_q <= StepConv) && plan_q.ins.need) begin
-      build_step_next = StepIns;
-    end else if ((step_q <= StepIns) && plan_q.rem.need) begin
-      build_step_next = StepRem;
-    end
-  end
 
   pys_lpm_upd_build u_build (
     .clk_i              (clk_i),
@@ -392,113 +247,86 @@ module pys_lpm_upd_engine
     .commit_o           (commit_write)
   );
 
-  // FREES
-  logic      finish_free_valid;
-  free_req_t finish_free;
-  logic      path_left;
+  // BUS AND COPY REQUESTS
+  logic bus_load;
+  logic copy_load;
+  logic commit_take;
+  logic commit_done;
 
-  assign path_left = plan_q.path_free && (free_level_q <= {1'b0, plan_q.path_hi});
+  pys_lpm_upd_access u_access (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .state_i         (state_q),
+    .step_i          (step_q),
+    .walk_i          (walk_q),
+    .root_index_i    (root_index),
+    .build_copy_i    (build_copy),
+    .build_write_i   (build_write),
+    .build_copy_req_i(build_copy_req),
+    .commit_write_i  (commit_write),
+    .bus_req_valid_o (bus_req_valid_o),
+    .bus_req_ready_i (bus_req_ready_i),
+    .bus_req_o       (bus_req_o),
+    .bus_rsp_valid_i (bus_rsp_valid_i),
+    .bus_rsp_i       (bus_rsp_i),
+    .copy_valid_o    (copy_valid_o),
+    .copy_ready_i    (copy_ready_i),
+    .copy_req_o      (copy_req_o),
+    .copy_done_i     (copy_done_i),
+    .bus_load_o      (bus_load),
+    .copy_load_o     (copy_load),
+    .rsp_read_o      (rsp_read),
+    .rsp_write_o     (rsp_write),
+    .commit_take_o   (commit_take),
+    .commit_o        (commit_done),
+    .version_o       (version_o),
+    .stall_o         (stall_o)
+  );
 
-  always_comb begin
-    node_ptr_t ptr;
-    ptr               = path_ptr_q[free_level_q[LevelW-1:0]];
-    finish_free_valid = 1'b0;
-    finish_free       = plan_q.fix[0];
-    if (free_slot_q < FreeSlotW'(FixedFrees)) begin
-      finish_free_valid = plan_q.fix_valid[free_slot_q[1:0]];
-      finish_free       = plan_q.fix[free_slot_q[1:0]];
-    end else begin
-      finish_free_valid = path_left;
-      finish_free = block(MEM_BANK, ptr.stage, AllocAddrW'(ptr.addr),
-                          AllocSizeW'(code_units(ptr.code, leaf_units)));
-    end
-  end
+  // FREES AND COMPLETION
+  logic start_frees;
+  logic skip_frees;
+  logic fail_start;
+  logic frees_done;
+  logic fail_done;
+  logic cpl_take;
 
-  // HANDSHAKES
-  logic      bus_free;
-  logic      bus_take;
-  logic      copy_free;
-  logic      copy_take;
-  logic      alloc_take;
-  logic      free_free;
-  logic      free_take;
-  logic      cpl_take;
-  logic      fence_clear;
-  logic      spacing_ok;
-  logic      bus_load;
-  upd_req_t  bus_next;
-  logic      copy_load;
-  logic      free_load;
-  free_req_t free_next;
-  logic      commit_take;
-  logic      commit_done;
+  pys_lpm_upd_finish u_finish (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .state_i      (state_q),
+    .plan_i       (plan_q),
+    .path_ptr_i   (path_ptr_q),
+    .log_i        (log_q),
+    .log_count_i  (log_count_q),
+    .leaf_units_i (leaf_units),
+    .version_i    (version_o),
+    .tag_i        (cmd_q.tag),
+    .cpl_done_i   (cpl_done_q),
+    .start_frees_i(start_frees),
+    .skip_frees_i (skip_frees),
+    .fail_start_i (fail_start),
+    .frees_done_o (frees_done),
+    .fail_done_o  (fail_done),
+    .cpl_take_o   (cpl_take),
+    .free_valid_o (free_valid_o),
+    .free_ready_i (free_ready_i),
+    .free_req_o   (free_req_o),
+    .cpl_valid_o  (cpl_valid_o),
+    .cpl_ready_i  (cpl_ready_i),
+    .cpl_o        (cpl_o)
+  );
 
-  assign bus_take = bus_valid_q && bus_req_ready_i;
-  assign bus_free = !bus_valid_q || bus_req_ready_i;
-  assign copy_take = copy_valid_q && copy_ready_i;
-  assign copy_free = !copy_valid_q || copy_ready_i;
+  assign start_frees = (state_q == StCommitAnswer) && rsp_write;
+  assign skip_frees  = (dec_capture && (dec_state == StFinish))
+                    || ((state_q == StIdle) && cmd_valid_i && started_q && cmd_i.malformed)
+                    || ((state_q == StFailFree) && fail_done && (plan_q.plan != PlanCollapse)
+                        && retried_q);
+  assign fail_start = (state_q == StAlloc) && alloc_rsp_valid_i && !alloc_rsp_i.ok;
+
+  logic alloc_take;
+
   assign alloc_take = alloc_valid_q && alloc_ready_i;
-  assign free_take = free_valid_q && free_ready_i;
-  assign free_free = !free_valid_q || free_ready_i;
-  assign cpl_take = cpl_valid_q && cpl_ready_i;
-  assign fence_clear = !bus_valid_q && !copy_valid_q && (write_pending_q == '0)
-                    && (copy_pending_q == '0);
-  assign spacing_ok = spacing_q >= SpacingW'(LookupLatency);
-  assign commit_take = (state_q == StCommitWait) && bus_take;
-
-  // The table changes when the anchor write is performed, which only its answer tells us. Spacing,
-  // the version and the stamps of deferred frees all count from that answer.
-  assign commit_done = (state_q == StCommitAnswer) && rsp_write;
-
-  always_comb begin
-    bus_load = 1'b0;
-    bus_next = commit_write;
-    unique case (state_q)
-      StRootRead: begin
-        bus_load = bus_free;
-        bus_next = read_req(MEM_ROOT, '0, UpdRowW'(root_index));
-      end
-      StNodeRead: begin
-        bus_load = bus_free;
-        bus_next = read_req(MEM_BANK, walk_q.node_ptr.stage,
-                            UpdRowW'(walk_q.node_ptr.addr[UnitAddrW-1:4]));
-      end
-      StLeafRead: begin
-        bus_load = bus_free;
-        bus_next = read_req(MEM_BANK, walk_q.leaf_ptr.stage,
-                            UpdRowW'(walk_q.leaf_ptr.addr[UnitAddrW-1:4]));
-      end
-      StCollapseRead: begin
-        bus_load = bus_free;
-        bus_next = walk_q.collapse_child ? read_req(MEM_BANK, walk_q.leaf_ptr.stage,
-                                                    UpdRowW'(walk_q.leaf_ptr.addr[UnitAddrW-1:4])) :
-            read_req(MEM_RESULT, '0, UpdRowW'(walk_q.hop_index[ResultIdxW-1:3]));
-      end
-      StBuild: begin
-        bus_load = (step_q != StepDone) && !build_copy && bus_free;
-        bus_next = build_write;
-      end
-      StCommit: begin
-        bus_load = fence_clear && spacing_ok;
-      end
-      default: begin
-      end
-    endcase
-  end
-
-  assign copy_load = (state_q == StBuild) && (step_q != StepDone) && build_copy && copy_free;
-
-  always_comb begin
-    free_load = 1'b0;
-    free_next = finish_free;
-    if (state_q == StFinish) begin
-      free_load = finish_free_valid && free_free;
-    end else if (state_q == StFailFree) begin
-      free_load          = (free_index_q < log_count_q) && free_free;
-      free_next          = log_q[free_index_q];
-      free_next.deferred = 1'b0;
-    end
-  end
 
   // COMMAND START
   // A new command and a retry both start from a plan that changes nothing
@@ -552,59 +380,15 @@ module pys_lpm_upd_engine
       step_q              <= StepDone;
       chain_index_q       <= '0;
       alloc_wait_q        <= 1'b0;
-      free_slot_q         <= '0;
-      free_level_q        <= '0;
-      free_index_q        <= '0;
       cpl_done_q          <= 1'b0;
-      write_pending_q     <= '0;
-      copy_pending_q      <= '0;
-      spacing_q           <= SpacingW'(LookupLatency);
-      version_q           <= '0;
-      bus_valid_q         <= 1'b0;
-      copy_valid_q        <= 1'b0;
       alloc_valid_q       <= 1'b0;
       alloc_req_q         <= '0;
-      free_valid_q        <= 1'b0;
-      free_req_q          <= '0;
-      cpl_valid_q         <= 1'b0;
-      cpl_q               <= '0;
     end else begin
       started_q <= 1'b1;
 
-      // Output handshakes
-      if (bus_load) begin
-        bus_valid_q <= 1'b1;
-      end else if (bus_take) begin
-        bus_valid_q <= 1'b0;
-      end
-      if (copy_load) begin
-        copy_valid_q <= 1'b1;
-      end else if (copy_take) begin
-        copy_valid_q <= 1'b0;
-      end
+      // Allocator handshake
       if (alloc_take) begin
         alloc_valid_q <= 1'b0;
-      end
-      if (free_load) begin
-        free_valid_q <= 1'b1;
-        free_req_q   <= free_next;
-      end else if (free_take) begin
-        free_valid_q <= 1'b0;
-      end
-      if (cpl_take) begin
-        cpl_valid_q <= 1'b0;
-      end
-
-      // Outstanding writes and copies
-      write_pending_q <= write_pending_q + PendW'(bus_take && bus_req_q.write) - PendW'(rsp_write);
-      copy_pending_q  <= copy_pending_q + PendW'(copy_take) - PendW'(copy_done_i);
-
-      // Commit spacing and version
-      if (commit_done) begin
-        spacing_q <= SpacingW'(1);
-        version_q <= version_q + 1'b1;
-      end else if (!spacing_ok) begin
-        spacing_q <= spacing_q + 1'b1;
       end
 
       // Plan
@@ -628,7 +412,6 @@ module pys_lpm_upd_engine
           bottom_result_ptr_q <= '0;
         end
         if (dec_state == StFinish) begin
-          free_slot_q      <= FreeSlotW'(FixedFrees);
           plan_q.path_free <= 1'b0;
           cpl_done_q       <= 1'b0;
         end
@@ -647,7 +430,6 @@ module pys_lpm_upd_engine
             log_count_q      <= '0;
             if (cmd_i.malformed) begin
               plan_q.status <= ST_MALFORMED;
-              free_slot_q   <= FreeSlotW'(FixedFrees);
               cpl_done_q    <= 1'b0;
               state_q       <= StFinish;
             end else begin
@@ -731,8 +513,7 @@ module pys_lpm_upd_engine
           if (alloc_rsp_valid_i) begin
             alloc_wait_q <= 1'b0;
             if (!alloc_rsp_i.ok) begin
-              free_index_q <= '0;
-              state_q      <= StFailFree;
+              state_q <= StFailFree;
             end else begin
               log_q[log_count_q] <= '{
                   mem: alloc_req_q.mem,
@@ -785,38 +566,22 @@ module pys_lpm_upd_engine
 
         StCommitAnswer: begin
           if (rsp_write) begin
-            free_slot_q  <= '0;
-            free_level_q <= plan_q.path_lo;
-            cpl_done_q   <= 1'b0;
-            state_q      <= StFinish;
+            cpl_done_q <= 1'b0;
+            state_q    <= StFinish;
           end
         end
 
         StFinish: begin
-          if (!cpl_valid_q && !cpl_done_q) begin
-            cpl_valid_q <= 1'b1;
-            cpl_q       <= '{version: version_q, spare: '0, status: plan_q.status, tag: cmd_q.tag};
-          end
           if (cpl_take) begin
             cpl_done_q <= 1'b1;
           end
-          if (free_slot_q < FreeSlotW'(FixedFrees)) begin
-            if (!finish_free_valid || free_load) begin
-              free_slot_q <= free_slot_q + 1'b1;
-            end
-          end else if (free_load) begin
-            free_level_q <= free_level_q + 1'b1;
-          end
-          if ((cpl_done_q || cpl_take) && (free_slot_q == FreeSlotW'(FixedFrees)) && !path_left
-              && free_free) begin
+          if ((cpl_done_q || cpl_take) && frees_done) begin
             state_q <= StIdle;
           end
         end
 
         StFailFree: begin
-          if (free_load) begin
-            free_index_q <= free_index_q + 1'b1;
-          end else if ((free_index_q >= log_count_q) && free_free) begin
+          if (fail_done) begin
             log_count_q <= '0;
             if ((plan_q.plan == PlanCollapse) && !shrink_retried_q) begin
               shrink_wait_q <= 1'b1;
@@ -831,7 +596,6 @@ module pys_lpm_upd_engine
             end else if (retried_q) begin
               plan_q        <= empty_plan;
               plan_q.status <= ST_NO_MEMORY;
-              free_slot_q   <= FreeSlotW'(FixedFrees);
               cpl_done_q    <= 1'b0;
               state_q       <= StFinish;
             end else begin
@@ -859,93 +623,33 @@ module pys_lpm_upd_engine
     end
   end
 
-  // WIDE DATA
+  // STORED LEAF
   always_ff @(posedge clk_i) begin
-    if (bus_load) begin
-      bus_req_q <= bus_next;
-    end
-    if (copy_load) begin
-      copy_req_q <= build_copy_req;
-    end
-    if ((state_q == StNodeWait) && rsp_read) begin
-      node_q <= (walk_q.node_ptr.code == CODE_BITMAP) ? rsp_data :
-          RowW'(rsp_data[$bits(list_node_t)-1:0]);
-    end
     if ((state_q == StLeafWait) && rsp_read) begin
       leaf_q <= (cmd_q.family == FAM_IPV6) ? rsp_data[LeafW-1:0] : LeafW'(rsp_data[UnitW-1:0]);
-    end
-    if (dec_capture && dec_descend) begin
-      parent_q <= node_q;
-    end
-    if ((state_q == StDecode) && (plan_d.plan == PlanConvert)) begin
-      conv_q <= RowW'(conv_node);
-    end
-    if (state_q == StLeafDecode) begin
-      bottom_leaf_q <= split_leaf;
-    end
-    if ((state_q == StCollapseWait) && rsp_read) begin
-      collapse_leaf_q <= collapse_leaf;
     end
   end
 
   // OUTPUTS
-  assign cmd_ready_o     = (state_q == StIdle) && started_q;
-  assign cpl_valid_o     = cpl_valid_q;
-  assign cpl_o           = cpl_q;
-  assign bus_req_valid_o = bus_valid_q;
-  assign bus_req_o       = bus_req_q;
-  assign alloc_valid_o   = alloc_valid_q;
-  assign alloc_req_o     = alloc_req_q;
-  assign free_valid_o    = free_valid_q;
-  assign free_req_o      = free_req_q;
-  assign copy_valid_o    = copy_valid_q;
-  assign copy_req_o      = copy_req_q;
-  assign version_o       = version_q;
-  assign busy_o          = (state_q != StIdle) || cpl_valid_q || free_valid_q;
-  assign commit_o        = commit_done;
-  assign cpl_event_o     = cpl_take;
-  assign stall_o         = bus_valid_q && !bus_req_ready_i;
+  assign cmd_ready_o   = (state_q == StIdle) && started_q;
+  assign alloc_valid_o = alloc_valid_q;
+  assign alloc_req_o   = alloc_req_q;
+  assign busy_o        = (state_q != StIdle) || cpl_valid_o || free_valid_o;
+  assign commit_o      = commit_done;
+  assign cpl_event_o   = cpl_take;
 
   // Parts of the command used only by the units below
   logic unused_cmd;
   assign unused_cmd = ^{cmd_q.malformed, cmd_q.nh};
 
   // ASSERTIONS
-  `PYS_ASSERT(bus_hold_a, (bus_req_valid_o && !bus_req_ready_i) |=> (bus_req_valid_o && $stable
-                          (bus_req_o)), clk_i, rst_ni)
-  `PYS_ASSERT(copy_hold_a, (copy_valid_o && !copy_ready_i) |=> (copy_valid_o && $stable(copy_req_o)
-                           ), clk_i, rst_ni)
   `PYS_ASSERT(alloc_hold_a, (alloc_valid_o && !alloc_ready_i) |=> (alloc_valid_o && $stable
                             (alloc_req_o)), clk_i, rst_ni)
-  `PYS_ASSERT(free_hold_a, (free_valid_o && !free_ready_i) |=> (free_valid_o && $stable(free_req_o)
-                           ), clk_i, rst_ni)
-  `PYS_ASSERT(cpl_hold_a, (cpl_valid_o && !cpl_ready_i) |=> (cpl_valid_o && $stable(cpl_o)), clk_i,
-              rst_ni)
-  `PYS_ASSERT(bus_source_a, bus_req_valid_o |-> (bus_req_o.src == UpdSrcEngine), clk_i, rst_ni)
-  `PYS_ASSERT(commit_fenced_a, commit_take |-> ((write_pending_q == '0) && (copy_pending_q == '0)),
-              clk_i, rst_ni)
-  `PYS_ASSERT(commit_spacing_a, commit_take |-> spacing_ok, clk_i, rst_ni)
-  `PYS_ASSERT(commit_alone_a,
-              commit_o |-> ((write_pending_q == PendW'(1)) && (copy_pending_q == '0)), clk_i,
-              rst_ni)
   `PYS_ASSERT(alloc_answer_expected_a, alloc_rsp_valid_i |-> (alloc_wait_q || alloc_take), clk_i,
               rst_ni)
   `PYS_ASSERT(alloc_range_a, alloc_valid_o |-> (alloc_req_o.stage_lo <= alloc_req_o.stage_hi),
               clk_i, rst_ni)
   `PYS_ASSERT(alloc_log_bound_a, log_count_q <= LogIdxW'(AllocLogDepth), clk_i, rst_ni)
-  `PYS_ASSERT(write_answer_expected_a, rsp_write |-> (write_pending_q != '0), clk_i, rst_ni)
-  `PYS_ASSERT(copy_done_expected_a, copy_done_i |-> ((copy_pending_q != '0) || copy_take), clk_i,
-              rst_ni)
-  `PYS_ASSERT(
-      read_answer_expected_a,
-      rsp_read |-> ((state_q == StRootWait) || (state_q == StNodeWait) || (state_q == StLeafWait) || (state_q == StCollapseWait)),
-      clk_i, rst_ni)
-  `PYS_ASSERT(
-      deferred_free_after_commit_a,
-      (free_valid_o && free_req_o.deferred) |-> ((state_q == StFinish) || (state_q == StIdle)),
-      clk_i, rst_ni)
-  `PYS_ASSERT(no_command_in_flight_at_idle_a, (state_q == StIdle) |-> (write_pending_q == '0),
-              clk_i, rst_ni)
   `PYS_ASSERT_KNOWN(state_known_a, state_q, clk_i, rst_ni)
   `PYS_COVER(retry_c, (state_q == StFailIdle) && alloc_idle_i, clk_i, rst_ni)
   `PYS_COVER(convert_c, commit_o && (plan_q.plan == PlanConvert), clk_i, rst_ni)

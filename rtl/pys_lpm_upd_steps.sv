@@ -1,0 +1,119 @@
+// Order of the allocation and build steps of a plan, and the request of each allocation step.
+module pys_lpm_upd_steps
+  import pys_lpm_pkg::*;
+  import pys_lpm_upd_pkg::*;
+(
+  // Records come in whole and only some of their fields are read
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  cmd_t                     cmd_i,
+  input  plan_t                    plan_d_i,       // plan being captured
+  input  plan_t                    plan_i,
+  input  bottom_t                  bottom_i,
+  /* verilator lint_on UNUSEDSIGNAL */
+  input  step_e                    step_i,
+  input  logic       [LogIdxW-1:0] chain_index_i,
+  input  logic       [ StageW-1:0] last_stage_i,   // stage of the block taken last
+  output step_e                    alloc_first_o,
+  output step_e                    alloc_next_o,
+  output alloc_req_t               alloc_req_o,
+  output step_e                    build_first_o,
+  output step_e                    build_next_o
+);
+
+  logic is_insert;
+
+  assign is_insert = (cmd_i.op == OP_INSERT);
+
+  // ALLOCATION ORDER
+  assign alloc_first_o = plan_d_i.ins.need ? StepChain : (plan_d_i.rem.need ? StepRem : StepDone);
+
+  always_comb begin
+    alloc_next_o = StepDone;
+    if ((step_i == StepChain) && ((chain_index_i + 1'b1) < plan_i.chain_count)) begin
+      alloc_next_o = StepChain;
+    end else if ((step_i <= StepChain) && bottom_i.leaf_need) begin
+      alloc_next_o = StepBottomLeaf;
+    end else if ((step_i <= StepBottomLeaf) && bottom_i.result_need) begin
+      alloc_next_o = StepBottomResult;
+    end else if ((step_i <= StepBottomResult) && plan_i.conv.need) begin
+      alloc_next_o = StepConv;
+    end else if ((step_i <= StepConv) && plan_i.rem.need) begin
+      alloc_next_o = StepRem;
+    end
+  end
+
+  // ALLOCATION REQUEST
+  always_comb begin
+    alloc_req_o = plan_i.ins.req;
+    unique case (step_i)
+      StepChain: begin
+        if (chain_index_i != '0) begin
+          alloc_req_o = bank_req(
+            last_stage_i + 1'b1,
+            stage_limit(
+              cmd_i.family, bottom_i.start + LevelW'(chain_index_i)
+            ),
+            PLACE_EARLY,
+            AllocSizeW'(ListUnits),
+            !is_insert
+          );
+        end
+      end
+      StepBottomLeaf: begin
+        alloc_req_o = bank_req(last_stage_i + 1'b1, LastStage, PLACE_EMPTY,
+                               AllocSizeW'(bottom_i.leaf_units), !is_insert);
+      end
+      StepBottomResult: begin
+        alloc_req_o = result_req(AllocSizeW'(bottom_i.result_count), !is_insert);
+      end
+      StepConv: begin
+        alloc_req_o = plan_i.conv.req;
+        if (plan_i.conv_from_prev) begin
+          alloc_req_o.stage_lo = last_stage_i + 1'b1;
+        end
+      end
+      StepRem: begin
+        alloc_req_o = plan_i.rem.req;
+      end
+      default: begin
+      end
+    endcase
+  end
+
+  // BUILD ORDER
+  always_comb begin
+    if (plan_i.chain_count > LogIdxW'(1)) begin
+      build_first_o = StepChain;
+    end else if (bottom_i.leaf_need) begin
+      build_first_o = StepBottomLeaf;
+    end else if (bottom_i.result_need) begin
+      build_first_o = StepBottomResult;
+    end else if (plan_i.conv.need) begin
+      build_first_o = StepConv;
+    end else if (plan_i.ins.need) begin
+      build_first_o = StepIns;
+    end else if (plan_i.rem.need) begin
+      build_first_o = StepRem;
+    end else begin
+      build_first_o = StepDone;
+    end
+  end
+
+  always_comb begin
+    build_next_o = StepDone;
+    if ((step_i == StepChain) && ((chain_index_i + 1'b1) < plan_i.chain_count)) begin
+      build_next_o = StepChain;
+    end else if ((step_i <= StepChain) && bottom_i.leaf_need) begin
+      build_next_o = StepBottomLeaf;
+    end else if ((step_i <= StepBottomLeaf) && bottom_i.result_need) begin
+      build_next_o = StepBottomResult;
+    end else if ((step_i <= StepBottomResult) && plan_i.conv.need) begin
+      build_next_o = StepConv;
+    end else if ((step_i <= StepConv) && plan_i.ins.need) begin
+      build_next_o = StepIns;
+    end else if ((step_i <= StepIns) && plan_i.rem.need) begin
+      build_next_o = StepRem;
+    end
+  end
+
+endmodule
