@@ -17,6 +17,10 @@ The engine is ``pys_lpm_upd_engine``. It holds the command state machine and the
      - Facts about one node around the command's prefix position and child index: presence, ranks, counts and bases per child code
    * - ``pys_lpm_upd_plan``
      - The case decision from the root entry, a node or a leaf, registered as a plan
+   * - ``pys_lpm_upd_kind``
+     - The array edits, anchor and frees of a node kind change: a full list that becomes a bitmap node, or a bitmap node that becomes a list
+   * - ``pys_lpm_upd_shrink``
+     - The list, quarter copies, per-code arrays and frees of a bitmap node that a delete turns back into a list
    * - ``pys_lpm_upd_split``
      - Comparison of a stored leaf with the new prefix and layout of the node where they part
    * - ``pys_lpm_upd_list_conv``
@@ -25,6 +29,8 @@ The engine is ``pys_lpm_upd_engine``. It holds the command state machine and the
      - A list or bitmap node with one entry changed and new array bases
    * - ``pys_lpm_upd_build``
      - The data of every build write, copy request and commit write
+   * - ``pys_lpm_upd_apply``
+     - The units that turn a captured plan into allocation requests, build writes and copies, and the commit write
    * - ``pys_lpm_upd_steps``
      - The order of the allocation and build steps of a plan, and the request of each allocation
    * - ``pys_lpm_upd_access``
@@ -257,14 +263,16 @@ The frees after the commit, all deferred, are listed under Freeing. The extra re
 
 A collapse that was left out for lack of memory leaves N with one entry. A later delete of that entry empties N, and the emptied case applies as written, with its own frees. Its anchor is not collapsed or shrunk in the same command.
 
-Only list nodes collapse today (``pys_lpm_upd_collapse`` builds the leaf). A list N with exactly two entries before the delete is recognised from its facts, which carry the two entries of such a list. The engine then reads R (state ``StCollapseRead``), finds A, reads A again in the mode of an emptied path and plans ``PlanCollapse``: A's leaf array gains the leaf at the rank of the key byte and its list or bitmap array loses the chain, with the same end-slice rule as any removal. When every node above N holds one entry, the root pointer gets a standalone leaf. A refused collapse block sends the engine through ``StFailFree`` and ``StFailIdle`` once with the collapse still allowed (``shrink_retried_q``), and then through a walk with ``no_shrink_q`` set.
+Only list nodes collapse (``pys_lpm_upd_collapse`` builds the leaf). A list N with exactly two entries before the delete is recognised from its facts, which carry the two entries of such a list. The engine then reads R (state ``StCollapseRead``), finds A, reads A again in the mode of an emptied path and plans ``PlanCollapse``: A's leaf array gains the leaf at the rank of the key byte and its list or bitmap array loses the chain, with the same end-slice rule as any removal. When every node above N holds one entry, the root pointer gets a standalone leaf. A refused collapse block sends the engine through ``StFailFree`` and ``StFailIdle`` once with the collapse still allowed (``shrink_retried_q``), and then through a walk with ``no_shrink_q`` set.
 
 Bitmap node back to a list
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The list L takes the bitmap node's remaining prefixes and children, its result base after the delete and its two child stages. Each per-code child array of L is the concatenation, in index order, of that code's quarter arrays of the bitmap node, without the deleted child. It is built in one new block per code in the stage of its group by one copy per quarter with no edit, and one copy with a removal for the quarter that lost the child. The result array is the one the plain delete would build.
 
-L replaces the bitmap node in the parent's arrays: L is inserted in the parent's list array and the bitmap node leaves the parent's bitmap array, both copied in the parent's internal stage, with the parent as anchor. At level 0 L is a standalone block placed with ``PLACE_EARLY`` in stages 0 to the level-0 limit and before the stage of each of its groups that still holds children, and the root entry is the anchor. The frees are listed under Freeing.
+L replaces the bitmap node in the parent's arrays: L is inserted in the parent's list array and the bitmap node leaves the parent's bitmap array, both copied in the parent's internal stage, with the parent as anchor. The bitmap array follows the end-slice rule like any removal. At level 0 L is a standalone block placed with ``PLACE_EARLY`` in stages 0 to the level-0 limit and before the stage of each group that held children before the delete, and the root entry is the anchor. A group emptied by the delete still bounds the range, which keeps the rule the same as for a conversion and costs at most a few banks of choice. The frees are listed under Freeing.
+
+The engine plans a shrink when the delete of a prefix or of a leaf child of a bitmap node leaves it within the thresholds above (``PlanShrink``). The node facts carry the entry count of the node for this check. The plan holds the edit of the parent's list array (or the standalone block at level 0), the removal from the parent's bitmap array and, for a prefix, the new result array. ``pys_lpm_upd_shrink`` then scans the bitmap node, one entry per cycle in position order and then in index order, into the entries of L and a count of children per code and quarter. The scan takes at most 13 cycles and runs while the first block is requested, because no request that depends on the counts is issued before it ends. The blocks are taken in this order: the parent's list array or the standalone block, the result array, the parent's bitmap array, then one array per code that keeps children (leaf, list, bitmap). The build copies the result array without the prefix, writes L into the parent's list array, copies the parent's bitmap array without the node and copies each quarter array that keeps children to its place in the array of its code. The commit rewrites the parent with the list code at the key byte, the new list base and the new bitmap base. At level 0 the commit writes the root pointer with the list code.
 
 Memory for a shrink
 ~~~~~~~~~~~~~~~~~~~
@@ -373,9 +381,9 @@ A commit unlinks up to four fixed blocks and, when nodes empty, part of the path
    * - Collapse under a root pointer
      - Every chain node including the top, and N's result array and leaf array when they had entries
    * - Bitmap node shrunk under a parent
-     - The parent's old list array (when it had lists) and old bitmap array, which holds the bitmap node, each quarter array of the bitmap node, and its old result array only when the delete replaced it
+     - The parent's old list array (when it had lists) and old bitmap array, which holds the bitmap node (or only that node when the array shrank in place), each quarter array of the bitmap node that held children, and its old result array only when the delete replaced it (or only the removed entry when the array shrank in place)
    * - Bitmap node shrunk at level 0
-     - The bitmap node, each of its quarter arrays, and its old result array only when the delete replaced it
+     - The bitmap node, each of its quarter arrays that held children, and its old result array only when the delete replaced it (or only the removed entry when the array shrank in place)
    * - Next-hop change, /0 route
      - Nothing
 
@@ -414,7 +422,7 @@ Not built
 
 These parts of the plan are not in the engine yet:
 
-- A bitmap node is not rebuilt as a list when deletes leave it 12 entries or fewer, and a bitmap node is never collapsed into a leaf. Until this is built, a churned table can hold more bitmap nodes than the bound under Churned tables allows.
+- A bitmap node is never collapsed into a leaf. A delete that leaves a bitmap node with one prefix or one leaf child performs the plain delete. Such a node exists only after a shrink was left out for lack of memory, so the bound under Churned tables is not affected.
 - A copied array whose bank is full does not move to another bank. The copy is refused and the command completes with no-memory. The move also needs the copier to take a source stage.
 - The reserve is not restored after a delete that used it. This also needs ``from_reserve`` from the allocator.
 - The engine does not keep ready blocks of its own. Every block is requested from the allocator during the command.

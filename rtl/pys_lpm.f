@@ -32,9 +32,12 @@ pys_lpm_upd_list_conv.sv
 pys_lpm_upd_split.sv
 pys_lpm_upd_collapse.sv
 pys_lpm_upd_walk.sv
+pys_lpm_upd_shrink.sv
+pys_lpm_upd_kind.sv
 pys_lpm_upd_plan.sv
 pys_lpm_upd_build.sv
 pys_lpm_upd_steps.sv
+pys_lpm_upd_apply.sv
 pys_lpm_upd_access.sv
 pys_lpm_upd_finish.sv
 pys_lpm_upd_engine.sv

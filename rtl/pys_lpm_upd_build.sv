@@ -29,6 +29,8 @@ module pys_lpm_upd_build
   input  logic        [         RowW-1:0] new_leaf_i,
   input  logic        [         RowW-1:0] new_hop_i,
   input  logic        [        LeafW-1:0] collapse_leaf_i,
+  input  list_node_t                      shrink_list_i,
+  input  copy_req_t                       shrink_copy_i,
   output logic                            copy_o,               // the step is a copy, else a write
   output upd_req_t                        write_o,
   output copy_req_t                       copy_req_o,
@@ -136,8 +138,10 @@ module pys_lpm_upd_build
   logic  [ UnitAddrW-1:0] edit_second_base;
   logic  [      RowW-1:0] edit_out;
   logic  [ UnitAddrW-1:0] rem_base;
+  logic                   shrink;
 
   assign edit_build = (plan_i.plan == PlanConvert) && (state_i != StCommit);
+  assign shrink = plan_i.plan == PlanShrink;
   assign rem_base   = plan_i.rem.need  ? rem_ptr_i.addr[UnitAddrW-1:0]
                     : plan_i.rem_slice ? plan_i.rem_base[UnitAddrW-1:0] : '0;
 
@@ -198,16 +202,16 @@ module pys_lpm_upd_build
           edit_first_code  = facts_i.code;
           edit_first_base  = rem_base;
         end
-        PlanConvert: begin
+        PlanConvert, PlanShrink: begin
           edit_in          = parent_i;
           edit_bitmap      = parent_ptr_i.code == CODE_BITMAP;
           edit_set_child   = 1'b1;
           edit_index       = parent_byte;
-          edit_code        = CODE_BITMAP;
+          edit_code        = shrink ? CODE_LIST : CODE_BITMAP;
           edit_first_we    = 1'b1;
-          edit_first_code  = CODE_BITMAP;
+          edit_first_code  = shrink ? CODE_LIST : CODE_BITMAP;
           edit_second_we   = 1'b1;
-          edit_second_code = CODE_LIST;
+          edit_second_code = shrink ? CODE_BITMAP : CODE_LIST;
         end
         PlanCollapse: begin
           edit_set_child      = 1'b1;
@@ -266,6 +270,7 @@ module pys_lpm_upd_build
       PlanConvert:   ins_data = edit_out;
       PlanSplit:     ins_data = RowW'(chain_node);
       PlanCollapse:  ins_data = RowW'(collapse_leaf_i);
+      PlanShrink:    ins_data = RowW'(shrink_list_i);
       default:       ins_data = new_leaf_i;
     endcase
     conv_data = plan_i.conv_leaf ? new_leaf_i : RowW'(cmd_i.nh);
@@ -314,9 +319,10 @@ module pys_lpm_upd_build
         );
       end
       StepConv: begin
-        copy_o     = plan_i.conv.count != '0;
-        write_o    = element_write(plan_i.conv, conv_ptr_i, conv_data);
-        copy_req_o = array_copy(plan_i.conv, conv_ptr_i, EDIT_INSERT, conv_data);
+        copy_o = plan_i.conv.count != '0;
+        write_o = element_write(plan_i.conv, conv_ptr_i, conv_data);
+        copy_req_o =
+            array_copy(plan_i.conv, conv_ptr_i, shrink ? EDIT_REMOVE : EDIT_INSERT, conv_data);
       end
       StepIns: begin
         copy_o     = plan_i.ins.count != '0;
@@ -326,6 +332,10 @@ module pys_lpm_upd_build
       StepRem: begin
         copy_o     = 1'b1;
         copy_req_o = array_copy(plan_i.rem, rem_ptr_i, EDIT_REMOVE, '0);
+      end
+      StepShrink: begin
+        copy_o     = 1'b1;
+        copy_req_o = shrink_copy_i;
       end
       default: begin
       end
@@ -343,6 +353,7 @@ module pys_lpm_upd_build
       PlanRootLeaf: ptr.code = CODE_LEAF;
       PlanCollapse: ptr.code = CODE_LEAF;
       PlanConvert:  ptr.code = CODE_BITMAP;
+      PlanShrink:   ptr.code = CODE_LIST;
       PlanSplit:    ptr.code = CODE_LIST;
       default:      ptr = '0;
     endcase
@@ -369,7 +380,7 @@ module pys_lpm_upd_build
     end else if (plan_i.plan == PlanLeafHop) begin
       commit_o = write_req(MEM_BANK, walk_i.leaf_ptr.stage, AllocAddrW'(walk_i.leaf_ptr.addr),
                            leaf_units, new_hop_i);
-    end else if (plan_i.plan == PlanConvert) begin
+    end else if ((plan_i.plan == PlanConvert) || shrink) begin
       commit_o = write_req(
         MEM_BANK,
         parent_ptr_i.stage,
@@ -401,7 +412,7 @@ module pys_lpm_upd_build
                            plan_i.path_lo, plan_i.path_hi, plan_i.ins.need, plan_i.conv.need,
                            plan_i.conv.req, plan_i.rem.req, walk_i.empty_mode, walk_i.leaf_root,
                            walk_i.collapse_child, walk_i.collapse_pos, walk_i.hop_index,
-                           facts_i};
+                           plan_i.result_base, facts_i};
 
   `PYS_ASSERT(root_commit_whole_a,
               ((state_i == StCommit) && (commit_o.mem == MEM_ROOT)) |-> (commit_o.mask == '1),

@@ -188,68 +188,72 @@ module pys_lpm_upd_engine
     .walk_o       (walk_d)
   );
 
-  // STEP ORDER
-  step_e      alloc_step_first;
-  step_e      alloc_step_next;
-  alloc_req_t alloc_next;
-  step_e      build_step_first;
-  step_e      build_step_next;
+  // PLAN APPLICATION
+  logic                         shrink_busy;
+  logic       [ShrinkFrees-1:0] shrink_free_valid;
+  free_req_t  [ShrinkFrees-1:0] shrink_free;
+  step_e                        alloc_step_first;
+  step_e                        alloc_step_next;
+  alloc_req_t                   alloc_next;
+  step_e                        build_step_first;
+  step_e                        build_step_next;
+  logic                         build_copy;
+  upd_req_t                     build_write;
+  copy_req_t                    build_copy_req;
+  upd_req_t                     commit_write;
+  logic                         copy_load;
 
-  pys_lpm_upd_steps u_steps (
-    .cmd_i        (cmd_q),
-    .plan_d_i     (plan_d),
-    .plan_i       (plan_q),
-    .bottom_i     (bottom_q),
-    .step_i       (step_q),
-    .chain_index_i(chain_index_q),
-    .last_stage_i (last_stage_q),
-    .alloc_first_o(alloc_step_first),
-    .alloc_next_o (alloc_step_next),
-    .alloc_req_o  (alloc_next),
-    .build_first_o(build_step_first),
-    .build_next_o (build_step_next)
-  );
-
-  // BUILD DATA
-  logic      build_copy;
-  upd_req_t  build_write;
-  copy_req_t build_copy_req;
-  upd_req_t  commit_write;
-
-  pys_lpm_upd_build u_build (
+  pys_lpm_upd_apply u_apply (
     .clk_i              (clk_i),
     .rst_ni             (rst_ni),
     .state_i            (state_q),
+    .state_d_i          (dec_state),
+    .capture_i          (dec_capture),
     .step_i             (step_q),
     .chain_index_i      (chain_index_q),
+    .last_stage_i       (last_stage_q),
     .cmd_i              (cmd_q),
+    .plan_d_i           (plan_d),
     .plan_i             (plan_q),
     .walk_i             (walk_q),
     .parent_ptr_i       (parent_ptr_q),
     .facts_i            (facts_q),
+    .leaf_units_i       (leaf_units),
+    .cur_pos_i          (cur_pos_q),
+    .cur_byte_i         (cur_byte_q),
     .node_i             (node_q),
     .parent_i           (parent_q),
     .conv_i             (conv_q),
+    .collapse_leaf_i    (collapse_leaf_q),
+    .bottom_leaf_i      (bottom_leaf_q),
+    .new_leaf_i         (new_leaf),
+    .new_hop_i          (leaf_new_hop),
+    .bottom_i           (bottom_q),
     .ins_ptr_i          (ins_ptr_q),
     .conv_ptr_i         (conv_ptr_q),
     .rem_ptr_i          (rem_ptr_q),
     .bottom_leaf_ptr_i  (bottom_leaf_ptr_q),
     .bottom_result_ptr_i(bottom_result_ptr_q),
     .log_i              (log_q),
-    .bottom_i           (bottom_q),
-    .bottom_leaf_i      (bottom_leaf_q),
-    .new_leaf_i         (new_leaf),
-    .new_hop_i          (leaf_new_hop),
-    .collapse_leaf_i    (collapse_leaf_q),
+    .alloc_rsp_valid_i  (alloc_rsp_valid_i),
+    .alloc_rsp_i        (alloc_rsp_i),
+    .copy_load_i        (copy_load),
+    .alloc_first_o      (alloc_step_first),
+    .alloc_next_o       (alloc_step_next),
+    .alloc_req_o        (alloc_next),
+    .build_first_o      (build_step_first),
+    .build_next_o       (build_step_next),
+    .shrink_busy_o      (shrink_busy),
     .copy_o             (build_copy),
     .write_o            (build_write),
     .copy_req_o         (build_copy_req),
-    .commit_o           (commit_write)
+    .commit_o           (commit_write),
+    .shrink_free_valid_o(shrink_free_valid),
+    .shrink_free_o      (shrink_free)
   );
 
   // BUS AND COPY REQUESTS
   logic bus_load;
-  logic copy_load;
   logic commit_take;
   logic commit_done;
 
@@ -292,59 +296,50 @@ module pys_lpm_upd_engine
   logic cpl_take;
 
   pys_lpm_upd_finish u_finish (
-    .clk_i        (clk_i),
-    .rst_ni       (rst_ni),
-    .state_i      (state_q),
-    .plan_i       (plan_q),
-    .path_ptr_i   (path_ptr_q),
-    .log_i        (log_q),
-    .log_count_i  (log_count_q),
-    .leaf_units_i (leaf_units),
-    .version_i    (version_o),
-    .tag_i        (cmd_q.tag),
-    .cpl_done_i   (cpl_done_q),
-    .start_frees_i(start_frees),
-    .skip_frees_i (skip_frees),
-    .fail_start_i (fail_start),
-    .frees_done_o (frees_done),
-    .fail_done_o  (fail_done),
-    .cpl_take_o   (cpl_take),
-    .free_valid_o (free_valid_o),
-    .free_ready_i (free_ready_i),
-    .free_req_o   (free_req_o),
-    .cpl_valid_o  (cpl_valid_o),
-    .cpl_ready_i  (cpl_ready_i),
-    .cpl_o        (cpl_o)
+    .clk_i              (clk_i),
+    .rst_ni             (rst_ni),
+    .state_i            (state_q),
+    .plan_i             (plan_q),
+    .path_ptr_i         (path_ptr_q),
+    .log_i              (log_q),
+    .log_count_i        (log_count_q),
+    .leaf_units_i       (leaf_units),
+    .version_i          (version_o),
+    .tag_i              (cmd_q.tag),
+    .cpl_done_i         (cpl_done_q),
+    .shrink_free_valid_i(shrink_free_valid),
+    .shrink_free_i      (shrink_free),
+    .start_frees_i      (start_frees),
+    .skip_frees_i       (skip_frees),
+    .fail_start_i       (fail_start),
+    .frees_done_o       (frees_done),
+    .fail_done_o        (fail_done),
+    .cpl_take_o         (cpl_take),
+    .free_valid_o       (free_valid_o),
+    .free_ready_i       (free_ready_i),
+    .free_req_o         (free_req_o),
+    .cpl_valid_o        (cpl_valid_o),
+    .cpl_ready_i        (cpl_ready_i),
+    .cpl_o              (cpl_o)
   );
 
   assign start_frees = (state_q == StCommitAnswer) && rsp_write;
   assign skip_frees  = (dec_capture && (dec_state == StFinish))
                     || ((state_q == StIdle) && cmd_valid_i && started_q && cmd_i.malformed)
-                    || ((state_q == StFailFree) && fail_done && (plan_q.plan != PlanCollapse)
-                        && retried_q);
+                    || ((state_q == StFailFree) && fail_done && !kind_refused && retried_q);
   assign fail_start = (state_q == StAlloc) && alloc_rsp_valid_i && !alloc_rsp_i.ok;
 
   logic alloc_take;
+  logic kind_refused;  // the refused command was a collapse or a shrink
 
-  assign alloc_take = alloc_valid_q && alloc_ready_i;
+  assign alloc_take   = alloc_valid_q && alloc_ready_i;
+  assign kind_refused = (plan_q.plan == PlanCollapse) || (plan_q.plan == PlanShrink);
 
   // COMMAND START
   // A new command and a retry both start from a plan that changes nothing
   plan_t empty_plan;
 
-  always_comb begin
-    empty_plan             = plan_q;
-    empty_plan.plan        = PlanNone;
-    empty_plan.status      = ST_NOT_FOUND;
-    empty_plan.anchor_root = 1'b0;
-    empty_plan.ins.need    = 1'b0;
-    empty_plan.conv.need   = 1'b0;
-    empty_plan.rem.need    = 1'b0;
-    empty_plan.chain_count = '0;
-    empty_plan.fix_valid   = '0;
-    empty_plan.path_free   = 1'b0;
-    empty_plan.rem_slice   = 1'b0;
-  end
+  assign empty_plan = idle_plan(plan_q);
 
   // CONTROL
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -503,7 +498,7 @@ module pys_lpm_upd_engine
             state_q       <= StBuild;
             step_q        <= build_step_first;
             chain_index_q <= LogIdxW'(1);
-          end else if (!alloc_valid_q && !alloc_wait_q) begin
+          end else if (!alloc_valid_q && !alloc_wait_q && !shrink_busy) begin
             alloc_valid_q <= 1'b1;
             alloc_req_q   <= alloc_next;
           end
@@ -583,11 +578,11 @@ module pys_lpm_upd_engine
         StFailFree: begin
           if (fail_done) begin
             log_count_q <= '0;
-            if ((plan_q.plan == PlanCollapse) && !shrink_retried_q) begin
+            if (kind_refused && !shrink_retried_q) begin
               shrink_wait_q <= 1'b1;
               state_q       <= StFailIdle;
-            end else if (plan_q.plan == PlanCollapse) begin
-              // A collapse never causes no-memory, so walk again for the plain delete
+            end else if (kind_refused) begin
+              // A collapse or shrink never causes no-memory, so walk again for the plain delete
               no_shrink_q <= 1'b1;
               plan_q      <= empty_plan;
               walk_q      <= '0;
@@ -657,6 +652,11 @@ module pys_lpm_upd_engine
   `PYS_COVER(empty_path_c, commit_o && plan_q.path_free, clk_i, rst_ni)
   `PYS_COVER(collapse_c, commit_o && (plan_q.plan == PlanCollapse), clk_i, rst_ni)
   `PYS_COVER(collapse_refused_c, (state_q == StFailFree) && (plan_q.plan == PlanCollapse), clk_i,
+             rst_ni)
+  `PYS_COVER(shrink_c, commit_o && (plan_q.plan == PlanShrink), clk_i, rst_ni)
+  `PYS_COVER(shrink_at_root_c, commit_o && (plan_q.plan == PlanShrink) && plan_q.anchor_root,
+             clk_i, rst_ni)
+  `PYS_COVER(shrink_refused_c, (state_q == StFailFree) && (plan_q.plan == PlanShrink), clk_i,
              rst_ni)
 
 endmodule

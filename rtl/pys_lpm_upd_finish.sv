@@ -23,7 +23,9 @@ module pys_lpm_upd_finish
   input logic       [              4:0] leaf_units_i,
   input logic       [     VersionW-1:0] version_i,
   input logic       [         TagW-1:0] tag_i,
-  input logic                           cpl_done_i,    // completion already taken
+  input logic                           cpl_done_i,           // completion already taken
+  input logic       [  ShrinkFrees-1:0] shrink_free_valid_i,  // quarter arrays of a shrunk node
+  input free_req_t  [  ShrinkFrees-1:0] shrink_free_i,
 
   // SEQUENCING
   input  logic start_frees_i,  // free what the commit unlinked
@@ -54,9 +56,15 @@ module pys_lpm_upd_finish
   cpl_t                      cpl_q;
 
   // FREES AFTER A COMMIT
-  logic                      finish_free_valid;
-  free_req_t                 finish_free;
-  logic                      path_left;
+  localparam logic [FreeSlotW-1:0] SlotsDone = FreeSlotW'(FixedFrees + ShrinkFrees);
+
+  logic [3:0] shrink_slot;
+
+  assign shrink_slot = 4'(free_slot_q - FreeSlotW'(FixedFrees));
+
+  logic      finish_free_valid;
+  free_req_t finish_free;
+  logic      path_left;
 
   assign path_left = plan_i.path_free && (free_level_q <= {1'b0, plan_i.path_hi});
 
@@ -68,6 +76,9 @@ module pys_lpm_upd_finish
     if (free_slot_q < FreeSlotW'(FixedFrees)) begin
       finish_free_valid = plan_i.fix_valid[free_slot_q[1:0]];
       finish_free       = plan_i.fix[free_slot_q[1:0]];
+    end else if (free_slot_q < SlotsDone) begin
+      finish_free_valid = (plan_i.plan == PlanShrink) && shrink_free_valid_i[shrink_slot];
+      finish_free       = shrink_free_i[shrink_slot];
     end else begin
       finish_free_valid = path_left;
       finish_free = block(MEM_BANK, ptr.stage, AllocAddrW'(ptr.addr),
@@ -123,10 +134,13 @@ module pys_lpm_upd_finish
         free_slot_q  <= '0;
         free_level_q <= plan_i.path_lo;
       end else if (skip_frees_i) begin
-        free_slot_q <= FreeSlotW'(FixedFrees);
+        free_slot_q <= SlotsDone;
       end else if (state_i == StFinish) begin
-        if (free_slot_q < FreeSlotW'(FixedFrees)) begin
-          if (!finish_free_valid || free_load) begin
+        if (free_slot_q < SlotsDone) begin
+          if ((!finish_free_valid || free_load) && (free_slot_q == FreeSlotW'(FixedFrees - 1))
+              && (plan_i.plan != PlanShrink)) begin
+            free_slot_q <= SlotsDone;
+          end else if (!finish_free_valid || free_load) begin
             free_slot_q <= free_slot_q + 1'b1;
           end
         end else if (free_load) begin
@@ -148,7 +162,7 @@ module pys_lpm_upd_finish
   end
 
   // OUTPUTS
-  assign frees_done_o = (free_slot_q == FreeSlotW'(FixedFrees)) && !path_left && free_free;
+  assign frees_done_o = (free_slot_q == SlotsDone) && !path_left && free_free;
   assign fail_done_o  = (free_index_q >= log_count_i) && free_free && !free_load;
   assign cpl_take_o   = cpl_take;
   assign free_valid_o = free_valid_q;

@@ -152,6 +152,7 @@ module pys_lpm_upd_node_info
   logic  [   NumCodes-1:0][QuarterSize-1:0] quarter_code_below;
   logic  [     CountW-1:0]                  bitmap_rank;
   logic  [     CountW-1:0]                  bitmap_prefixes;
+  logic  [     CountW-1:0]                  bitmap_children;
   logic  [   NumCodes-1:0][     CountW-1:0] bitmap_in_quarter;
   logic  [   NumCodes-1:0][     CountW-1:0] bitmap_below_index;
   logic                                     bitmap_has_leaf;
@@ -181,6 +182,7 @@ module pys_lpm_upd_node_info
 
   assign bitmap_rank     = count_positions(bitmap_prefix_below);
   assign bitmap_prefixes = count_positions(bitmap_prefix);
+  assign bitmap_children = count_positions(bitmap_child);
 
   for (genvar c = 0; c < NumCodes; c++) begin : g_bitmap_code
     assign bitmap_in_quarter[c]  = count_quarter(quarter_of_code[c]);
@@ -195,6 +197,7 @@ module pys_lpm_upd_node_info
       facts_o.present                 = bitmap.int_bitmap[pos_i];
       facts_o.prefix_rank             = bitmap_rank;
       facts_o.prefix_count            = bitmap_prefixes;
+      facts_o.entries                 = bitmap_prefixes + bitmap_children;
       facts_o.code                    = bitmap.child_code[index_i];
       facts_o.group_count             = bitmap_in_quarter;
       facts_o.group_rank              = bitmap_below_index;
@@ -217,6 +220,7 @@ module pys_lpm_upd_node_info
       facts_o.present                 = list_present;
       facts_o.prefix_rank             = list_rank;
       facts_o.prefix_count            = list_prefixes;
+      facts_o.entries                 = count_quarter(QuarterSize'(list_used));
       facts_o.code                    = list_code;
       facts_o.group_count             = list_count;
       facts_o.group_rank              = list_below_index;

@@ -7,7 +7,11 @@ package pys_lpm_upd_pkg;
   localparam int unsigned AllocLogDepth = 20;  // a chain of 16 lists and four arrays
   localparam int unsigned LogIdxW = 5;
   localparam int unsigned FixedFrees = 4;
-  localparam int unsigned FreeSlotW = 3;
+  localparam int unsigned ShrinkFrees = 12;  // quarter arrays of a shrunk bitmap node, per code
+  localparam int unsigned FreeSlotW = 5;
+  // A bitmap node left with this many entries or fewer becomes a list. The gap to the 17 entries
+  // that make a list grow keeps a route inserted and deleted at the boundary from rebuilding nodes.
+  localparam int unsigned ShrinkEntries = 12;
   localparam int unsigned LeafW = 256;
   localparam int unsigned PairLeafW = 2 * LeafW;
   localparam int unsigned PairResultW = 2 * NextHopW;
@@ -51,7 +55,8 @@ package pys_lpm_upd_pkg;
     PlanChildDel,
     PlanConvert,      // full list becomes a bitmap node
     PlanSplit,        // leaf becomes a chain of list nodes
-    PlanCollapse      // chain of single-entry nodes becomes a leaf
+    PlanCollapse,     // chain of single-entry nodes becomes a leaf
+    PlanShrink        // bitmap node becomes a list
   } plan_e;
 
   // Allocation and build steps run in this order, each only where needed
@@ -62,6 +67,7 @@ package pys_lpm_upd_pkg;
     StepConv,
     StepIns,
     StepRem,
+    StepShrink,
     StepDone
   } step_e;
 
@@ -81,7 +87,7 @@ package pys_lpm_upd_pkg;
     plan_e                      plan;
     cpl_status_e                status;
     logic                       anchor_root;
-    logic                       conv_leaf;       // converted node gains a leaf, else a prefix
+    logic                       conv_leaf;       // converted or shrunk node gains or loses a leaf
     logic                       conv_from_prev;  // its leaf array follows the node just placed
     array_edit_t                ins;
     array_edit_t                conv;
@@ -92,6 +98,7 @@ package pys_lpm_upd_pkg;
     logic                       path_free;
     logic [LevelW:0]            path_lo;
     logic [LevelW-1:0]          path_hi;
+    logic [ResultIdxW-1:0]      result_base;     // of a shrunk node whose result array stays
   } plan_t;
 
   typedef struct packed {
@@ -111,6 +118,7 @@ package pys_lpm_upd_pkg;
     logic                      present;
     logic [CountW-1:0]         prefix_rank;
     logic [CountW-1:0]         prefix_count;
+    logic [CountW-1:0]         entries;             // prefixes and children
     code_e                     code;
     logic [3:0][CountW-1:0]    group_count;         // per code, in the array that holds the index
     logic [3:0][CountW-1:0]    group_rank;          // per code, below the index in that array
@@ -191,6 +199,23 @@ package pys_lpm_upd_pkg;
         reserve_ok: reserve_ok
     }
     ;
+  endfunction
+
+  // Plan that changes nothing, keeping the fields that are only read when a flag is set
+  function automatic plan_t idle_plan(input plan_t plan);
+    plan_t idle;
+    idle             = plan;
+    idle.plan        = PlanNone;
+    idle.status      = ST_NOT_FOUND;
+    idle.anchor_root = 1'b0;
+    idle.ins.need    = 1'b0;
+    idle.conv.need   = 1'b0;
+    idle.rem.need    = 1'b0;
+    idle.chain_count = '0;
+    idle.fix_valid   = '0;
+    idle.path_free   = 1'b0;
+    idle.rem_slice   = 1'b0;
+    return idle;
   endfunction
 
   function automatic free_req_t block(input mem_e mem, input logic [StageW-1:0] stage,

@@ -21,7 +21,7 @@ module pys_lpm_upd_plan
   input  logic        [   LevelW-1:0] split_level_i,
   input  node_ptr_t   [MaxLevels-1:0] path_ptr_i,
   input  logic        [MaxLevels-1:0] path_single_i,
-  input  logic                        no_shrink_i,    // a collapse was refused memory
+  input  logic                        no_shrink_i,    // a collapse or shrink was refused memory
   input  plan_t                       plan_i,
   input  walk_t                       walk_i,
   output logic                        capture_o,
@@ -68,6 +68,34 @@ module pys_lpm_upd_plan
             && (!other.is_child || (other.code == CODE_LEAF));
   end
 
+  // KIND CHANGE
+  // Only the edits, anchor and first frees of this plan are taken
+  /* verilator lint_off UNUSEDSIGNAL */
+  plan_t kind;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  pys_lpm_upd_kind u_kind (
+    .clk_i   (clk_i),
+    .rst_ni  (rst_ni),
+    .state_i (state_i),
+    .cmd_i   (cmd_i),
+    .walk_i  (walk_i),
+    .facts_i (facts_i),
+    .parent_i(parent_i),
+    .plan_o  (kind)
+  );
+
+  // SHRINK CHECK
+  // A bitmap node left with few entries, or with one list or bitmap child, goes back to a list. A
+  // bitmap node left with one prefix or leaf is not collapsed and stays as it is.
+  logic              shrink;
+  logic [CountW-1:0] entries_left;
+
+  assign entries_left = facts_i.entries - 1'b1;
+  assign shrink = !is_insert && !no_shrink_i && !walk_i.empty_mode
+               && (walk_i.node_ptr.code == CODE_BITMAP) && (entries_left <= CountW'(ShrinkEntries))
+               && ((entries_left > CountW'(1)) || ((entries_left == CountW'(1)) && facts_i.has_internal));
+
   // EMPTIED PATH
   // The anchor is the deepest node above the emptied one that keeps other entries
   logic              empty_found;
@@ -94,8 +122,6 @@ module pys_lpm_upd_plan
     logic        [   CountW-1:0] count;
     logic        [   CountW-1:0] rank;
     logic        [UnitAddrW-1:0] base;
-    logic        [   StageW-1:0] hi;
-    logic        [   CountW-1:0] below;
     logic                        first_end;
     logic                        last_end;
     int unsigned                 rem_slot;
@@ -118,8 +144,6 @@ module pys_lpm_upd_plan
     count     = '0;
     rank      = '0;
     base      = '0;
-    hi        = '0;
-    below     = '0;
 
     unique case (state_i)
       // ROOT ENTRY
@@ -246,6 +270,10 @@ module pys_lpm_upd_plan
             plan_o.fix_valid[1] = 1'b1;
             plan_o.fix[1] = block(MEM_RESULT, '0, AllocAddrW'(facts_i.result_base), AllocSizeW'(1));
             state_o = StEmpty;
+          end else if (facts_i.present && shrink) begin
+            plan_o.plan   = PlanShrink;
+            plan_o.status = ST_DELETED;
+            state_o       = StAlloc;
           end else if (facts_i.present) begin
             plan_o.plan = PlanPrefixDel;
             plan_o.status = ST_DELETED;
@@ -344,123 +372,6 @@ module pys_lpm_upd_plan
             end
           endcase
         end
-
-        // A full list turns into a bitmap node that replaces it in the parent
-        if ((state_o == StAlloc) && (plan_o.plan == PlanConvert)) begin
-          plan_o.ins.need    = 1'b1;
-          plan_o.anchor_root = (walk_i.level == '0);
-          plan_o.ins.elem    = 5'(BitmapUnits);
-          if (walk_i.level == '0) begin
-            hi = stage_limit(cmd_i.family, '0);
-            if (facts_i.has_leaf && (facts_i.leaf_stage - 1'b1 < hi)) begin
-              hi = facts_i.leaf_stage - 1'b1;
-            end
-            if (facts_i.has_internal && (facts_i.int_stage - 1'b1 < hi)) begin
-              hi = facts_i.int_stage - 1'b1;
-            end
-            plan_o.ins.req = bank_req('0, hi, PLACE_EARLY, AllocSizeW'(BitmapUnits), reserve);
-            plan_o.ins.count = '0;
-            plan_o.fix_valid[0] = 1'b1;
-            plan_o.fix[0] = block(
-              MEM_BANK,
-              walk_i.node_ptr.stage,
-              AllocAddrW'(walk_i.node_ptr.addr),
-              AllocSizeW'(ListUnits)
-            );
-          end else begin
-            count = parent_i.group_count[CODE_BITMAP];
-            plan_o.ins.req = bank_req(
-              parent_i.int_stage,
-              parent_i.int_stage,
-              PLACE_EMPTY,
-              scale(
-                count + 1'b1, 5'(BitmapUnits)
-              ),
-              reserve
-            );
-            plan_o.ins.src = AllocAddrW'(parent_i.group_base[CODE_BITMAP]);
-            plan_o.ins.count = count;
-            plan_o.ins.rank = parent_i.group_rank[CODE_BITMAP];
-            plan_o.fix_valid[1] = count != '0;
-            plan_o.fix[1] = block(
-              MEM_BANK,
-              parent_i.int_stage,
-              AllocAddrW'(parent_i.group_base[CODE_BITMAP]),
-              scale(
-                count, 5'(BitmapUnits))
-            );
-            count = parent_i.group_count[CODE_LIST];
-            plan_o.rem.need = count > CountW'(1);
-            plan_o.rem.req = bank_req(
-              parent_i.int_stage,
-              parent_i.int_stage,
-              PLACE_EMPTY,
-              scale(
-                count - 1'b1, 5'(ListUnits)
-              ),
-              reserve
-            );
-            plan_o.rem.src = AllocAddrW'(parent_i.group_base[CODE_LIST]);
-            plan_o.rem.count = count;
-            plan_o.rem.rank = parent_i.group_rank[CODE_LIST];
-            plan_o.rem.elem = 5'(ListUnits);
-            plan_o.fix_valid[0] = 1'b1;
-            plan_o.fix[0] = block(
-              MEM_BANK,
-              parent_i.int_stage,
-              AllocAddrW'(parent_i.group_base[CODE_LIST]),
-              scale(
-                count, 5'(ListUnits))
-            );
-          end
-
-          plan_o.conv.need      = 1'b1;
-          plan_o.conv_from_prev = 1'b0;
-          if (plan_o.conv_leaf) begin
-            count = facts_i.leaf_quarter_count;
-            below = facts_i.leaf_quarter_below;
-            base  = facts_i.group_base[CODE_LEAF] + UnitAddrW'(scale(below, leaf_units));
-            if (facts_i.has_leaf) begin
-              plan_o.conv.req = bank_req(
-                facts_i.leaf_stage,
-                facts_i.leaf_stage,
-                PLACE_EMPTY,
-                scale(
-                  count + 1'b1, leaf_units
-                ),
-                reserve
-              );
-            end else begin
-              plan_o.conv.req = bank_req(
-                parent_i.int_stage + 1'b1,
-                LastStage,
-                PLACE_EMPTY,
-                scale(
-                  count + 1'b1, leaf_units
-                ),
-                reserve
-              );
-              plan_o.conv_from_prev = (walk_i.level == '0);
-            end
-            plan_o.conv.src = AllocAddrW'(base);
-            plan_o.conv.count = count;
-            plan_o.conv.rank = facts_i.group_rank[CODE_LEAF] - below;
-            plan_o.conv.elem = leaf_units;
-            plan_o.fix_valid[2] = count != '0;
-            plan_o.fix[2] =
-                block(MEM_BANK, facts_i.leaf_stage, AllocAddrW'(base), scale(count, leaf_units));
-          end else begin
-            count = facts_i.prefix_count;
-            plan_o.conv.req = result_req(AllocSizeW'(count + 1'b1), reserve);
-            plan_o.conv.src = AllocAddrW'(facts_i.result_base);
-            plan_o.conv.count = count;
-            plan_o.conv.rank = facts_i.prefix_rank;
-            plan_o.conv.elem = 5'd1;
-            plan_o.fix_valid[2] = count != '0;
-            plan_o.fix[2] =
-                block(MEM_RESULT, '0, AllocAddrW'(facts_i.result_base), AllocSizeW'(count));
-          end
-        end
       end
 
       // LEAF
@@ -495,6 +406,10 @@ module pys_lpm_upd_plan
             AllocSizeW'(leaf_units)
           );
           state_o = StEmpty;
+        end else if (same_i && shrink) begin
+          plan_o.plan   = PlanShrink;
+          plan_o.status = ST_DELETED;
+          state_o       = StAlloc;
         end else if (same_i) begin
           plan_o.plan = PlanChildDel;
           plan_o.status = ST_DELETED;
@@ -628,6 +543,21 @@ module pys_lpm_upd_plan
       end
     endcase
 
+    // A full list grows into a bitmap node and a bitmap node with few entries shrinks to a list, each
+    // replacing the node in its parent
+    if (capture_o && (state_o == StAlloc)
+        && ((plan_o.plan == PlanConvert) || (plan_o.plan == PlanShrink))) begin
+      plan_o.ins            = kind.ins;
+      plan_o.conv           = kind.conv;
+      plan_o.rem            = kind.rem;
+      plan_o.anchor_root    = kind.anchor_root;
+      plan_o.conv_from_prev = kind.conv_from_prev;
+      plan_o.conv_leaf      = kind.conv_leaf;
+      plan_o.result_base    = kind.result_base;
+      plan_o.fix_valid[2:0] = kind.fix_valid[2:0];
+      plan_o.fix[2:0]       = kind.fix[2:0];
+    end
+
     // The node that keeps one route is freed with both of its arrays, and that route is read
     if (capture_o && (state_o == StCollapseRead)) begin
       count = facts_i.group_count[CODE_LEAF];
@@ -691,12 +621,7 @@ module pys_lpm_upd_plan
   end
 
   logic unused_cmd;
-  assign unused_cmd = ^{cmd_i.malformed, cmd_i.vrf, cmd_i.tag, cmd_i.nh, parent_i.present,
-                        parent_i.prefix_rank, parent_i.prefix_count, parent_i.code,
-                        parent_i.leaf_quarter_count, parent_i.leaf_quarter_below, parent_i.has_leaf,
-                        parent_i.has_internal, parent_i.full, parent_i.single, parent_i.pair,
-                        parent_i.pair_entry, parent_i.leaf_stage,
-                        parent_i.result_base};
+  assign unused_cmd = ^{cmd_i.malformed, cmd_i.vrf, cmd_i.tag, cmd_i.nh};
 
   `PYS_ASSERT(
       convert_full_list_a,

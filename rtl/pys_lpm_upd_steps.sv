@@ -1,18 +1,30 @@
 // Order of the allocation and build steps of a plan, and the request of each allocation step.
+`include "pys_lpm_assert.svh"
+
 module pys_lpm_upd_steps
   import pys_lpm_pkg::*;
   import pys_lpm_upd_pkg::*;
 (
+  // Clock and reset serve only the assertions, which synthesis leaves out
+  // verilator lint_off UNUSEDSIGNAL
+  input  logic                     clk_i,
+  input  logic                     rst_ni,
+  // verilator lint_on UNUSEDSIGNAL
   // Records come in whole and only some of their fields are read
   /* verilator lint_off UNUSEDSIGNAL */
   input  cmd_t                     cmd_i,
-  input  plan_t                    plan_d_i,       // plan being captured
+  input  plan_t                    plan_d_i,             // plan being captured
   input  plan_t                    plan_i,
   input  bottom_t                  bottom_i,
   /* verilator lint_on UNUSEDSIGNAL */
   input  step_e                    step_i,
   input  logic       [LogIdxW-1:0] chain_index_i,
-  input  logic       [ StageW-1:0] last_stage_i,   // stage of the block taken last
+  input  logic       [ StageW-1:0] last_stage_i,         // stage of the block taken last
+  input  logic                     shrink_alloc_any_i,   // a shrink takes arrays per code
+  input  logic                     shrink_alloc_more_i,
+  input  alloc_req_t               shrink_alloc_req_i,
+  input  logic                     shrink_copy_any_i,    // a shrink copies quarter arrays
+  input  logic                     shrink_copy_more_i,
   output step_e                    alloc_first_o,
   output step_e                    alloc_next_o,
   output alloc_req_t               alloc_req_o,
@@ -22,7 +34,7 @@ module pys_lpm_upd_steps
 
   logic is_insert;
 
-  assign is_insert = (cmd_i.op == OP_INSERT);
+  assign is_insert     = (cmd_i.op == OP_INSERT);
 
   // ALLOCATION ORDER
   assign alloc_first_o = plan_d_i.ins.need ? StepChain : (plan_d_i.rem.need ? StepRem : StepDone);
@@ -31,6 +43,8 @@ module pys_lpm_upd_steps
     alloc_next_o = StepDone;
     if ((step_i == StepChain) && ((chain_index_i + 1'b1) < plan_i.chain_count)) begin
       alloc_next_o = StepChain;
+    end else if ((step_i == StepShrink) && shrink_alloc_more_i) begin
+      alloc_next_o = StepShrink;
     end else if ((step_i <= StepChain) && bottom_i.leaf_need) begin
       alloc_next_o = StepBottomLeaf;
     end else if ((step_i <= StepBottomLeaf) && bottom_i.result_need) begin
@@ -39,6 +53,8 @@ module pys_lpm_upd_steps
       alloc_next_o = StepConv;
     end else if ((step_i <= StepConv) && plan_i.rem.need) begin
       alloc_next_o = StepRem;
+    end else if ((step_i <= StepRem) && (plan_i.plan == PlanShrink) && shrink_alloc_any_i) begin
+      alloc_next_o = StepShrink;
     end
   end
 
@@ -75,6 +91,9 @@ module pys_lpm_upd_steps
       StepRem: begin
         alloc_req_o = plan_i.rem.req;
       end
+      StepShrink: begin
+        alloc_req_o = shrink_alloc_req_i;
+      end
       default: begin
       end
     endcase
@@ -94,6 +113,8 @@ module pys_lpm_upd_steps
       build_first_o = StepIns;
     end else if (plan_i.rem.need) begin
       build_first_o = StepRem;
+    end else if ((plan_i.plan == PlanShrink) && shrink_copy_any_i) begin
+      build_first_o = StepShrink;
     end else begin
       build_first_o = StepDone;
     end
@@ -103,6 +124,8 @@ module pys_lpm_upd_steps
     build_next_o = StepDone;
     if ((step_i == StepChain) && ((chain_index_i + 1'b1) < plan_i.chain_count)) begin
       build_next_o = StepChain;
+    end else if ((step_i == StepShrink) && shrink_copy_more_i) begin
+      build_next_o = StepShrink;
     end else if ((step_i <= StepChain) && bottom_i.leaf_need) begin
       build_next_o = StepBottomLeaf;
     end else if ((step_i <= StepBottomLeaf) && bottom_i.result_need) begin
@@ -113,7 +136,13 @@ module pys_lpm_upd_steps
       build_next_o = StepIns;
     end else if ((step_i <= StepIns) && plan_i.rem.need) begin
       build_next_o = StepRem;
+    end else if ((step_i <= StepRem) && (plan_i.plan == PlanShrink) && shrink_copy_any_i) begin
+      build_next_o = StepShrink;
     end
   end
+
+  // ASSERTIONS
+  `PYS_ASSERT(chain_in_log_a, (step_i == StepChain) |-> (chain_index_i < LogIdxW'(AllocLogDepth)),
+              clk_i, rst_ni)
 
 endmodule

@@ -81,6 +81,20 @@ static bool expect_lookup(Bench& bench, int family, int vrf, u128 key, int statu
   return true;
 }
 
+// A table whose last route is gone has both root pointers at none and no /0 route, with its next hop cleared
+static bool expect_empty_root(Bench& bench, int family, int vrf) {
+  u128 entry = bench.memory.root_read(family * 4096 + vrf);
+  int code0 = int(entry >> 41) & 3;
+  int code1 = int(entry >> 63) & 3;
+  uint32_t default_hop = uint32_t(entry >> 1) & 0xfffff;
+  if ((entry & 1) || default_hop || code0 || code1) {
+    bench.fail("%s vrf %d holds no route, but its root entry has /0 flag %d, next hop %u and pointer codes %d and %d", family ? "ipv6" : "ipv4", vrf,
+               int(entry & 1), default_hop, code0, code1);
+    return false;
+  }
+  return true;
+}
+
 static bool delete_all(Bench& bench, int family, int vrf) {
   std::vector<RouteKey> keys;
   for (const auto& entry : bench.reference[family * 4096 + vrf]) keys.push_back(entry.first);
@@ -88,7 +102,7 @@ static bool delete_all(Bench& bench, int family, int vrf) {
   for (const RouteKey& key : keys) {
     if (!expect(bench, route(2, family, vrf, key.second, key.first), kDeleted)) return false;
   }
-  return true;
+  return expect_empty_root(bench, family, vrf);
 }
 
 static bool expect_empty(Bench& bench) {
@@ -746,8 +760,10 @@ static bool test_collapse(Bench& bench) {
 static bool test_bitmap_shrink(Bench& bench) {
   random_load(bench, 0.3);
   char text[48];
+  // Prefixes only: a level-0 node under the root entry in IPv4 and a level-4 node under a chain in IPv6
   for (int family = 0; family < 2; family++) {
     int vrf = 80 + family;
+    if (!expect(bench, route(1, family, vrf, 0, 0, 599), kInserted)) return false;
     for (int k = 0; k < 17; k++) {
       Command command;
       if (family) {
@@ -763,16 +779,89 @@ static bool test_bitmap_shrink(Bench& bench) {
     for (int k = 0; k < 5; k++) {
       Command command;
       if (family) {
-        std::snprintf(text, sizeof text, "2001:db8:%x::", 0x100 * k);
+        std::snprintf(text, sizeof text, "2001:db8:%x::", 0x100 * (k * 3 + 1));
         command = v6(2, vrf, text, 40);
       } else {
-        std::snprintf(text, sizeof text, "%d.0.0.0", 10 + k);
+        std::snprintf(text, sizeof text, "%d.0.0.0", 10 + k * 3 + 1);
         command = v4(2, vrf, text, 8);
       }
       if (!expect(bench, command, kDeleted)) return false;
       if (!expect_shape(bench, family, vrf, command.text().c_str())) return false;
     }
     if (!delete_all(bench, family, vrf)) return false;
+  }
+
+  // Leaf children in every quarter, one list child and two prefixes, in a level-1 node under a level-0
+  // node in IPv4 and a level-5 node in IPv6. The deletes take leaves from several quarters.
+  for (int family = 0; family < 2; family++) {
+    int vrf = 82 + family;
+    std::vector<Command> leaves;
+    std::vector<Command> others;
+    // Child index 2k * 9 of the node, so the leaves fall in all four quarters
+    for (int k = 0; k < 14; k++) {
+      if (family) {
+        std::snprintf(text, sizeof text, "2001:db8:77%02x:100::", k * 9);
+        leaves.push_back(v6(1, vrf, text, 56, 700 + k));
+      } else {
+        std::snprintf(text, sizeof text, "10.%d.1.0", k * 9);
+        leaves.push_back(v4(1, vrf, text, 24, 700 + k));
+      }
+    }
+    if (family) {
+      others = {v6(1, vrf, "2001:db8:777d:100::", 56, 720), v6(1, vrf, "2001:db8:777d:200::", 56, 721), v6(1, vrf, "2001:db8:7700::", 41, 722),
+                v6(1, vrf, "2001:db8:7740::", 42, 723), v6(1, vrf, "2001:db8::", 32, 724), v6(1, vrf, "2400::", 16, 725)};
+    } else {
+      others = {v4(1, vrf, "10.125.1.0", 24, 720), v4(1, vrf, "10.125.2.0", 24, 721), v4(1, vrf, "10.0.0.0", 9, 722),
+                v4(1, vrf, "10.64.0.0", 10, 723), v4(1, vrf, "10.0.0.0", 8, 724), v4(1, vrf, "11.0.0.0", 8, 725)};
+    }
+    for (const Command& command : others) {
+      if (!expect(bench, command, kInserted)) return false;
+    }
+    for (const Command& command : leaves) {
+      if (!expect(bench, command, kInserted)) return false;
+    }
+    if (!expect_shape(bench, family, vrf, "with 17 entries")) return false;
+    static const int order[] = {13, 0, 7, 4, 10, 1};
+    for (int index : order) {
+      Command command = leaves[index];
+      command.op = 2;
+      if (!expect(bench, command, kDeleted)) return false;
+      if (!expect_shape(bench, family, vrf, command.text().c_str())) return false;
+    }
+    if (!delete_all(bench, family, vrf)) return false;
+  }
+  return expect_empty(bench);
+}
+
+// Shrinks refused memory once or for good still delete, and a shrink never ends in no-memory
+static bool test_shrink_refused(Bench& bench) {
+  random_load(bench, 0.3);
+  char text[48];
+  for (int k = 0; k < 8; k++) {
+    int vrf = 90 + k;
+    for (int n = 0; n < 17; n++) {
+      std::snprintf(text, sizeof text, "10.%d.1.0", n * 7);
+      if (!expect(bench, v4(1, vrf, text, 24, 800 + n), kInserted)) return false;
+    }
+    for (int n = 0; n < 4; n++) {
+      std::snprintf(text, sizeof text, "10.%d.1.0", n * 7);
+      if (!expect(bench, v4(2, vrf, text, 24), kDeleted)) return false;
+    }
+    bench.knobs.refuse_command = int(bench.records.size());
+    bench.knobs.refuse_at = 1 + k % 2;
+    bench.knobs.refuse_persist = k / 4;
+    std::snprintf(text, sizeof text, "10.%d.1.0", 4 * 7);
+    if (!expect(bench, v4(2, vrf, text, 24), kDeleted)) return false;
+    bench.knobs.refuse_command = -1;
+    std::snprintf(text, sizeof text, "10.%d.1.9", 4 * 7);
+    if (!expect_lookup(bench, 0, vrf, parse_v4(text), 0, 0, 0)) return false;
+    std::snprintf(text, sizeof text, "10.%d.1.9", 5 * 7);
+    if (!expect_lookup(bench, 0, vrf, parse_v4(text), 2, 24, 805)) return false;
+    // A refusal that was not for good leaves the node a list, one for good leaves it a bitmap node
+    if (k / 4 == 0 && !expect_shape(bench, 0, vrf, "after a shrink refused once")) return false;
+  }
+  for (int k = 0; k < 8; k++) {
+    if (!delete_all(bench, 0, 90 + k)) return false;
   }
   return expect_empty(bench);
 }
@@ -1049,6 +1138,7 @@ int main(int argc, char** argv) {
       {"collapse_refused", test_collapse_refused},
       {"copy_move", test_copy_move},
       {"bitmap_shrink", test_bitmap_shrink},
+      {"shrink_refused", test_shrink_refused},
       {"churn", [](Bench& bench) { return test_churn(bench, 16384, 10000); }},
       {"churn_small", [](Bench& bench) { return test_churn(bench, 300, 400); }},
   };
