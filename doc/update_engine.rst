@@ -3,7 +3,7 @@ Update engine
 
 The update engine applies one route command at a time. It walks the table through the update access bus, decides what has to change, takes the blocks it needs from the allocator, builds every new node and array in those blocks, waits until all of them are written, and publishes the change with one write to the anchor. The blocks that the commit unlinks go to the reclamation queue and the completion carries the new table version. A lookup therefore sees the table before the command or after it, never a mix.
 
-The engine is ``pys_lpm_upd_engine``. It holds the command state machine and the walk, plan and allocation registers, and instantiates the units below.
+The engine is ``pys_lpm_upd_engine``. It holds the command state machine and the walk, plan and allocation registers, and is built from the units below. The walk unit contains the node decoders, the plan unit contains the kind unit, and the apply unit contains the step order, the shrink unit and the build.
 
 .. list-table::
    :header-rows: 1
@@ -272,7 +272,7 @@ The list L takes the bitmap node's remaining prefixes and children, its result b
 
 L replaces the bitmap node in the parent's arrays: L is inserted in the parent's list array and the bitmap node leaves the parent's bitmap array, both copied in the parent's internal stage, with the parent as anchor. The bitmap array follows the end-slice rule like any removal. At level 0 L is a standalone block placed with ``PLACE_EARLY`` in stages 0 to the level-0 limit and before the stage of each group that held children before the delete, and the root entry is the anchor. A group emptied by the delete still bounds the range, which keeps the rule the same as for a conversion and costs at most a few banks of choice. The frees are listed under Freeing.
 
-The engine plans a shrink when the delete of a prefix or of a leaf child of a bitmap node leaves it within the thresholds above (``PlanShrink``). The node facts carry the entry count of the node for this check. The plan holds the edit of the parent's list array (or the standalone block at level 0), the removal from the parent's bitmap array and, for a prefix, the new result array. ``pys_lpm_upd_shrink`` then scans the bitmap node, one entry per cycle in position order and then in index order, into the entries of L and a count of children per code and quarter. The scan takes at most 13 cycles and runs while the first block is requested, because no request that depends on the counts is issued before it ends. The blocks are taken in this order: the parent's list array or the standalone block, the result array, the parent's bitmap array, then one array per code that keeps children (leaf, list, bitmap). The build copies the result array without the prefix, writes L into the parent's list array, copies the parent's bitmap array without the node and copies each quarter array that keeps children to its place in the array of its code. The commit rewrites the parent with the list code at the key byte, the new list base and the new bitmap base. At level 0 the commit writes the root pointer with the list code.
+The engine plans a shrink when the delete of a prefix or of a leaf child of a bitmap node leaves it within the thresholds above (``PlanShrink``). The node facts carry the entry count of the node for this check. The plan holds the edit of the parent's list array (or the standalone block at level 0), the removal from the parent's bitmap array and, for a prefix, the new result array. ``pys_lpm_upd_shrink`` then scans the bitmap node, one entry per cycle in position order and then in index order, into the entries of L and a count of children per code and quarter. The scan takes at most 13 cycles, and the first block is requested when it ends. The blocks are taken in this order: the parent's list array or the standalone block, the result array, the parent's bitmap array, then one array per code that keeps children (leaf, list, bitmap). The build copies the result array without the prefix, writes L into the parent's list array, copies the parent's bitmap array without the node and copies each quarter array that keeps children to its place in the array of its code. The commit rewrites the parent with the list code at the key byte, the new list base and the new bitmap base. At level 0 the commit writes the root pointer with the list code.
 
 Memory for a shrink
 ~~~~~~~~~~~~~~~~~~~
