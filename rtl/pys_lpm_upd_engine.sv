@@ -323,6 +323,9 @@ module pys_lpm_upd_engine
     .cpl_o              (cpl_o)
   );
 
+  logic kind_refused;  // the refused command was a collapse or a shrink
+
+  assign kind_refused = (plan_q.plan == PlanCollapse) || (plan_q.plan == PlanShrink);
   assign start_frees = (state_q == StCommitAnswer) && rsp_write;
   assign skip_frees  = (dec_capture && (dec_state == StFinish))
                     || ((state_q == StIdle) && cmd_valid_i && started_q && cmd_i.malformed)
@@ -330,10 +333,8 @@ module pys_lpm_upd_engine
   assign fail_start = (state_q == StAlloc) && alloc_rsp_valid_i && !alloc_rsp_i.ok;
 
   logic alloc_take;
-  logic kind_refused;  // the refused command was a collapse or a shrink
 
-  assign alloc_take   = alloc_valid_q && alloc_ready_i;
-  assign kind_refused = (plan_q.plan == PlanCollapse) || (plan_q.plan == PlanShrink);
+  assign alloc_take = alloc_valid_q && alloc_ready_i;
 
   // COMMAND START
   // A new command and a retry both start from a plan that changes nothing

@@ -21,12 +21,10 @@ module pys_lpm_upd_kind
   output plan_t       plan_o     // only the edits, anchor and first three frees are meaningful
 );
 
-  logic       is_insert;
   logic       shrink;
   logic [4:0] leaf_units;
   logic       reserve;
 
-  assign is_insert  = (cmd_i.op == OP_INSERT);
   assign shrink     = walk_i.node_ptr.code == CODE_BITMAP;
   assign leaf_units = (cmd_i.family == FAM_IPV6) ? 5'(Leaf6Units) : 5'(Leaf4Units);
 
@@ -250,7 +248,7 @@ module pys_lpm_upd_kind
   // A bitmap node below a parent sits in the parent's bitmap array
   `PYS_ASSERT(
       shrink_in_parent_array_a,
-      ((state_i inside {StDecode, StLeafDecode}) && shrink && !is_insert && !walk_i.empty_mode && (walk_i.level != '0)) |-> (parent_i.group_count[CODE_BITMAP] != '0),
+      ((state_i inside {StDecode, StLeafDecode}) && shrink && (cmd_i.op == OP_DELETE) && !walk_i.empty_mode && (walk_i.level != '0)) |-> (parent_i.group_count[CODE_BITMAP] != '0),
       clk_i, rst_ni)
 
 endmodule
