@@ -108,11 +108,11 @@ Tests
    * - Node kinds
      - Top
      - One command at a time with lookups in 60 percent of cycles, and after each command the table's nodes compared with the shape model, kinds included (``node_transitions``). See Node kinds below.
-     - Fails, listed as a known failure, because bitmap nodes are not shrunk
+     - Passes
    * - Churned against fresh
      - Top
      - A table churned back to its starting routes compared with the same routes loaded fresh after a reset, by the rule of the churned-table bound (``churn_fresh_ipv4``, ``churn_fresh_ipv6``). See Node kinds below.
-     - ``churn_fresh_ipv4`` passes. ``churn_fresh_ipv6`` fails, listed as a known failure, because bitmap nodes are not shrunk
+     - Both pass. The full sizes were measured only before bitmap nodes were shrunk, and are listed as known failures until they are run again
    * - Churn
      - Top
      - After loads and churn, the node kinds in memory are compared with the trie that the specification gives for the same routes, a bitmap node of 13 to 16 entries being accepted in either kind (``churn_ipv4``, ``churn_ipv6``), and a bank filled with small lists is churned with lookups at 74.4 percent of cycles until it ends on its starting table (``churn_bank_full``, ``churn_bank_busy``). Free units of every memory must return to their starting figures.
@@ -136,7 +136,7 @@ Tests
    * - Capacity
      - Top
      - 256K BGP-like IPv4 routes, both IPv6 profiles of the design review, 64K random /128 routes, and full-size versions of the second review cases and churn tests, loaded through the update path by ``make capacity``.
-     - The first four fail (see the README). ``churn_fresh_ipv4_full`` and ``churn_fresh_ipv6_full`` fail (see Node kinds below). The other full-size review and churn runs have not been run.
+     - The first four fail (see the README). ``churn_fresh_ipv4_full`` and ``churn_fresh_ipv6_full`` failed before bitmap nodes were shrunk and have not been run since (see Node kinds below). The other full-size review and churn runs have not been run.
    * - Registers
      - Top and unit
      - Reset values, every access type, unmapped accesses, counters against the model's counts after a random run, atomic wide reads while counting, the interrupt raised and cleared for each error source, reset in mid-traffic on every port and an access on every port in the first cycle after reset. The C header is checked against the RTL register package.
@@ -164,7 +164,31 @@ The churned-table bound of the update engine specification is checked by ``churn
 
 The IPv4 table is ``bgp-ipv4-16k``. The IPv6 table is the same table moved below 2001:db8::/32, so that IPv6 levels 4 to 7 hold the nodes of IPv4 levels 0 to 3 with 4-unit leaves. CI runs the first 4,096 routes of each in load order with 2,500 commands. The full sizes, 16,384 routes and 10,000 commands, run as ``churn_fresh_ipv4_full`` and ``churn_fresh_ipv6_full`` under ``make capacity``.
 
-A run of the quarter sizes takes about 3 and 4 minutes and a run of the full sizes about 15 and 21 minutes, measured with two tests sharing a loaded eight-core machine. The results on the design without bitmap shrink are these. Node units and result entries are those of the table's reachable blocks.
+A run of the quarter sizes takes about 4 and 5 minutes and a run of the full sizes about 15 and 21 minutes, measured with two tests sharing a loaded eight-core machine. With bitmap shrink in the engine both quarter sizes pass:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Shrinks in the churn
+     - H
+     - Bitmap nodes, churned and fresh
+     - Node units, churned and fresh
+     - Result entries
+   * - ``churn_fresh_ipv4`` (``make test``)
+     - 5
+     - 1
+     - 21, 20
+     - 6,076, 6,064
+     - 2,822 in both
+   * - ``churn_fresh_ipv6`` (``make test``)
+     - 6
+     - 3
+     - 23, 20
+     - 10,772, 10,736
+     - 2,822 in both
+
+The results before the engine shrank bitmap nodes were these, and the full sizes have not been run since. Node units and result entries are those of the table's reachable blocks.
 
 .. list-table::
    :header-rows: 1
@@ -210,7 +234,7 @@ A run of the quarter sizes takes about 3 and 4 minutes and a run of the full siz
      - 15,118 in both
      - Fails, two bitmap nodes of 14 and 16 entries where the shape model has lists, within the bound by count
 
-``churn_fresh_ipv4`` passes on this design only because the two nodes that its churn shrank hold 17 entries or more again when the churn ends.
+``churn_fresh_ipv4`` passed on that design only because the two nodes that its churn shrank held 17 entries or more again when the churn ended.
 
 Cover points
 ------------
