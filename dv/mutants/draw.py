@@ -38,6 +38,7 @@ UNITS = {
     "alloc": ["pys_lpm_alloc*.sv", "pys_lpm_reclaim.sv"],
     "cmd": ["pys_lpm_fifo.sv", "pys_lpm_cmd_in.sv", "pys_lpm_cpl_out.sv"],
     "engine": ["pys_lpm_upd_*.sv"],
+    "regs": ["pys_lpm_regs.sv", "pys_lpm_regs_counter.sv"],
 }
 
 
@@ -48,9 +49,10 @@ def candidates(rtl):
             for path in sorted(rtl.glob(pattern)):
                 if unit == "engine" and path.name in ("pys_lpm_upd_arb.sv", "pys_lpm_upd_pkg.sv"):
                     continue
-                in_assert = False
+                assert_depth = 0
                 checks_depth = 0
-                for number, text in enumerate(path.read_text().splitlines(), 1):
+                source = path.read_text().splitlines()
+                for number, text in enumerate(source, 1):
                     # Assertion helpers and the testbench backdoor are not design logic
                     stripped = text.strip()
                     if stripped.startswith(("`ifndef SYNTHESIS", "`ifdef PYS_LPM_BACKDOOR")) or (
@@ -62,13 +64,16 @@ def candidates(rtl):
                         if stripped.startswith("`endif"):
                             checks_depth -= 1
                         continue
-                    if "PYS_ASSERT" in text or "PYS_COVER" in text or "PYS_ASSUME" in text:
-                        in_assert = text.rstrip().endswith(",") or text.rstrip().endswith("(")
-                        continue
-                    if in_assert:
-                        in_assert = not text.rstrip().endswith(")")
+                    # An assertion ends where its parentheses close
+                    if assert_depth or "PYS_ASSERT" in text or "PYS_COVER" in text or "PYS_ASSUME" in text:
+                        assert_depth += text.count("(") - text.count(")")
+                        assert_depth = max(assert_depth, 0)
                         continue
                     if SKIP.match(text):
+                        continue
+                    # Elaboration checks guard an $error and are not logic
+                    following = next((line.strip() for line in source[number:] if line.strip()), "")
+                    if following.startswith(("$error", "$fatal")):
                         continue
                     code = text.split("//")[0]
                     if not any(re.search(op, code) for op, _ in OPERATORS):
@@ -102,7 +107,10 @@ def main():
     parser.add_argument("--count", type=int, default=30)
     parser.add_argument("--units", help="draw only from these units, comma separated")
     parser.add_argument("--kind", choices=("control", "data"), help="draw only lines of this kind")
+    parser.add_argument("--share", help="draw only this unit's share of --count among every unit")
     args = parser.parse_args()
+    if args.share and args.units:
+        parser.error("--share and --units exclude each other")
 
     table = pathlib.Path(args.table)
     existing = table.read_text().splitlines() if table.exists() else ["id\tunit\tfile\tline\tkind\told\tnew\ttest"]
@@ -124,6 +132,8 @@ def main():
         shares[max(shares, key=shares.get)] -= 1
     while sum(shares.values()) < args.count:
         shares[max(sizes, key=lambda unit: sizes[unit] / shares[unit])] += 1
+    if args.share:
+        shares = {args.share: shares[args.share]}
     picked = []
     extra_to_control = True
     for unit, share in shares.items():

@@ -7,7 +7,7 @@ set -u
 root=$(cd "$(dirname "$0")/../.." && pwd)
 table=$root/dv/mutants/mutants.tsv
 build=${BUILD:-$root/build/mutants}
-units=${MUTANT_UNITS:-cmd copy alloc lookup engine}
+units=${MUTANT_UNITS:-cmd copy alloc lookup engine regs}
 jobs=${MUTANT_JOBS:-$(nproc)}
 export MUTANT_TIMEOUT=${MUTANT_TIMEOUT:-1200}
 
