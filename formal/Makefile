@@ -4,7 +4,10 @@ SBY ?= sby
 # Each entry is the proof file and its task.
 PROOFS := fifo:prove upd_arb:prove reclaim:bmc cmd_in:prove node_bank:prove root_table:prove
 
-.PHONY: run clean
+# Equivalence proofs of surviving mutants, one eqy file each, named after the mutant
+EQUIV ?= $(basename $(notdir $(wildcard eqy/M*.eqy)))
+
+.PHONY: run equiv clean
 
 # A proof passes only on PASS. FAIL, UNKNOWN, TIMEOUT and ERROR all fail the run.
 run:
@@ -24,6 +27,15 @@ run:
 	  fi; \
 	  printf '%-12s %-6s %-7s %-22s %4ss\n' $$name $$task $$status "$$scope" $$seconds; \
 	  if [ "$$status" != PASS ]; then failed=1; fi; \
+	done; \
+	exit $$failed
+
+# An equivalence proof passes only on PASS, like the proofs above
+equiv:
+	@mkdir -p $(BUILD)/eqy
+	@failed=0; \
+	for proof in $(EQUIV); do \
+	  sh eqy/prove.sh $$proof $(BUILD)/eqy || failed=1; \
 	done; \
 	exit $$failed
 

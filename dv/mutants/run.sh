@@ -1,7 +1,8 @@
 #!/bin/sh
 # Apply each mutant of the table to a copy of the tree and run its test.
 # A mutant is killed when the test fails. A build error or a wall-clock
-# time-out is reported as such and never counts as a kill.
+# time-out is reported as such and never counts as a kill. A survivor with
+# an eqy file in formal/eqy is equivalent only when that proof passes.
 set -u
 
 root=$(cd "$(dirname "$0")/../.." && pwd)
@@ -24,24 +25,39 @@ if [ "${1:-}" = "--one" ]; then
   work=$build/$id
   rm -rf "$work"
   mkdir -p "$work"
-  cp -r "$root/rtl" "$root/dv" "$work/"
+  cp -r "$root/rtl" "$root/dv" "$root/sw" "$work/"
   if ! python3 "$root/dv/mutants/apply.py" "$work/rtl/$file" "$line" "$old" "$new"; then
     echo "$id $unit $file:$line LINE-GONE"
     exit 0
   fi
-  timeout "$MUTANT_TIMEOUT" make -C "$work/dv/unit/$test" BUILD="$work/build" JOBS=1 run > "$work/test.log" 2>&1
+
+  # Build apart from the run, so a missing file or a compile error is never a kill
+  timeout "$MUTANT_TIMEOUT" make -C "$work/dv/unit/$test" BUILD="$work/build" JOBS=1 build > "$work/build.log" 2>&1
   status=$?
-  # Verilator or the C++ compiler stopped before any test ran
-  if grep -q "^%Error: Exiting due to\|: error: " "$work/test.log"; then
-    verdict="BUILD-ERROR"
-  elif [ "$status" -eq 124 ]; then
+  if [ "$status" -eq 0 ]; then
+    timeout "$MUTANT_TIMEOUT" make -C "$work/dv/unit/$test" BUILD="$work/build" JOBS=1 run > "$work/test.log" 2>&1
+    status=$?
+  fi
+  if [ "$status" -eq 124 ]; then
     verdict="TIMEOUT"
+  elif [ ! -s "$work/test.log" ] || grep -q "^%Error: Exiting due to\|: error: \|No rule to make target" "$work/test.log"; then
+    verdict="BUILD-ERROR"
   elif [ "$status" -ne 0 ]; then
     verdict="KILLED"
   elif [ -n "$waiver" ]; then
     verdict="WAIVED"
   else
     verdict="SURVIVED"
+  fi
+
+  # EQUIVALENCE PROOF
+  proof=$(find "$root/formal/eqy" -name "${id}_*.eqy" 2>/dev/null | head -n 1)
+  if [ "$verdict" = SURVIVED ] && [ -n "$proof" ]; then
+    if EQY_JOBS=1 sh "$root/formal/eqy/prove.sh" "$(basename "$proof" .eqy)" "$build/eqy" > "$work/proof.log" 2>&1; then
+      verdict="EQUIVALENT"
+    else
+      verdict="UNPROVED"
+    fi
   fi
   echo "$id $unit $file:$line $verdict"
   exit 0
@@ -57,21 +73,31 @@ if [ ! -s "$results" ]; then
   echo "FAIL no mutant was run"
   exit 1
 fi
-# A survivor listed as a known issue is reported but does not fail the run
+# A survivor listed as a known issue is reported but does not fail the run,
+# and it counts as waived like a row with a waiver
 known=$root/dv/mutants/known_survivors.txt
 unexpected=0
+waived=0
 while read -r id unit place verdict; do
   listed=no
   if [ -r "$known" ] && grep -q "^$id " "$known"; then listed=yes; fi
   case "$verdict:$listed" in
-    KILLED:no|WAIVED:no) ;;
-    KILLED:yes) echo "NOTE $id is killed now and can leave the known survivors" ;;
-    SURVIVED:yes) echo "KNOWN $id survives: $(grep "^$id " "$known" | cut -d' ' -f2-)" ;;
+    KILLED:no|EQUIVALENT:no) ;;
+    WAIVED:no) waived=$((waived + 1)) ;;
+    KILLED:yes|EQUIVALENT:yes) echo "NOTE $id is $(echo "$verdict" | tr 'A-Z' 'a-z') now and can leave the known survivors" ;;
+    SURVIVED:yes)
+      echo "KNOWN $id survives: $(grep "^$id " "$known" | cut -d' ' -f2-)"
+      waived=$((waived + 1))
+      ;;
     *) echo "UNEXPECTED $id $verdict"; unexpected=1 ;;
   esac
 done < "$results"
 if [ "$unexpected" -ne 0 ]; then
-  echo "FAIL some mutants were not killed"
+  echo "FAIL some mutants were neither killed nor proved equivalent"
   exit 1
 fi
-echo "PASS every mutant killed, waived or listed as a known survivor"
+if [ "$waived" -gt 2 ]; then
+  echo "FAIL $waived survivors are waived or listed, at most two may be"
+  exit 1
+fi
+echo "PASS every mutant killed, proved equivalent, waived or listed as a known survivor"

@@ -1,6 +1,6 @@
 ROOT := $(abspath $(CURDIR)/../../..)
 BUILD ?= $(ROOT)/build/unit/cmd
-SEEDS ?= 1 2 3 4 5 6 7 8
+SEEDS ?= cmd-first cmd-second cmd-third cmd-fourth cmd-fifth cmd-sixth cmd-seventh cmd-eighth
 CYCLES ?= 200000
 JOBS ?= 2
 
@@ -29,9 +29,12 @@ $(BUILD)/V$(TOP): $(RTL) $(ROOT)/rtl/pys_lpm_assert.svh $(CURDIR)/cmd_tb.cpp $(C
 	mkdir -p $(BUILD)
 	verilator $(VFLAGS) $(RTL) $(CURDIR)/cmd_tb.cpp
 
+# Seed names hash to a number the same way as in the top-level test list
 run: build
 	@status=0; \
-	for seed in $(SEEDS); do \
+	for name in $(SEEDS); do \
+	  seed=$$(( $$(printf %s $$name | cksum | cut -d ' ' -f 1) % 2147483647 + 1 )); \
+	  echo "seed $$name $$seed"; \
 	  $(BUILD)/V$(TOP) +seed=$$seed +cycles=$(CYCLES) \
 	    +verilator+rand+reset+2 +verilator+seed+$$seed || status=1; \
 	done; \

@@ -1,6 +1,6 @@
 ROOT := $(abspath $(CURDIR)/../../..)
 BUILD ?= $(ROOT)/build/unit/copy
-SEEDS ?= 1 2 3 4
+SEEDS ?= copy-first copy-second copy-third copy-fourth
 COPIES ?= 1000
 JOBS ?= 2
 
@@ -33,9 +33,12 @@ $(BUILD)/V$(TOP): $(RTL) $(CURDIR)/copy_tb.cpp $(CURDIR)/Makefile
 	mkdir -p $(BUILD)
 	verilator $(VFLAGS) $(RTL) $(CURDIR)/copy_tb.cpp
 
+# Seed names hash to a number the same way as in the top-level test list
 run: build
 	@status=0; \
-	for seed in $(SEEDS); do \
+	for name in $(SEEDS); do \
+	  seed=$$(( $$(printf %s $$name | cksum | cut -d ' ' -f 1) % 2147483647 + 1 )); \
+	  echo "seed $$name $$seed"; \
 	  $(BUILD)/V$(TOP) +seed=$$seed +copies=$(COPIES) \
 	    +verilator+rand+reset+2 +verilator+seed+$$seed || status=1; \
 	done; \

@@ -1,6 +1,6 @@
 ROOT := $(abspath $(CURDIR)/../../..)
 BUILD ?= $(ROOT)/build/unit/lookup
-SEEDS ?= 1 2 3
+SEEDS ?= lookup-first lookup-second lookup-third
 LOOKUPS ?= 40000
 JOBS ?= 2
 
@@ -33,9 +33,12 @@ $(BUILD)/V$(TOP): $(RTL) $(TB) $(CURDIR)/Makefile
 	mkdir -p $(BUILD)
 	verilator $(VFLAGS) $(RTL) $(CURDIR)/lookup_tb.cpp
 
+# Seed names hash to a number the same way as in the top-level test list
 run: build
 	@status=0; \
-	for seed in $(SEEDS); do \
+	for name in $(SEEDS); do \
+	  seed=$$(( $$(printf %s $$name | cksum | cut -d ' ' -f 1) % 2147483647 + 1 )); \
+	  echo "seed $$name $$seed"; \
 	  $(BUILD)/V$(TOP) +seed=$$seed +lookups=$(LOOKUPS) \
 	    +verilator+rand+reset+2 +verilator+seed+$$seed || status=1; \
 	done; \
