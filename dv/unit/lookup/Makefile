@@ -1,6 +1,6 @@
 ROOT := $(abspath $(CURDIR)/../../..)
 BUILD ?= $(ROOT)/build/unit/lookup
-SEEDS ?= lookup-first lookup-second lookup-third
+SEEDS ?= 1 2 3
 LOOKUPS ?= 40000
 JOBS ?= 2
 
@@ -33,12 +33,9 @@ $(BUILD)/V$(TOP): $(RTL) $(TB) $(CURDIR)/Makefile
 	mkdir -p $(BUILD)
 	verilator $(VFLAGS) $(RTL) $(CURDIR)/lookup_tb.cpp
 
-# Seed names hash to a number the same way as in the top-level test list
 run: build
 	@status=0; \
-	for name in $(SEEDS); do \
-	  seed=$$(( $$(printf %s $$name | cksum | cut -d ' ' -f 1) % 2147483647 + 1 )); \
-	  echo "seed $$name $$seed"; \
+	for seed in $(SEEDS); do \
 	  $(BUILD)/V$(TOP) +seed=$$seed +lookups=$(LOOKUPS) \
 	    +verilator+rand+reset+2 +verilator+seed+$$seed || status=1; \
 	done; \
