@@ -51,7 +51,9 @@ if [ "${1:-}" = "--one" ]; then
   fi
 
   # EQUIVALENCE PROOF
+  # A listed survivor is waived, and its unfinished proof is left to make -C formal equiv
   proof=$(find "$root/formal/eqy" -name "${id}_*.eqy" 2>/dev/null | head -n 1)
+  if grep -q "^$id " "$root/dv/mutants/known_survivors.txt" 2>/dev/null; then proof=""; fi
   if [ "$verdict" = SURVIVED ] && [ -n "$proof" ]; then
     if EQY_JOBS=1 sh "$root/formal/eqy/prove.sh" "$(basename "$proof" .eqy)" "$build/eqy" > "$work/proof.log" 2>&1; then
       verdict="EQUIVALENT"
