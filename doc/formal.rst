@@ -170,6 +170,53 @@ We reduced some widths and sizes to keep each proof within two minutes:
 - The reclamation queue proof runs at ``Depth`` 2, with only the low 2 address bits and the deferred flag free. ``LookupLatency`` stays at 46, because it comes from the package.
 - The memory wrappers are built over ``formal/pys_lpm_ram_sp_model.sv``, which replaces ``pys_lpm_ram_sp`` with a RAM of four rows aliased on the low address bits. The properties read the RAM ports of the wrapper directly, so the array contents do not matter.
 
+Equivalence of surviving mutants
+--------------------------------
+
+A drawn mutant that no unit test can kill is proved equivalent to the original design with eqy, or stays a listed survivor. Each proof is a file ``formal/eqy/<id>_<name>.eqy``. ``make -C formal equiv`` runs every proof, and ``EQUIV=<file stem>`` selects one. ``formal/eqy/prove.sh`` copies the RTL twice, applies the mutant's row of ``dv/mutants/mutants.tsv`` to the gate copy with ``dv/mutants/apply.py`` and runs eqy. As with the proofs above, only PASS passes. ``dv/mutants/run.sh`` runs the proof of a surviving mutant by itself, as described in the verification plan.
+
+The drawn survivors change reset values, and eqy starts every register that it does not match from any value. So both designs are first simulated for one clock with reset asserted (``sim -rstlen 2 -n 1 -w``), which stores every reset value as an init value. The reset input stays free after that, so a reset at any later time is covered as well. Registers without a reset keep no init value and are unknown, and eqy accepts any gate value where the original one is unknown.
+
+We match only the top-level ports and the registers (names ending in ``_q``), so every matched register is a cut point and most partitions are a register and the logic in front of it. The mutated register stays unmatched together with the control registers that gate its reads, so that one partition holds all of them. The partitions are tried with k-induction (``smtbmc yices``, depth 2) first and with ``abc pdr`` when induction is undecided. PDR proves the partitions that hold the mutated register, which needs an invariant such as this one: the two tail lengths differ only while the copier is idle and has not taken a copy since reset.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 30 30 14 14
+
+   * - Mutant
+     - Register and scope
+     - Unmatched registers
+     - Result
+     - Time
+   * - M05
+     - ``tail_len_q`` of ``pys_lpm_copy``
+     - ``tail_len_q``, ``state_q``, ``phase_q``
+     - Proved
+     - M05_TIME
+   * - M06
+     - ``captured_len_q`` of ``pys_lpm_copy``
+     - ``captured_len_q``, ``captured_valid_q``
+     - M06_RESULT
+     - M06_TIME
+   * - M34
+     - ``valid2_q`` of ``pys_lpm_alloc_place``, inside ``pys_lpm_alloc_front`` with the head-bit store of one memory
+     - the four valid flops from ``valid2_q``, the front-end state, the sweep row and flag
+     - Not finished
+     - Stopped after 11 min
+   * - M21
+     - ``cpl_done_q`` of ``pys_lpm_upd_engine``
+     - none
+     - Not written
+     -
+
+The times are those of the proof step of ``dv/mutants/run.sh``, with eqy running one job, on a machine busy with other runs.
+
+M34 is not equivalent in ``pys_lpm_alloc_place`` alone, because the mutated flop makes one result in the third cycle after reset. The front end ignores it unless it has taken a request, and it takes one only after ``sweep_done_i``, which the allocator raises when every memory's sequencer has swept its 2,048 head-bit rows. The wrapper ``formal/eqy/pys_lpm_alloc_front_equiv.sv`` therefore drives ``sweep_done_i`` from one real ``pys_lpm_alloc_head_bits`` and a free input standing for the other sequencers, and the RAM of the head bits is the four-row model of the proofs above. The wrapper reports ``alloc_ready_o`` one cycle late, because the front end reads its own ready output and a matched output port would become a cut point that frees the request handshake.
+
+The M34 proof is not finished. Of its 249 partitions, 98 were proved by induction and one by PDR before we stopped it. The other 150 were waiting for PDR, and the partitions that hold the front-end state took about five minutes each. We also expect the data registers of the placement pipeline to fail as matched registers, because the phantom result loads them after a reset in mid-operation while the original keeps their old values. Those registers would have to stay unmatched as well, which makes the partitions larger. M34 therefore stays a listed survivor.
+
+The method does catch a reset value that matters. In an early run of M34 the valid flop was matched by mistake, and the partition of that flop failed in its base case.
+
 Not proved
 ----------
 
@@ -179,3 +226,4 @@ Not proved
 - The memory wrappers are not checked for read data, and the result memory has no proof. Its update port is checked by its concurrent assertions in the copier unit testbench and the top-level tests.
 - The allocator's range queue and sequencers have no proof. They are checked by the allocator unit testbench.
 - The handshake assumptions of ``pys_lpm_cmd_in`` are not used, because no property needs them.
+- The equivalence proofs cover one mutant each. The unfinished proof of M34 relies on the allocator raising ``sweep_done_i`` only after every sequencer's sweep, which is read from ``pys_lpm_alloc`` and ``pys_lpm_alloc_seq`` and not proved. M21, in the update engine, has no proof.
