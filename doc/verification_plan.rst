@@ -213,6 +213,33 @@ Cover points are either ``PYS_COVER`` properties in the RTL or counters in a tes
 Proofs and mutants
 ------------------
 
-``make formal`` proves ordering, exclusive grants and nothing lost or duplicated for the FIFO, the update arbiters, the reclamation queue, the command intake, the node bank and the root table, as ``formal.rst`` describes, and every property is also a concurrent assertion in simulation. ``make mutants`` applies the drawn one-line faults of ``dv/mutants/mutants.tsv`` to copies of the RTL and runs each against its unit test. Survivors are listed in ``dv/mutants/known_survivors.txt`` with their reasons.
+``make formal`` proves ordering, exclusive grants and nothing lost or duplicated for the FIFO, the update arbiters, the reclamation queue, the command intake, the node bank and the root table, as ``formal.rst`` describes, and every property is also a concurrent assertion in simulation.
+
+``make mutants`` runs ``dv/mutants/run.sh``. It applies each drawn one-line fault of ``dv/mutants/mutants.tsv`` to a copy of the RTL (with ``dv/mutants/apply.py``), builds that copy's unit testbench and runs its seeds. ``MUTANT_UNITS`` selects units and ``MUTANT_JOBS`` sets the number of mutants run at once. Each mutant gets one verdict:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Verdict
+     - Meaning
+   * - ``KILLED``
+     - The unit test failed.
+   * - ``EQUIVALENT``
+     - The test passed and the mutant's eqy proof in ``formal/eqy`` passed (``formal.rst``).
+   * - ``UNPROVED``
+     - The test passed and the mutant's eqy proof failed or was undecided. This fails the run.
+   * - ``SURVIVED``
+     - The test passed and there is no proof. This fails the run unless the mutant is listed in ``dv/mutants/known_survivors.txt`` with its reason.
+   * - ``WAIVED``
+     - The test passed and the row carries a waiver.
+   * - ``BUILD-ERROR``, ``LINE-GONE``, ``TIMEOUT``
+     - The mutant could not be judged. This fails the run. A row that does not build or whose line is gone leaves the table.
+
+Listed survivors and waived rows count together, and more than two of them fail the run.
+
+The table is drawn by ``dv/mutants/draw.py`` from a named seed, and rows are only added. Its candidates skip comments, declarations, assertions, elaboration checks and check-only code. The register block's share was drawn after the rest with ``--seed regs-share --share regs``, which gives the unit its share of 30 among every unit's candidate lines. That share is two rows (M39 in control logic and M40 in data logic), and both are killed by the register unit test.
+
+The unit testbenches of the register block, the command path and the copier take named seeds, hashed to numbers as in the top-level test list. The lookup unit test still takes numbered seeds, because two of three named seeds missed one coverage bin each (``list child rank 3+`` and ``read stage 1``). Its table builder reaches those only by chance.
 
 Line and branch coverage with a target of 90 percent is planned and not collected yet.
