@@ -192,12 +192,12 @@ We match only the top-level ports and the registers (names ending in ``_q``), so
      - ``tail_len_q`` of ``pys_lpm_copy``
      - ``tail_len_q``, ``state_q``, ``phase_q``
      - Proved
-     - M05_TIME
+     - 668 s
    * - M06
      - ``captured_len_q`` of ``pys_lpm_copy``
      - ``captured_len_q``, ``captured_valid_q``
-     - M06_RESULT
-     - M06_TIME
+     - Proved
+     - 640 s
    * - M34
      - ``valid2_q`` of ``pys_lpm_alloc_place``, inside ``pys_lpm_alloc_front`` with the head-bit store of one memory
      - the four valid flops from ``valid2_q``, the front-end state, the sweep row and flag
