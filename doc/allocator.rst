@@ -21,7 +21,9 @@ Units
    * - ``pys_lpm_alloc_place``
      - Bank choice pipeline
    * - ``pys_lpm_alloc_seq``
-     - List sequencer of one memory, with its list heads
+     - List sequencer of one memory: allocation, refill, the merge decisions and the parked block
+   * - ``pys_lpm_alloc_links``
+     - List heads of one memory, and the link reads and writes, head-bit accesses, unlinks and pushes that the sequencer hands it
    * - ``pys_lpm_alloc_port``
      - Link words of one memory packed into update requests and read back from answers
    * - ``pys_lpm_alloc_counts``

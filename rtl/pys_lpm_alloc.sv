@@ -196,7 +196,7 @@ module pys_lpm_alloc
   logic [NumMems-1:0][          2:0][BlockAddrW-1:0] view_ready_addr;
 
   for (genvar m = 0; m < NumMems; m++) begin : g_view
-    assign view_head_addr[m]   = g_mem[m].u_seq.head_addr_q;
+    assign view_head_addr[m]   = g_mem[m].u_seq.u_links.head_addr_q;
     assign view_held[m]        = g_mem[m].u_seq.held();
     assign view_ready_held[m]  = g_mem[m].u_seq.u_ready.held();
     assign view_ready_valid[m] = g_mem[m].u_seq.u_ready.valid_q;

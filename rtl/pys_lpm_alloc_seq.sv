@@ -63,13 +63,10 @@ module pys_lpm_alloc_seq
     $error("pys_lpm_alloc_seq assumes one top order for banks and results");
   end
 
-  typedef enum logic [4:0] {
+  typedef enum logic [3:0] {
     StInit,
     StIdle,
-    StBusReq,
-    StBusRsp,
-    StHbRead,
-    StHbModify,
+    StWait,
     StAllocPick,
     StAllocPop,
     StRefill,
@@ -77,24 +74,10 @@ module pys_lpm_alloc_seq
     StMerge,
     StMergeTest,
     StMergeCheck,
-    StUnlink,
-    StUnlinkPrev,
-    StUnlinkNext,
-    StUnlinkNextWrite,
-    StUnlinkHb,
     StUnlinkDone,
     StPush,
-    StPushLink,
-    StPushWrite,
-    StPushHb,
     StPushDone
   } state_e;
-
-  typedef enum logic [1:0] {
-    HbTest,
-    HbSet,
-    HbClear
-  } hb_op_e;
 
   function automatic logic [OrderW-1:0] lowest_one(input logic [NumOrders-1:0] bits);
     logic [OrderW-1:0] index;
@@ -108,14 +91,13 @@ module pys_lpm_alloc_seq
   endfunction
 
   // FREE LISTS AND COUNTS
-  logic [ NumOrders-1:0]                 head_valid_q;
-  logic [ NumOrders-1:0][BlockAddrW-1:0] head_addr_q;
+  logic [ NumOrders-1:0]                 head_valid;
+  logic [ NumOrders-1:0][BlockAddrW-1:0] head_addr;
   logic [    CountW-1:0]                 count_q;
   logic [    CountW-1:0]                 big_q;
   logic                                  count_pending;
 
   logic                                  head_write;
-  logic [    OrderW-1:0]                 head_write_order;
   logic                                  head_write_valid;
   logic [BlockAddrW-1:0]                 head_write_addr;
   logic                                  count_add;
@@ -124,33 +106,35 @@ module pys_lpm_alloc_seq
 
   // SEQUENCER STATE
   state_e state_q, state_d;
-  state_e return_q, return_d;
+  state_e resume_q, resume_d;  // state after the link edit in progress
   logic op_alloc_q, op_alloc_d;
   logic [InitW-1:0] init_q, init_d;
 
-  // PORT ACCESS
-  logic access_write_q, access_write_d;
-  logic [BlockAddrW-1:0] access_addr_q, access_addr_d;
-  alloc_link_t access_link_q, access_link_d;
-  alloc_link_t read_link_q, read_link_d;
-  logic        rsp_take;
-  alloc_link_t rsp_link;
-
-  // FREE-HEAD BITS
-  hb_op_e hb_op_q, hb_op_d;
-  logic [BlockAddrW-1:0] hb_addr_q, hb_addr_d;
-  logic hb_bit_q, hb_bit_d;
-  logic hb_read;
-  logic hb_write;
-  logic hb_value;
-  logic hb_swept;
+  // LINK EDITS
+  logic                         link_read;
+  logic                         link_write;
+  logic                         link_test;
+  logic                         link_unlink;
+  logic                         link_unlink_next;
+  logic                         link_push;
+  logic        [BlockAddrW-1:0] link_addr;
+  alloc_link_t                  link_word;
+  logic                         link_done;
+  alloc_link_t                  read_link;
+  logic                         buddy_bit;
+  logic        [    OrderW-1:0] unlink_order;
+  logic                         hb_read;
+  logic                         hb_write;
+  logic                         hb_value;
+  logic        [BlockAddrW-1:0] hb_addr;
+  logic                         hb_bit;
+  logic                         hb_swept;
 
   // BLOCK IN PROGRESS
   logic [BlockAddrW-1:0] block_addr_q, block_addr_d;
   logic [OrderW-1:0] block_order_q, block_order_d;
   logic block_range_q, block_range_d;  // the rest of its range is still at the queue head
-  logic [BlockAddrW-1:0] unlink_addr_q, unlink_addr_d;
-  alloc_link_t unlink_link_q, unlink_link_d;
+  logic [BlockAddrW-1:0] buddy_addr;
 
   // BLOCK SET ASIDE FOR AN ALLOCATION
   logic park_valid_q, park_valid_d;
@@ -214,7 +198,7 @@ module pys_lpm_alloc_seq
     .fill_i       (ready_fill),
     .fill_slot_i  (refill_slot_q),
     .fill_addr_i  (alloc_base_q),
-    .head_valid_i (head_valid_q),
+    .head_valid_i (head_valid),
     .free_count_i (count_q),
     .big_count_i  (big_q),
     .order_ready_o(ready_orders_o),
@@ -265,9 +249,6 @@ module pys_lpm_alloc_seq
   );
 
   // FREE-HEAD BITS
-  assign hb_read  = (state_q == StHbRead);
-  assign hb_write = (state_q == StHbModify) && (hb_op_q != HbTest);
-
   pys_lpm_alloc_head_bits #(
     .IsResult(IsResult)
   ) u_head_bits (
@@ -275,29 +256,48 @@ module pys_lpm_alloc_seq
     .rst_ni      (rst_ni),
     .read_i      (hb_read),
     .write_i     (hb_write),
-    .value_i     (hb_op_q == HbSet),
-    .addr_i      (hb_addr_q),
-    .bit_o       (hb_value),
+    .value_i     (hb_value),
+    .addr_i      (hb_addr),
+    .bit_o       (hb_bit),
     .sweep_done_o(hb_swept)
   );
 
-  // PORT
-  pys_lpm_alloc_port #(
+  // LIST HEADS AND LINK EDITS
+  pys_lpm_alloc_links #(
     .MemIndex(MemIndex)
-  ) u_port (
-    .clk_i  (clk_i),
-    .rst_ni (rst_ni),
-    .valid_i(req_valid_o),
-    .write_i(access_write_q),
-    .addr_i (access_addr_q),
-    .link_i (access_link_q),
-    .req_o  (req_o),
-    .rsp_i  (rsp_i),
-    .link_o (rsp_link)
+  ) u_links (
+    .clk_i             (clk_i),
+    .rst_ni            (rst_ni),
+    .read_i            (link_read),
+    .write_i           (link_write),
+    .test_i            (link_test),
+    .unlink_i          (link_unlink),
+    .unlink_next_i     (link_unlink_next),
+    .push_i            (link_push),
+    .addr_i            (link_addr),
+    .link_i            (link_word),
+    .order_i           (block_order_q),
+    .done_o            (link_done),
+    .read_link_o       (read_link),
+    .head_bit_o        (buddy_bit),
+    .unlink_order_o    (unlink_order),
+    .head_write_i      (head_write),
+    .head_write_order_i(block_order_q),
+    .head_write_valid_i(head_write_valid),
+    .head_write_addr_i (head_write_addr),
+    .head_valid_o      (head_valid),
+    .head_addr_o       (head_addr),
+    .hb_read_o         (hb_read),
+    .hb_write_o        (hb_write),
+    .hb_value_o        (hb_value),
+    .hb_addr_o         (hb_addr),
+    .hb_bit_i          (hb_bit),
+    .req_valid_o       (req_valid_o),
+    .req_ready_i       (req_ready_i),
+    .req_o             (req_o),
+    .rsp_valid_i       (rsp_valid_i),
+    .rsp_i             (rsp_i)
   );
-
-  assign req_valid_o  = (state_q == StBusReq);
-  assign rsp_take     = (state_q == StBusRsp) && rsp_valid_i;
 
   // FREES
   // Tails and returned ready blocks are pushed by the sequencer itself, so a
@@ -311,24 +311,16 @@ module pys_lpm_alloc_seq
   alloc_link_t                 new_link;
 
   assign order_size = CursorW'(1) << block_order_q;
+  assign buddy_addr = block_addr_q ^ (BlockAddrW'(1) << block_order_q);
 
   always_comb begin
     state_d          = state_q;
-    return_d         = return_q;
+    resume_d         = resume_q;
     op_alloc_d       = op_alloc_q;
     init_d           = init_q;
-    access_write_d   = access_write_q;
-    access_addr_d    = access_addr_q;
-    access_link_d    = access_link_q;
-    read_link_d      = read_link_q;
-    hb_op_d          = hb_op_q;
-    hb_addr_d        = hb_addr_q;
-    hb_bit_d         = hb_bit_q;
     block_addr_d     = block_addr_q;
     block_order_d    = block_order_q;
     block_range_d    = block_range_q;
-    unlink_addr_d    = unlink_addr_q;
-    unlink_link_d    = unlink_link_q;
     park_valid_d     = park_valid_q;
     park_push_d      = park_push_q;
     park_addr_d      = park_addr_q;
@@ -347,20 +339,27 @@ module pys_lpm_alloc_seq
     range_push_left  = free_left_i;
     range_take       = 1'b0;
     range_take_size  = order_size;
+    link_read        = 1'b0;
+    link_write       = 1'b0;
+    link_test        = 1'b0;
+    link_unlink      = 1'b0;
+    link_unlink_next = 1'b0;
+    link_push        = 1'b0;
+    link_addr        = buddy_addr;
+    link_word        = read_link;
 
     alloc_ready_o    = 1'b0;
     answer_valid_o   = 1'b0;
     answer_ok_o      = 1'b0;
     answer_addr_o    = alloc_base_q;
     head_write       = 1'b0;
-    head_write_order = unlink_link_q.order;
-    head_write_valid = unlink_link_q.next_valid;
-    head_write_addr  = unlink_link_q.next;
+    head_write_valid = 1'b1;
+    head_write_addr  = block_addr_q;
     count_add        = 1'b0;
     count_sub        = 1'b0;
     count_order      = block_order_q;
 
-    pick_mask        = head_valid_q & ({NumOrders{1'b1}} << need_order_q);
+    pick_mask        = head_valid & ({NumOrders{1'b1}} << need_order_q);
     pick_order       = lowest_one(pick_mask);
     new_link         = '0;
 
@@ -374,12 +373,12 @@ module pys_lpm_alloc_seq
           new_link.prev       = BlockAddrW'(32'(init_q) - 1) << ResultMaxOrder;
           new_link.next_valid = (32'(init_q) != InitWrites - 1);
           new_link.next       = BlockAddrW'(32'(init_q) + 1) << ResultMaxOrder;
-          access_write_d      = 1'b1;
-          access_addr_d       = BlockAddrW'(init_q) << ResultMaxOrder;
-          access_link_d       = new_link;
+          link_write          = 1'b1;
+          link_addr           = BlockAddrW'(init_q) << ResultMaxOrder;
+          link_word           = new_link;
           init_d              = init_q + 1'b1;
-          return_d            = StInit;
-          state_d             = StBusReq;
+          resume_d            = StInit;
+          state_d             = StWait;
         end else if (hb_swept) begin
           state_d = StIdle;
         end
@@ -415,28 +414,10 @@ module pys_lpm_alloc_seq
         end
       end
 
-      // PORT ACCESS
-      StBusReq: begin
-        if (req_ready_i) begin
-          state_d = StBusRsp;
+      StWait: begin
+        if (link_done) begin
+          state_d = resume_q;
         end
-      end
-
-      StBusRsp: begin
-        if (rsp_take) begin
-          read_link_d = rsp_link;
-          state_d     = return_q;
-        end
-      end
-
-      // FREE-HEAD BIT
-      StHbRead: begin
-        state_d = StHbModify;
-      end
-
-      StHbModify: begin
-        hb_bit_d = hb_value;
-        state_d  = return_q;
       end
 
       // REFILL
@@ -466,12 +447,12 @@ module pys_lpm_alloc_seq
           range_push_left = (CursorW'(1) << ready_hit_order) - CursorW'(need_q);
           state_d         = StIdle;
         end else if (pick_mask != '0) begin
-          alloc_base_d   = head_addr_q[pick_order];
-          block_order_d  = pick_order;
-          access_write_d = 1'b0;
-          access_addr_d  = head_addr_q[pick_order];
-          return_d       = StAllocPop;
-          state_d        = StBusReq;
+          alloc_base_d  = head_addr[pick_order];
+          block_order_d = pick_order;
+          link_read     = 1'b1;
+          link_addr     = head_addr[pick_order];
+          resume_d      = StAllocPop;
+          state_d       = StWait;
         end else begin
           // Stale choice: the front end drains and places again
           answer_valid_o = !refill_q;
@@ -488,13 +469,13 @@ module pys_lpm_alloc_seq
         range_push_end   = CursorW'(alloc_base_q) + order_size;
         range_push_left  = order_size - CursorW'(need_q);
         head_write       = 1'b1;
-        head_write_order = block_order_q;
-        head_write_valid = read_link_q.next_valid;
-        head_write_addr  = read_link_q.next;
+        head_write_valid = read_link.next_valid;
+        head_write_addr  = read_link.next;
         count_sub        = 1'b1;
-        unlink_addr_d    = alloc_base_q;
-        unlink_link_d    = read_link_q;
-        state_d          = StUnlinkNext;
+        link_unlink_next = 1'b1;
+        link_addr        = alloc_base_q;
+        resume_d         = StUnlinkDone;
+        state_d          = StWait;
       end
 
       // FREE
@@ -524,19 +505,17 @@ module pys_lpm_alloc_seq
           block_addr_d  = block_addr_q & ~(BlockAddrW'(1) << block_order_q);
           block_order_d = block_order_q + 1'b1;
         end else begin
-          hb_op_d   = HbTest;
-          hb_addr_d = block_addr_q ^ (BlockAddrW'(1) << block_order_q);
-          return_d  = StMergeTest;
-          state_d   = StHbRead;
+          link_test = 1'b1;
+          resume_d  = StMergeTest;
+          state_d   = StWait;
         end
       end
 
       StMergeTest: begin
-        if (hb_bit_q) begin
-          access_write_d = 1'b0;
-          access_addr_d  = hb_addr_q;
-          return_d       = StMergeCheck;
-          state_d        = StBusReq;
+        if (buddy_bit) begin
+          link_read = 1'b1;
+          resume_d  = StMergeCheck;
+          state_d   = StWait;
         end else begin
           state_d = StPush;
         end
@@ -544,62 +523,13 @@ module pys_lpm_alloc_seq
 
       // A set head bit alone is not enough, the buddy must be free at this order
       StMergeCheck: begin
-        if (read_link_q.order == block_order_q) begin
-          unlink_addr_d = access_addr_q;
-          unlink_link_d = read_link_q;
-          state_d       = StUnlink;
+        if (read_link.order == block_order_q) begin
+          link_unlink = 1'b1;
+          resume_d    = StUnlinkDone;
+          state_d     = StWait;
         end else begin
           state_d = StPush;
         end
-      end
-
-      // UNLINK A FREE BLOCK
-      StUnlink: begin
-        if (unlink_link_q.prev_valid) begin
-          access_write_d = 1'b0;
-          access_addr_d  = unlink_link_q.prev;
-          return_d       = StUnlinkPrev;
-          state_d        = StBusReq;
-        end else begin
-          head_write = 1'b1;
-          state_d    = StUnlinkNext;
-        end
-      end
-
-      StUnlinkPrev: begin
-        access_write_d           = 1'b1;
-        access_link_d            = read_link_q;
-        access_link_d.next_valid = unlink_link_q.next_valid;
-        access_link_d.next       = unlink_link_q.next;
-        return_d                 = StUnlinkNext;
-        state_d                  = StBusReq;
-      end
-
-      StUnlinkNext: begin
-        if (unlink_link_q.next_valid) begin
-          access_write_d = 1'b0;
-          access_addr_d  = unlink_link_q.next;
-          return_d       = StUnlinkNextWrite;
-          state_d        = StBusReq;
-        end else begin
-          state_d = StUnlinkHb;
-        end
-      end
-
-      StUnlinkNextWrite: begin
-        access_write_d           = 1'b1;
-        access_link_d            = read_link_q;
-        access_link_d.prev_valid = unlink_link_q.prev_valid;
-        access_link_d.prev       = unlink_link_q.prev;
-        return_d                 = StUnlinkHb;
-        state_d                  = StBusReq;
-      end
-
-      StUnlinkHb: begin
-        hb_op_d   = HbClear;
-        hb_addr_d = unlink_addr_q;
-        return_d  = StUnlinkDone;
-        state_d   = StHbRead;
       end
 
       StUnlinkDone: begin
@@ -608,7 +538,7 @@ module pys_lpm_alloc_seq
           state_d  = StIdle;
         end else begin
           count_sub     = 1'b1;
-          count_order   = unlink_link_q.order;
+          count_order   = unlink_order;
           block_addr_d  = block_addr_q & ~(BlockAddrW'(1) << block_order_q);
           block_order_d = block_order_q + 1'b1;
           state_d       = StMerge;
@@ -621,50 +551,18 @@ module pys_lpm_alloc_seq
         if (alloc_valid_i && range_room) begin
           preempt     = 1'b1;
           park_push_d = 1'b1;
-        end else if (head_valid_q[block_order_q]) begin
-          access_write_d = 1'b0;
-          access_addr_d  = head_addr_q[block_order_q];
-          return_d       = StPushLink;
-          state_d        = StBusReq;
         end else begin
-          state_d = StPushWrite;
+          link_push = 1'b1;
+          link_addr = block_addr_q;
+          resume_d  = StPushDone;
+          state_d   = StWait;
         end
       end
 
-      StPushLink: begin
-        access_write_d           = 1'b1;
-        access_link_d            = read_link_q;
-        access_link_d.prev_valid = 1'b1;
-        access_link_d.prev       = block_addr_q;
-        return_d                 = StPushWrite;
-        state_d                  = StBusReq;
-      end
-
-      StPushWrite: begin
-        new_link.order      = block_order_q;
-        new_link.next_valid = head_valid_q[block_order_q];
-        new_link.next       = head_addr_q[block_order_q];
-        access_write_d      = 1'b1;
-        access_addr_d       = block_addr_q;
-        access_link_d       = new_link;
-        return_d            = StPushHb;
-        state_d             = StBusReq;
-      end
-
-      StPushHb: begin
-        hb_op_d   = HbSet;
-        hb_addr_d = block_addr_q;
-        return_d  = StPushDone;
-        state_d   = StHbRead;
-      end
-
       StPushDone: begin
-        head_write       = 1'b1;
-        head_write_order = block_order_q;
-        head_write_valid = 1'b1;
-        head_write_addr  = block_addr_q;
-        count_add        = 1'b1;
-        state_d          = StIdle;
+        head_write = 1'b1;
+        count_add  = 1'b1;
+        state_d    = StIdle;
       end
 
       default: begin
@@ -687,52 +585,35 @@ module pys_lpm_alloc_seq
   // CONTROL STATE
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q                    <= StInit;
-      return_q                   <= StInit;
-      init_q                     <= '0;
-      op_alloc_q                 <= 1'b0;
-      park_valid_q               <= 1'b0;
-      refill_q                   <= 1'b0;
-      block_range_q              <= 1'b0;
-      head_valid_q               <= '0;
-      head_valid_q[BankMaxOrder] <= 1'b1;
-      head_addr_q                <= '0;
+      state_q       <= StInit;
+      resume_q      <= StInit;
+      init_q        <= '0;
+      op_alloc_q    <= 1'b0;
+      park_valid_q  <= 1'b0;
+      refill_q      <= 1'b0;
+      block_range_q <= 1'b0;
     end else begin
       state_q       <= state_d;
-      return_q      <= return_d;
+      resume_q      <= resume_d;
       init_q        <= init_d;
       op_alloc_q    <= op_alloc_d;
       park_valid_q  <= park_valid_d;
       refill_q      <= refill_d;
       block_range_q <= block_range_d;
-
-      if (head_write) begin
-        head_valid_q[head_write_order] <= head_write_valid;
-        head_addr_q[head_write_order]  <= head_write_addr;
-      end
     end
   end
 
   // DATAPATH
   always_ff @(posedge clk_i) begin
-    access_write_q <= access_write_d;
-    access_addr_q  <= access_addr_d;
-    access_link_q  <= access_link_d;
-    read_link_q    <= read_link_d;
-    hb_op_q        <= hb_op_d;
-    hb_addr_q      <= hb_addr_d;
-    hb_bit_q       <= hb_bit_d;
-    block_addr_q   <= block_addr_d;
-    block_order_q  <= block_order_d;
-    unlink_addr_q  <= unlink_addr_d;
-    unlink_link_q  <= unlink_link_d;
-    park_push_q    <= park_push_d;
-    park_addr_q    <= park_addr_d;
-    park_order_q   <= park_order_d;
-    refill_slot_q  <= refill_slot_d;
-    need_order_q   <= need_order_d;
-    need_q         <= need_d;
-    alloc_base_q   <= alloc_base_d;
+    block_addr_q  <= block_addr_d;
+    block_order_q <= block_order_d;
+    park_push_q   <= park_push_d;
+    park_addr_q   <= park_addr_d;
+    park_order_q  <= park_order_d;
+    refill_slot_q <= refill_slot_d;
+    need_order_q  <= need_order_d;
+    need_q        <= need_d;
+    alloc_base_q  <= alloc_base_d;
   end
 
   // The end of the oldest range is read by a check only
@@ -740,7 +621,7 @@ module pys_lpm_alloc_seq
   assign unused_head_end = ^range_head_end;
 
   // STATUS
-  assign list_valid_o = head_valid_q;
+  assign list_valid_o = head_valid;
   assign free_count_o = count_q;
   assign big_count_o = big_q;
   assign sweep_done_o = hb_swept && (state_q != StInit);
@@ -766,33 +647,10 @@ module pys_lpm_alloc_seq
 `endif
 
   // ASSERTIONS
-  `PYS_ASSERT(req_stable_a, req_valid_o && !req_ready_i |=> req_valid_o && $stable(req_o), clk_i,
-              rst_ni)
-  `PYS_ASSERT(rsp_expected_a, rsp_valid_i |-> state_q == StBusRsp, clk_i, rst_ni)
-  `PYS_ASSERT(
-      popped_is_head_a,
-      state_q == StAllocPop |-> !read_link_q.prev_valid && read_link_q.order == block_order_q,
-      clk_i, rst_ni)
-  `PYS_ASSERT(
-      push_head_order_a,
-      state_q == StPushLink |-> read_link_q.order == block_order_q && !read_link_q.prev_valid,
-      clk_i, rst_ni)
-  `PYS_ASSERT(
-      unlink_prev_a,
-      state_q == StUnlinkPrev |-> read_link_q.order == unlink_link_q.order && read_link_q.next_valid && read_link_q.next == unlink_addr_q,
-      clk_i, rst_ni)
-  `PYS_ASSERT(
-      unlink_next_a,
-      state_q == StUnlinkNextWrite |-> read_link_q.order == unlink_link_q.order && read_link_q.prev_valid && read_link_q.prev == unlink_addr_q,
-      clk_i, rst_ni)
-  `PYS_ASSERT(
-      unlink_head_a,
-      state_q == StUnlink && !unlink_link_q.prev_valid |-> head_valid_q[unlink_link_q.order] && head_addr_q[unlink_link_q.order] == unlink_addr_q,
-      clk_i, rst_ni)
-  `PYS_ASSERT(set_was_clear_a, state_q == StHbModify && hb_op_q == HbSet |-> !hb_value, clk_i,
-              rst_ni)
-  `PYS_ASSERT(clear_was_set_a, state_q == StHbModify && hb_op_q == HbClear |-> hb_value, clk_i,
-              rst_ni)
+  `PYS_ASSERT(popped_is_head_a,
+              state_q == StAllocPop |-> !read_link.prev_valid && read_link.order == block_order_q,
+              clk_i, rst_ni)
+  `PYS_ASSERT(wait_edit_a, state_q != StWait |-> !link_done, clk_i, rst_ni)
   `PYS_ASSERT(block_aligned_a,
               state_q == StPush |-> (32'(block_addr_q) & ((32'd1 << block_order_q) - 1)) == 0,
               clk_i, rst_ni)
@@ -809,7 +667,7 @@ module pys_lpm_alloc_seq
   `PYS_COVER(absorb_c, state_q == StMerge && range_take, clk_i, rst_ni)
   `PYS_COVER(preempt_merge_c, preempt && state_q == StMerge, clk_i, rst_ni)
   `PYS_COVER(preempt_push_c, preempt && state_q == StPush, clk_i, rst_ni)
-  `PYS_COVER(merge_refused_c, state_q == StMergeCheck && read_link_q.order != block_order_q, clk_i,
+  `PYS_COVER(merge_refused_c, state_q == StMergeCheck && read_link.order != block_order_q, clk_i,
              rst_ni)
 
 endmodule
