@@ -1,7 +1,7 @@
 Node allocator
 ==============
 
-The allocator hands out blocks of the 20 node banks and of the result memory, and takes them back. Each memory has its own buddy allocator. A bank is counted in 64-bit units (32,768 per bank) and the result memory in pairs of entries (196,608 pairs), so the smallest result block holds both links of a free block. A request takes the smallest power-of-two block that holds it and gives the unused tail back, so an array costs its exact size. Deferred frees wait in the reclamation queue until every lookup that could still read them has left the pipeline.
+The allocator hands out blocks of the 20 node banks and of the result memory, and takes them back. Each memory has its own buddy allocator. A bank is counted in 64-bit units (32,768 per bank) and the result memory in pairs of entries (196,608 pairs), so the smallest result block holds both links of a free block. A request takes the smallest power-of-two block that holds it and gives the unused tail back, so an array holds only its exact size. The tail can only serve smaller requests (see Limits). Deferred frees wait in the reclamation queue until every lookup that could still read them has left the pipeline.
 
 Every memory has its own list sequencer with its own free lists, head bits, range queue, ready blocks and update port, so the list work of different memories runs in the same cycles. A shared front end takes the engine's requests, chooses the memory and hands the request to that memory's sequencer. It also passes each free from the reclamation queue to the sequencer of its memory. A sequencer answers an allocation as soon as its block is known and puts the unused tail on its lists afterwards.
 
@@ -74,6 +74,9 @@ Ports
    * - ``result_free_entries_o``
      - out
      - Free result entries, always even
+   * - ``reclaim_level_o``
+     - out
+     - Deferred frees waiting in the reclamation queue, 0 to 32. A free that is not deferred is not counted.
 
 Answers
 -------
@@ -355,13 +358,14 @@ Limits
 - A giveback returns every ready block of the candidate memories, even those that cannot help the request.
 - The reserve is one block per memory. A delete that needs two large arrays in the same memory can still fail when memory is full.
 - A sequencer keeps only one read outstanding, so its speed in a busy memory is set by the round trip of each read.
+- A tail goes back as aligned blocks smaller than the array it came from. An array of more than 2^(k-1) units therefore needs a free block of order k, and the tails of its neighbours cannot hold it. A bank whose arrays sit just above a power of two and that gets no small requests keeps up to a third of its units free in tails. We see this with the list arrays of level-1 nodes, which grow by copying from 4 to about 84 units. Once no block of order 6 or more is left outside the reserve, every further growth in that bank is refused while about 10,000 units are free in blocks of 4 to 32 units. The specification moves such a group to another bank (update engine section). Without that move the growth is refused for as long as the group stays in that bank.
 
 Verification
 ------------
 
 The unit testbench (``dv/unit/alloc``) drives the allocator from C++ with a memory model on each of the 21 update ports. Each port model takes a request when its register is free and performs it in a later cycle that its random lookup load leaves idle, then answers one cycle later. The memories start from random contents. The reference model keeps the owner of every unit and pair and the number of free units in every aligned block. Because free buddies are always merged, the free blocks are exactly the fully free aligned blocks whose parent is not fully free. The testbench reads the ready blocks through the backdoor, checks that each lies on units the model holds free, and takes them out of the model's free space. From that, the placement rules, the no-memory rule and the reserve rule, the model predicts the answer, the bank, and the ready block or block order of every allocation made while nothing else is in flight.
 
-After every operation, the testbench audits every free list through the memory models (order, both links, head bit) against the model's free blocks, reads every head-bit row, and checks the free counts on the ports and the backdoor. Ready blocks must show as held, and allocated, free and ready units must add up to the memory. It also checks that no port writes a live unit, a ready block, or a unit less than 46 cycles after its deferred free. The tests are:
+After every operation, the testbench audits every free list through the memory models (order, both links, head bit) against the model's free blocks, reads every head-bit row, and checks the free counts on the ports and the backdoor. Ready blocks must show as held, and allocated, free and ready units must add up to the memory. In every cycle ``reclaim_level_o`` must be at most 32, zero while ``idle_o`` is set, and 32 whenever a deferred free is held off. It also checks that no port writes a live unit, a ready block, or a unit less than 46 cycles after its deferred free. The tests are:
 
 - reset and sweep, and a reset in the middle of traffic with an allocation offered in the first cycle after reset;
 - the A, B, C sequence above, on a block of four wherever it was placed;
@@ -369,7 +373,7 @@ After every operation, the testbench audits every free list through the memory m
 - exhaustion of a bank and of the result memory, with refused requests that change nothing, where the last block needs ``reserve_ok``;
 - a bank, and the result memory, filled so that the only block that fits is the tail of an earlier split that has not reached the lists, where the request must be served;
 - a free and an allocation in the same memory in the same cycle, with the memory nearly full, where the allocation must be served;
-- a deferred free that is not reused before 46 cycles, and a queue driven full;
+- a deferred free that is not reused before 46 cycles, with ``reclaim_level_o`` at 1 while it waits, and a queue driven full;
 - four allocations back to back, answered while the earlier tails wait;
 - an allocation offered at every point of a long merge chain in its memory;
 - every ready block held once idle, requests answered from them, and each used slot refilled;

@@ -3,7 +3,10 @@
 
 module pys_lpm_alloc
   import pys_lpm_pkg::*;
-(
+#(
+  localparam int unsigned ReclaimDepth  = 32,
+  localparam int unsigned ReclaimLevelW = $clog2(ReclaimDepth) + 1
+) (
   input logic clk_i,
   // Assertions read rst_ni in disable iff, which Verilator counts as a synchronous use
   /* verilator lint_off SYNCASYNCNET */
@@ -30,10 +33,11 @@ module pys_lpm_alloc
   input  upd_rsp_t [AllocMems-1:0] mem_rsp_i,
 
   // STATUS
-  output logic                        sweep_done_o,
-  output logic                        idle_o,
-  output logic [ NumStages-1:0][15:0] bank_free_units_o,
-  output logic [ResultIdxW-1:0]       result_free_entries_o
+  output logic                           sweep_done_o,
+  output logic                           idle_o,
+  output logic [    NumStages-1:0][15:0] bank_free_units_o,
+  output logic [   ResultIdxW-1:0]       result_free_entries_o,
+  output logic [ReclaimLevelW-1:0]       reclaim_level_o
 );
 
   localparam int unsigned NumMems = AllocMems;
@@ -41,7 +45,6 @@ module pys_lpm_alloc
   localparam int unsigned CountW = ResultPairW + 1;
   localparam int unsigned BlockAddrW = ResultPairW;
   localparam int unsigned CursorW = BlockAddrW + 2;
-  localparam int unsigned ReclaimDepth = 32;
 
   logic                                       reclaim_valid;
   logic                                       reclaim_ready;
@@ -82,7 +85,8 @@ module pys_lpm_alloc
     .out_valid_o (reclaim_valid),
     .out_ready_i (reclaim_ready),
     .out_req_o   (reclaim_req),
-    .empty_o     (reclaim_empty)
+    .empty_o     (reclaim_empty),
+    .level_o     (reclaim_level_o)
   );
 
   // FRONT END

@@ -21,7 +21,8 @@ module pys_lpm_reclaim
   input  logic      out_ready_i,
   output free_req_t out_req_o,
 
-  output logic empty_o
+  output logic                   empty_o,
+  output logic [QueueLevelW-1:0] level_o   // deferred frees waiting
 );
 
   localparam int unsigned AgeW = 7;  // one lap must be longer than LookupLatency
@@ -66,6 +67,7 @@ module pys_lpm_reclaim
   assign pop_deferred = out_ready_i && !immediate_valid_q && head_ripe;
 
   assign empty_o = !immediate_valid_q && (level_q == '0);
+  assign level_o = level_q;
 
   // CONTROL STATE
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -234,18 +234,21 @@ module pys_lpm_top
   );
 
   // ALLOCATOR
-  logic                              alloc_valid;
-  logic                              alloc_ready;
-  alloc_req_t                        alloc_req;
-  logic                              alloc_rsp_valid;
-  alloc_rsp_t                        alloc_rsp;
-  logic                              free_valid;
-  logic                              free_ready;
-  free_req_t                         free_req;
-  logic                              sweep_done;
-  logic                              alloc_idle;
-  logic       [ NumStages-1:0][15:0] bank_free_units;
-  logic       [ResultIdxW-1:0]       result_free_entries;
+  localparam int unsigned ReclaimLevelW = pys_lpm_reg_pkg::StatusReclaimLevelWidth;
+
+  logic                                 alloc_valid;
+  logic                                 alloc_ready;
+  alloc_req_t                           alloc_req;
+  logic                                 alloc_rsp_valid;
+  alloc_rsp_t                           alloc_rsp;
+  logic                                 free_valid;
+  logic                                 free_ready;
+  free_req_t                            free_req;
+  logic                                 sweep_done;
+  logic                                 alloc_idle;
+  logic       [    NumStages-1:0][15:0] bank_free_units;
+  logic       [   ResultIdxW-1:0]       result_free_entries;
+  logic       [ReclaimLevelW-1:0]       reclaim_level;
 
   pys_lpm_alloc u_alloc (
     .clk_i                (clk_i),
@@ -266,7 +269,8 @@ module pys_lpm_top
     .sweep_done_o         (sweep_done),
     .idle_o               (alloc_idle),
     .bank_free_units_o    (bank_free_units),
-    .result_free_entries_o(result_free_entries)
+    .result_free_entries_o(result_free_entries),
+    .reclaim_level_o      (reclaim_level)
   );
 
   // COMMAND AND COMPLETION QUEUES
@@ -360,8 +364,8 @@ module pys_lpm_top
   end
 
   // REGISTER BLOCK
-  // No unit reports an internal error or the reclamation queue level yet, so those inputs are tied
-  // off and their register fields read zero.
+  // No unit reports an internal error yet, so those inputs are tied off and their register fields
+  // read zero.
   logic cpl_taken;
 
   assign cpl_taken = cpl_valid && cpl_ready;
@@ -392,7 +396,7 @@ module pys_lpm_top
     .version_i            (table_version_o),
     .cmd_level_i          (cmd_level),
     .cpl_level_i          (cpl_level),
-    .reclaim_level_i      ('0),
+    .reclaim_level_i      (reclaim_level),
     .sweep_done_i         (sweep_done),
     .alloc_idle_i         (alloc_idle),
     .alloc_error_i        (1'b0),

@@ -1,3 +1,4 @@
+#include <algorithm>
 #include <cstdio>
 #include <deque>
 #include <string>
@@ -450,6 +451,26 @@ void run_counters(Harness& harness, const CounterRun& plan) {
   harness.run(2000);
   if (port.wide(kStallCounter) != quiet_stalls) harness.error("CNT_UPD_STALL moved with no lookups and no commands");
   if (quiet_stalls > harness.cycle()) harness.error("CNT_UPD_STALL exceeds the cycles since reset");
+
+  // A delete queues at least one deferred free, and STATUS.ALLOC_IDLE is clear while the queue holds one
+  u128 probe = address(harness, kIpv4, "198.51.100.0");
+  harness.insert(kIpv4, vrfs[0], probe, 24, 4242);
+  drain(harness);
+  harness.remove(kIpv4, vrfs[0], probe, 24);
+  uint32_t highest_level = 0;
+  harness.run_until(
+      [&] {
+        uint32_t status = port.read(PYS_LPM_STATUS_OFFSET);
+        uint32_t level = (status & PYS_LPM_STATUS_RECLAIM_LEVEL_MASK) >> PYS_LPM_STATUS_RECLAIM_LEVEL_SHIFT;
+        bool idle = status & PYS_LPM_STATUS_ALLOC_IDLE_MASK;
+        highest_level = std::max(highest_level, level);
+        if (idle && level != 0) harness.error("STATUS reads " + hex(status) + ", ALLOC_IDLE with RECLAIM_LEVEL nonzero");
+        return highest_level > 0 && idle && harness.commands_outstanding() == 0;
+      },
+      5000, "STATUS.RECLAIM_LEVEL to count the frees of a delete and return to zero");
+  if (highest_level > 32) harness.error("STATUS.RECLAIM_LEVEL read " + std::to_string(highest_level) + ", above 32");
+  printf("INFO STATUS.RECLAIM_LEVEL reached %u after one delete\n", highest_level);
+
   cover(harness, stalls > 0, "an update stalled by lookups");
   cover(harness, wide_reads > 100, "a hundred wide reads while counting");
   cover(harness, full_rate || log.total(kFirstCommandCounter + kMalformed) > 0, "a malformed command counted");

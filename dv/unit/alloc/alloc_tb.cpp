@@ -24,6 +24,7 @@ static const unsigned kBankUnits = 32768;
 static const unsigned kResultPairs = 196608;
 static const unsigned kTopOrder = 15;
 static const unsigned kLookupLatency = 46;
+static const unsigned kReclaimDepth = 32;
 static const unsigned kSweepLimit = 2200;
 static const unsigned kEarlyHeadroom = 4096;
 static const unsigned kHbRows = 2048;
@@ -402,6 +403,15 @@ class Bench {
       accept_free();
     } else if (dut->rst_ni && dut->free_valid_i && dut->sweep_done_o) {
       free_backpressure = true;
+      if (dut->free_deferred_i && dut->reclaim_level_o != kReclaimDepth) {
+        fail("a deferred free is held off with %u deferred frees queued", dut->reclaim_level_o);
+      }
+    }
+    if (dut->rst_ni && dut->reclaim_level_o > kReclaimDepth) {
+      fail("reclaim_level_o = %u, above the queue depth", dut->reclaim_level_o);
+    }
+    if (dut->rst_ni && dut->idle_o && dut->reclaim_level_o != 0) {
+      fail("idle_o with reclaim_level_o = %u", dut->reclaim_level_o);
     }
     bool any_request = false;
     for (unsigned m = 0; m < kMems; m++) {
@@ -1428,6 +1438,10 @@ static void test_deferred(Bench& tb) {
     }
     if (tb.cycle - queued < kLookupLatency && held < 16) {
       fail("only %u units held %" PRIu64 " cycles after the deferred free", held, tb.cycle - queued);
+    }
+    if (tb.cycle - queued >= 2 && tb.cycle - queued < kLookupLatency && tb.dut->reclaim_level_o != 1) {
+      fail("reclaim_level_o = %u %" PRIu64 " cycles after one deferred free", tb.dut->reclaim_level_o,
+           tb.cycle - queued);
     }
   } while (!tb.dut->idle_o || !tb.outstanding.empty() || !tb.alloc_queue.empty());
   tb.settle();

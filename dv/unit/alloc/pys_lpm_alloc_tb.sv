@@ -46,7 +46,8 @@ module pys_lpm_alloc_tb
   output logic                         sweep_done_o,
   output logic                         idle_o,
   output logic [NumStages*16-1:0]      bank_free_units_o,
-  output logic [ResultIdxW-1:0]        result_free_entries_o
+  output logic [ResultIdxW-1:0]        result_free_entries_o,
+  output logic [5:0]                   reclaim_level_o
 );
 
   alloc_req_t                 alloc_req;
@@ -96,7 +97,8 @@ module pys_lpm_alloc_tb
     .sweep_done_o          (sweep_done_o),
     .idle_o                (idle_o),
     .bank_free_units_o     (bank_free_units),
-    .result_free_entries_o (result_free_entries_o)
+    .result_free_entries_o (result_free_entries_o),
+    .reclaim_level_o       (reclaim_level_o)
   );
 
   // RESPONSE UNPACKING
