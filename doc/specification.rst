@@ -196,6 +196,8 @@ A node must sit in a later stage than its parent. A node at level L that can sti
 
 Placing internal nodes early keeps deep levels free for the nodes below them, so one small early table cannot push a large later one into the last few banks.
 
+The free units that the placement rules count include the tails of split blocks, and a tail only serves arrays smaller than the one it was cut from. A bank whose arrays have grown just past a power of two can therefore refuse their next copy while about a third of it is free (see Limits in the allocator section). The copy is then served by moving the group as described above.
+
 Unit interfaces
 ---------------
 
