@@ -348,7 +348,7 @@ A transfer is decoded in its setup phase and completes in its first access cycle
      - 21:16
      - RO
      - 0
-     - Deferred frees waiting in the reclamation queue, 0 to 32. Reads zero, see the note below.
+     - Deferred frees waiting in the reclamation queue, 0 to 32
    * - 0x004
      - VERSION
      - VALUE
@@ -556,7 +556,7 @@ ERR_LAST takes every error. ERR_FIRST takes an error only while its VALID bit is
 Fields that read zero
 ~~~~~~~~~~~~~~~~~~~~~
 
-No unit reports an internal error yet, so ERR_STATUS.ENGINE and ERR_STATUS.ALLOC are never set and kinds 3 and 4 never appear in the records. The allocator does not report the level of its reclamation queue, so STATUS.RECLAIM_LEVEL reads zero. STATUS.ALLOC_IDLE is clear whenever that queue holds a free.
+No unit reports an internal error yet, so ERR_STATUS.ENGINE and ERR_STATUS.ALLOC are never set and kinds 3 and 4 never appear in the records. STATUS.ALLOC_IDLE is clear whenever that queue holds a free.
 
 Reset
 -----

@@ -79,7 +79,7 @@ Ports
    * - ``reclaim_level_i``
      - in
      - 6
-     - Tied low, the allocator does not export its reclamation queue level
+     - ``reclaim_level_o`` of the allocator
    * - ``sweep_done_i``, ``alloc_idle_i``
      - in
      - 1
@@ -97,7 +97,7 @@ Ports
      - 19
      - ``result_free_entries_o`` of the allocator
 
-The three tied inputs are ports already, so a unit that gains the signal only needs its wiring in ``pys_lpm_top``. Because the sources do not exist, the ENGINE and ALLOC interrupt paths are exercised only by the unit testbench, which drives these ports directly.
+The two tied inputs are ports already, so a unit that gains the signal only needs its wiring in ``pys_lpm_top``. Because the sources do not exist, the ENGINE and ALLOC interrupt paths are exercised only by the unit testbench, which drives these ports directly.
 
 Assertions
 ----------

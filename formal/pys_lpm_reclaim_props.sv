@@ -37,6 +37,7 @@ module pys_lpm_reclaim_props
   logic      out_valid;
   free_req_t out_req;
   logic      empty;
+  logic [$clog2(Depth):0] level;
 
   pys_lpm_reclaim #(
     .Depth(Depth)
@@ -49,7 +50,8 @@ module pys_lpm_reclaim_props
     .out_valid_o (out_valid),
     .out_ready_i (out_ready_i),
     .out_req_o   (out_req),
-    .empty_o     (empty)
+    .empty_o     (empty),
+    .level_o     (level)
   );
 
   // RESET
@@ -173,6 +175,7 @@ module pys_lpm_reclaim_props
                                    && model_level_q == LevelW'(Depth)));
       ready_when_slot_full_a: assert (!(free_ready && !free_req.deferred && model_slot_q));
       empty_a: assert (empty == (model_level_q == '0 && !model_slot_q));
+      level_a: assert (LevelW'(level) == model_level_q);
       released_in_time_a: assert (!(tracking_q && draining_q) || drain_age_q <= MaxAge);
     end
   end
