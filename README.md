@@ -34,7 +34,7 @@ Paysandu-LPM is a longest-prefix-match route lookup block for IPv4 and IPv6 unic
 - Node memory of 20 banks of 32,768 64-bit units and a result memory of 393,216 entries, each behind a lookup port with priority and a registered update port that performs a held request in the next cycle the lookups leave free.
 - One update arbiter per memory, so accesses to different memories proceed in the same cycle.
 - Update engine with walk, plan, copy-on-write build, write fence, a commit counted from the answer of its anchor write, commit spacing of one pipeline latency, deferred reclamation, and completions in command order with the table version.
-- Deletes collapse a list left with a single route, and the chain of single-entry lists above it, into one leaf.
+- Deletes collapse a list left with a single route, and the chain of single-entry lists above it, into one leaf, and rebuild a bitmap node left with 12 entries or fewer as a list. Growing and shrinking thresholds leave a gap, so one route inserted and deleted at the boundary never rebuilds a node.
 - A buddy allocator sequencer per bank and for the result memory, each with its own free lists, range queue, ready blocks and head-bit RAM, exact-size arrays, order-checked merges, a sweep after reset and a no-memory answer given only after every pending tail and free of the memory has reached its lists.
 - APB4 register block with status, free units and low-water marks per memory, the table version, 48-bit counters of lookups and commands read atomically, sticky errors with the first and last failing command tag, an interrupt with its mask, and a C header generated from the same register table as the RTL package (`sw/pys_lpm_regs.h`, by `sw/gen_regs.py`).
 
@@ -61,12 +61,12 @@ make lint elab test formal mutants
 | `make elab` | Yosys reads the whole design and checks for latches, loops, undriven and multiply driven nets |
 | `make test` | unit testbenches, then the top-level tests of `dv/tests/test_list.txt` |
 | `make formal` | SymbiYosys proofs of the FIFO, update arbiters, reclamation queue, command intake, node bank and root table |
-| `make mutants` | the drawn one-line RTL faults of `dv/mutants/mutants.tsv`, each applied to a copy and run against its unit test; listed survivors are in `dv/mutants/known_survivors.txt` |
+| `make mutants` | the drawn one-line RTL faults of `dv/mutants/mutants.tsv`, each applied to a copy and run against its unit test; a survivor with an eqy proof in `formal/eqy` passes only if the proof does, and listed survivors are in `dv/mutants/known_survivors.txt` |
 | `make capacity` | the long loads of `dv/tests/capacity_list.txt` (outside CI, several hours) |
 | `make model` | Murphi models with rumur (outside CI, needs the Debian package `rumur`) |
 | `make synth` | ASAP7 synthesis and timing through the OpenROAD flow (outside CI, needs `FLOW_HOME`, about 90 minutes) |
 
-Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys, g++ and Python 3 are needed. `.ci/run` checks for them and runs the test command.
+Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys, eqy, g++ and Python 3 are needed. `.ci/run` checks for them and runs the test command.
 
 ## Measured results
 
@@ -95,23 +95,24 @@ The capacity and synthesis figures were measured before the allocator was rebuil
 Each line is a missing feature, a missed or unmeasured target, a failing test or a weakness found by a probe or by reasoning. Failing top-level tests are also in `dv/tests/known_failures.txt` and do not fail CI.
 
 - CNT_UPD_STALL counts every cycle in which the engine's update request waits, including waits caused by the copier and the allocator, not only by lookups.
-- The register block has no rows in the mutant table yet. Its share is to be drawn.
-- No unit reports an internal error yet, so the engine and allocator error bits of ERR_STATUS never set, and STATUS.RECLAIM_LEVEL reads zero because the allocator does not export the level of its reclamation queue.
+- No unit reports an internal error yet, so the engine and allocator error bits of ERR_STATUS never set.
 - Every `make capacity` run that has been run misses its target. The first no-memory comes at route 50,301 of 262,144 BGP-like IPv4 routes and between routes 17,040 and 18,077 of 65,536 in the three IPv6 profiles, when one bank has no free block above the reserve order while other legal banks are nearly empty. These runs were measured before the allocator was rebuilt with a sequencer per memory. The full-size review and churn runs of that list have not been run.
 - A copied array whose bank is full does not move to another legal bank (engine unit test `copy_move`, top-level `review_early_bank`). Moving is specified, not built, and needs a source stage in the copier. A 131,072-route /24 table is projected to overflow its level-2 bank at about 32,700 routes.
-- A bank whose arrays grow by copying refuses new arrays while about a third of it is free, because its free space breaks into blocks of 4 to 32 units (`churn_bank_full`: 10,096 free units at the first refusal).
+- A bank whose list arrays grow by copying refuses their growth while about a third of it is free, because the tail of a split block only serves smaller arrays (`churn_bank_full`: 10,096 free units in blocks of 4 to 32 at the first refusal). The allocator follows its specification here, and the specified cure is the move of the group to another bank. A model of the specified rules with the move puts this table's bank near 68 percent, so the test's 85 percent fill is not expected even then.
 - A delete that used the reserve does not restore it, so a later large delete in a full memory can complete with no-memory (`review_reserve_restore`). The restoration is specified and needs a flag from the allocator that is not built.
 - IPv6 internal nodes have no path compression. A /128 pair below its own /64 costs 32 units on levels 8 to 15, so stages 8 to 19 hold 12,288 such pairs instead of 32,768 (`review_ipv6_pairs`).
 - A /17 region holding two prefixes costs a 32-byte list and two results, 18.76 bytes per prefix against the 16-byte density target (`review_pair_density`). A 2-unit list for up to four entries is not built. The BGP-like table of the density target meets it.
-- Deletes collapse lists into leaves, but a bitmap node left with 12 entries or fewer is not rebuilt as a list (engine unit test `bitmap_shrink`, top-level `node_transitions`), so a churned table can hold more memory than a fresh load of the same routes.
+- A bitmap node left with one prefix or one leaf child is not collapsed into a leaf. This arises only after a shrink was left out for lack of memory.
+- The random differential tests cause no bitmap-to-list change, so a shrink under lookup traffic is checked only by `node_transitions` and the churned-table tests.
 - Completion and freeing do not overlap the walk of the next command.
-- The top-level directed allocation tests (a tail still returning as the only fitting block, in a bank and in the result memory, and a free and an allocation in the same cycle) exist only in the allocator unit testbench.
+- The returning-block test of the result memory (`alloc_returning_tail_result`) needs the memory filled by about 390,000 inserts. It is in the `make capacity` list and has not been run. Its bank counterpart and the free-and-allocation test run in CI.
+- No port or register shows whether an allocation was served by the allocator's drain or by the engine's retry after idle, so `alloc_returning_tail_bank` shows only that the command is served.
+- A list group that empties opens again wherever `PLACE_EARLY` then points, so after churn in a full bank its array can sit in another bank (40 units moved from bank 2 to bank 3 in a probe). `alloc_churn_group` keeps one region of every node to keep free units comparable.
 - The full design has not been synthesized since the allocator was rebuilt and list collapse was added. The synthesis figures above are from the design with registered memory update ports and the earlier allocator. Slack after resizing, cells and area by unit are not recorded.
 - The synthesized netlist has not been run in a top-level test, and the gate-level reset check from unknown values (`make -C syn gate-reset`) is written but has not been run.
-- `pys_lpm_alloc_seq.sv` holds about 640 lines of logic and `pys_lpm_upd_engine.sv` about 960, above the house limit of about 600.
-- Four drawn mutants survive their unit tests (`dv/mutants/known_survivors.txt`): reset values that no test can observe, whose equivalence is not yet proved. At most two survivors may be waived, so each needs a new test or an equivalence proof.
+- Two drawn mutants survive and are listed in `dv/mutants/known_survivors.txt`, which is the limit of two. M21 (reset value of the engine's completion-sent flag) has no equivalence proof, and the eqy proof of M34 (reset value of a placement valid flop) in `formal/eqy` does not finish. M05 and M06 are proved equivalent by eqy in `make mutants`.
 - The reclamation queue proof is bounded to depth 64. The allocator's range queue and sequencers and the result memory have no proof.
 - The full-size engine churn test runs only from `make -C dv/unit/engine run-long`, about 7 minutes, outside CI.
-- The unit testbenches other than the register block's still take numbered seeds.
+- The lookup unit testbench still takes numbered seeds, because the named seeds tried miss two of its coverage bins (`list child rank 3+`, `read stage 1`).
 - Line and branch coverage is not collected.
 - Placement and routing (`make pnr`) is not run.
