@@ -237,7 +237,7 @@ A ``free_req_t`` returns a range that was allocated earlier, or a slice of one, 
 Array copier
 ~~~~~~~~~~~~
 
-A ``copy_req_t`` copies an array of ``count`` elements of ``elem_size`` units from ``src_addr`` to ``dst_addr`` in one bank, or of result entries in the result memory, with one element inserted at ``edit_index`` (taking its data from ``insert_data``), one removed at ``edit_index``, or none. The ranges never overlap. The copier pulses done once every write of the copy has been performed, which is the engine's write fence.
+A ``copy_req_t`` copies an array of ``count`` elements of ``elem_size`` units from ``src_addr`` in bank ``src_stage`` to ``dst_addr`` in bank ``stage``, or of result entries in the result memory, with one element inserted at ``edit_index`` (taking its data from ``insert_data``), one removed at ``edit_index``, or none. The two banks are the same except when a group moves, and the source stage is ignored for the result memory. In one bank the ranges never overlap. The copier pulses done once every write of the copy has been performed, which is the engine's write fence.
 
 Commands and completions
 ~~~~~~~~~~~~~~~~~~~~~~~~

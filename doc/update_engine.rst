@@ -3,7 +3,7 @@ Update engine
 
 The update engine applies one route command at a time. It walks the table through the update access bus, decides what has to change, takes the blocks it needs from the allocator, builds every new node and array in those blocks, waits until all of them are written, and publishes the change with one write to the anchor. The blocks that the commit unlinks go to the reclamation queue and the completion carries the new table version. A lookup therefore sees the table before the command or after it, never a mix.
 
-The engine is ``pys_lpm_upd_engine``. It holds the command state machine and the walk, plan and allocation registers, and is built from the units below. The walk unit contains the node decoders, the plan unit contains the kind unit, and the apply unit contains the step order, the shrink unit and the build.
+The engine is ``pys_lpm_upd_engine``. It holds the command state machine and the walk, plan and allocation registers, and is built from the units below. The walk unit contains the node decoders, the plan unit contains the kind unit, and the apply unit contains the step order, the shrink unit, the move unit and the build.
 
 .. list-table::
    :header-rows: 1
@@ -21,6 +21,8 @@ The engine is ``pys_lpm_upd_engine``. It holds the command state machine and the
      - The array edits, anchor and frees of a node kind change: a full list that becomes a bitmap node, or a bitmap node that becomes a list
    * - ``pys_lpm_upd_shrink``
      - The list, quarter copies, per-code arrays and frees of a bitmap node that a delete turns back into a list
+   * - ``pys_lpm_upd_move``
+     - The range, requests, copies, new bases and frees of a group that moves because its bank is full
    * - ``pys_lpm_upd_split``
      - Comparison of a stored leaf with the new prefix and layout of the node where they part
    * - ``pys_lpm_upd_list_conv``
@@ -107,7 +109,7 @@ A command goes through these phases. Only the walk and the commit touch live mem
 #. Read the root entry of {family, VRF}. A /0 command is decided here. Otherwise follow the root pointer chosen by key bit 0.
 #. Read each node on the key's path. A node arrives in one cycle, its facts are registered in the next and the decision is taken in the third. The path buffer keeps the pointer of the node at each level and whether it holds a single entry, and the engine keeps the current node and its parent in full.
 #. Register the plan: the case, the status, up to three array edits (an array that gains an element, an array of a converted node, an array that loses an element), the chain length of a split and the blocks to free after the commit.
-#. Take every block from the allocator, one request at a time. A stage range may start after the stage of the block taken just before, which is how a chain of new nodes is placed top down.
+#. Take every block from the allocator, one request at a time. A stage range may start after the stage of the block taken just before, which is how a chain of new nodes is placed top down. When an insert's first request is refused in the bank of an existing group, the group moves (see Moving a copied array).
 #. Build. Chain nodes, the leaf and result arrays of a split node and single elements are written directly on the bus, back to back. Arrays with existing elements go to the copier with one element inserted or removed.
 #. Fence. The commit waits until every build write has been answered and every copy has signalled done.
 #. Commit with one write to the anchor, taken no sooner than 46 cycles after the previous commit. The commit counts from the cycle in which the answer of that write arrives, and the version increments in the next cycle.
@@ -332,16 +334,27 @@ The limit of level l is 16 + l for IPv4 and l + 4 for IPv6, capped at 19. A leaf
 Moving a copied array
 ~~~~~~~~~~~~~~~~~~~~~
 
-The arrays of a node form two groups that each share one stage: the leaf group (the leaf array of a list node, or the four quarter leaf arrays of a bitmap node) and the internal group (the list and bitmap arrays, or their quarter arrays). A copy of an array of an existing group first asks for the group's stage exactly. When that is refused, the whole group moves to another bank:
+The arrays of a node form two groups that each share one stage: the leaf group (the leaf array of a list node, or the four quarter leaf arrays of a bitmap node) and the internal group (the list and bitmap arrays, or their quarter arrays). A copy of an array of an existing group first asks for the group's stage exactly. When an insert finds that bank full, the whole group moves to another bank:
 
 - a leaf group may move to any bank from the node's stage + 1 to 19, chosen with ``PLACE_EMPTY``;
-- an internal group may move to any bank from the node's stage + 1 to the lower of limit(child level) and the smallest child stage of the group's nodes minus 1, other than its old bank, chosen with ``PLACE_EARLY``. The engine finds that smallest stage by reading every node of the group (at most 16 for a list node, at most 256 for a bitmap node) and taking the leaf and internal stage of each node that has children of that group. Moves are rare, so the reads are not on the path of ordinary commands.
+- an internal group may move to any bank from the node's stage + 1 to the lower of limit(child level) and the smallest child stage of the group's nodes minus 1, chosen with ``PLACE_EARLY``. The smallest child stage is the lowest leaf or internal stage among the group's nodes that have children of that kind.
 
-The array that needed the larger block is placed first, by that ranged request. Every other array of the group is then requested exactly in the new stage at its new size and copied with its own edit: an insert for an array that gains an element, a removal for one that loses one (a conversion edits two arrays of the parent's internal group this way), and no edit for the rest. An array that moves is always copied, so the end-slice rule does not apply to it. The anchor's commit writes the new stage and every new base in one write, and the old arrays of the group are freed after the commit, deferred. If the ranged request or any of the other requests is refused, the engine frees everything it took for the command and follows the no-memory rule below.
+Two plans ask for an existing group's stage in their first request, and both move:
+
+- a new leaf child (``PlanLeafAdd``) moves the node's leaf group;
+- a split (``PlanSplit``) moves the node's internal group, because the top of the chain enters the node's list array.
+
+When the allocator refuses that first request, ``pys_lpm_upd_move`` takes the node row and records, per array of the group, its base, its element count and whether it holds elements. A slot table of eight entries covers the list and bitmap arrays of four quarters, and a list node uses the first list and bitmap slots only. For an internal group the engine then reads every node of the group from the old bank, one at a time (states ``StMoveRead`` and ``StMoveWait``), and the unit keeps the smallest child stage. A list node has at most 16 such nodes and a bitmap node at most 256. When the range is empty, the engine frees what it took for the command and follows the no-memory rule.
+
+The edited array is then requested again with the range and the move policy, and the plan's other requests follow as usual, so the chain of a split continues after the new stage. Every other array of the group that holds elements is then requested exactly in the new stage at its own size (``StepMove``). The build copies the edited array with its edit from the old bank to the new one, and after the plan's own build steps copies every other array of the group with no edit. The anchor's commit writes the new stage and every new base in its one write, and the old arrays of the group are freed after the commit, deferred. They use the extra free slots that a shrink uses, because a shrink belongs to a delete and a move to an insert. If any request is refused, the engine frees everything it took for the command and follows the no-memory rule. The walk after the retry plans the move afresh.
+
+The old bank is not left out of the range. The allocator cannot leave one bank of a range out, and it has just refused the old bank for the edited array. If frees have since given that bank a large enough block, the group is copied into new blocks of the same bank, which is still correct.
+
+The allocation log holds 28 entries, because a split that moves the internal group of a bitmap node takes up to seven arrays besides its chain.
 
 Only inserts move groups. A delete copies in its group's own bank and uses the reserve there, and the blocks of a collapse or a shrink fall back as described under Memory for a shrink. The restore below therefore always stays in one bank.
 
-A move copies between two banks, so the copier must take a source stage besides the destination stage (``src_stage`` in ``copy_req_t``). The copier reads each source row in the source bank and writes the destination bank, with the same done pulse.
+A move copies between two banks, so ``copy_req_t`` carries a source stage (``src_stage``) besides the destination stage. The copier reads each source row in the source bank and writes the destination bank, with the same done pulse and the same fence. Its reads and writes go to the update arbiters of the two banks. The update paths keep a master in one memory at a time, so the copier waits for its last answer at every switch between the banks. A 64-element bitmap array takes 160 cycles between two banks and 130 cycles in one bank with the bus free (``make -C dv/unit/copy run``, cost lines).
 
 Publication rules
 -----------------
@@ -384,6 +397,8 @@ A commit unlinks up to four fixed blocks and, when nodes empty, part of the path
      - The parent's old list array (when it had lists) and old bitmap array, which holds the bitmap node (or only that node when the array shrank in place), each quarter array of the bitmap node that held children, and its old result array only when the delete replaced it (or only the removed entry when the array shrank in place)
    * - Bitmap node shrunk at level 0
      - The bitmap node, each of its quarter arrays that held children, and its old result array only when the delete replaced it (or only the removed entry when the array shrank in place)
+   * - Group moved by an insert
+     - Besides the frees of the insert itself, every old array of the group that held elements, at its old stage
    * - Next-hop change, /0 route
      - Nothing
 
@@ -415,7 +430,7 @@ No allocation is needed for the restore, so it cannot fail. It costs one copy, o
 Cost
 ----
 
-Each node on the path costs a bus read, a cycle for its facts and a decode cycle, plus the bus wait when the lookups use that memory. Allocations take one request each, and the build issues one write or copy per cycle. A typical IPv4 insert walks four levels, takes one array and copies it, so it needs well under the 46 cycles of the commit spacing, and back-to-back commands are then bound by the spacing rather than by the engine. The 400-cycle budget per update leaves room for the bus to be granted in only a quarter of the cycles of the root table and the result memory.
+Each node on the path costs a bus read, a cycle for its facts and a decode cycle, plus the bus wait when the lookups use that memory. Allocations take one request each, and the build issues one write or copy per cycle. A typical IPv4 insert walks four levels, takes one array and copies it, so it needs well under the 46 cycles of the commit spacing, and back-to-back commands are then bound by the spacing rather than by the engine. The 400-cycle budget per update leaves room for the bus to be granted in only a quarter of the cycles of the root table and the result memory. A move adds a bus read and a few cycles for every node of an internal group, so a move of the internal group of a full bitmap node takes well over 400 cycles. Moves happen only when a bank is full.
 
 Not built
 ---------
@@ -423,7 +438,8 @@ Not built
 These parts of the plan are not in the engine yet:
 
 - A bitmap node is never collapsed into a leaf. A delete that leaves a bitmap node with one prefix or one leaf child performs the plain delete. Such a node exists only after a shrink was left out for lack of memory, so the bound under Churned tables is not affected.
-- A copied array whose bank is full does not move to another bank. The copy is refused and the command completes with no-memory. The move also needs the copier to take a source stage.
+- A conversion never moves the parent's internal group. When the parent's bitmap or list array is refused in its bank, the insert completes with no-memory.
+- An insert whose removal copy is refused does not move that array's group. This is the node's leaf array in a split, which loses the old leaf.
 - The reserve is not restored after a delete that used it. This also needs ``from_reserve`` from the allocator.
 - The engine does not keep ready blocks of its own. Every block is requested from the allocator during the command.
 - Completion and freeing do not overlap the walk of the next command.

@@ -33,6 +33,7 @@ pys_lpm_upd_split.sv
 pys_lpm_upd_collapse.sv
 pys_lpm_upd_walk.sv
 pys_lpm_upd_shrink.sv
+pys_lpm_upd_move.sv
 pys_lpm_upd_kind.sv
 pys_lpm_upd_plan.sv
 pys_lpm_upd_build.sv

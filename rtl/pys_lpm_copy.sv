@@ -81,6 +81,7 @@ module pys_lpm_copy
   logic                     ready_q;
   logic                     result_q;
   logic   [     StageW-1:0] stage_q;
+  logic   [     StageW-1:0] src_stage_q;
   logic   [            4:0] elem_q;
   edit_e                    edit_q;
   logic   [     PieceW-1:0] row_units;
@@ -256,6 +257,9 @@ module pys_lpm_copy
   // BUS REQUEST
   // Writes go first so the ring drains, but a read already offered is held
   // until it is taken because a request may not change while it waits.
+  // Reads go to the source bank and writes to the destination bank. The
+  // update paths hold a master to one memory at a time, so a copy between two
+  // banks drains its answers at every switch and runs slower than one in place.
   assign choose_write = write_ready && !read_held_q;
   assign choose_read = !choose_write && read_ready;
   assign req_valid_o = choose_write || choose_read;
@@ -296,7 +300,7 @@ module pys_lpm_copy
   always_comb begin
     req_o       = '0;
     req_o.mem   = result_q ? MEM_RESULT : MEM_BANK;
-    req_o.stage = stage_q;
+    req_o.stage = choose_write ? stage_q : src_stage_q;
     req_o.write = choose_write;
     req_o.row   = choose_write ? dst_row_q : row_of(src_q, result_q);
     req_o.mask  = choose_write ? write_mask : '1;
@@ -375,6 +379,7 @@ module pys_lpm_copy
       phase_q          <= PH_END;
       result_q         <= 1'b0;
       stage_q          <= '0;
+      src_stage_q      <= '0;
       elem_q           <= '0;
       edit_q           <= EDIT_NONE;
       src_q            <= '0;
@@ -423,6 +428,7 @@ module pys_lpm_copy
       if (accept) begin
         result_q     <= req_is_result;
         stage_q      <= copy_i.stage;
+        src_stage_q  <= copy_i.src_stage;
         elem_q       <= PieceW'(req_elem);
         edit_q       <= copy_i.edit;
         tail_src_q   <= req_tail_src;
@@ -551,7 +557,7 @@ module pys_lpm_copy
       clk_i, rst_ni)
   `PYS_ASSERT(
       copy_apart_a,
-      accept |-> ((AddrW'(copy_i.src_addr) + req_units <= AddrW'(copy_i.dst_addr)) || (AddrW'(copy_i.dst_addr) + req_out_units <= AddrW'(copy_i.src_addr))),
+      (accept && ((copy_i.mem == MEM_RESULT) || (copy_i.src_stage == copy_i.stage))) |-> ((AddrW'(copy_i.src_addr) + req_units <= AddrW'(copy_i.dst_addr)) || (AddrW'(copy_i.dst_addr) + req_out_units <= AddrW'(copy_i.src_addr))),
       clk_i, rst_ni)
 
   `PYS_ASSERT(req_hold_a, (req_valid_o && !req_ready_i) |=> (req_valid_o && $stable(req_o)), clk_i,

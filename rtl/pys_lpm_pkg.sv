@@ -291,7 +291,8 @@ package pys_lpm_pkg;
   // ARRAY COPY
   typedef struct packed {
     mem_e                  mem;
-    logic [StageW-1:0]     stage;
+    logic [StageW-1:0]     stage;        // destination bank
+    logic [StageW-1:0]     src_stage;    // source bank, the same one unless a group moves
     logic [AllocAddrW-1:0] src_addr;
     logic [AllocAddrW-1:0] dst_addr;
     logic [8:0]            count;        // source elements

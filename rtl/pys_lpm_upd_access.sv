@@ -19,10 +19,12 @@ module pys_lpm_upd_access
   input walk_t                     walk_i,
   /* verilator lint_on UNUSEDSIGNAL */
   input logic       [RootIdxW-1:0] root_index_i,
-  input logic                      build_copy_i,      // the build step is a copy
+  input logic                      build_copy_i,       // the build step is a copy
   input upd_req_t                  build_write_i,
   input copy_req_t                 build_copy_req_i,
   input upd_req_t                  commit_write_i,
+  input logic                      move_read_valid_i,  // a node of a moving group is to be read
+  input upd_req_t                  move_read_i,
 
   // UPDATE ACCESS BUS
   output logic     bus_req_valid_o,
@@ -122,6 +124,10 @@ module pys_lpm_upd_access
                                                     UpdRowW'(walk_i.leaf_ptr.addr[UnitAddrW-1:4])) :
             read_req(MEM_RESULT, '0, UpdRowW'(walk_i.hop_index[ResultIdxW-1:3]));
       end
+      StMoveRead: begin
+        bus_load = move_read_valid_i && bus_free;
+        bus_next = move_read_i;
+      end
       StBuild: begin
         bus_load = (step_i != StepDone) && !build_copy_i && bus_free;
         bus_next = build_write_i;
@@ -211,7 +217,7 @@ module pys_lpm_upd_access
               rst_ni)
   `PYS_ASSERT(
       read_answer_expected_a,
-      rsp_read |-> ((state_i == StRootWait) || (state_i == StNodeWait) || (state_i == StLeafWait) || (state_i == StCollapseWait)),
+      rsp_read |-> (state_i inside {StRootWait, StNodeWait, StLeafWait, StCollapseWait, StMoveWait}),
       clk_i, rst_ni)
   `PYS_ASSERT(no_command_in_flight_at_idle_a, (state_i == StIdle) |-> (write_pending_q == '0),
               clk_i, rst_ni)

@@ -43,6 +43,14 @@ module pys_lpm_upd_apply
   input logic                           alloc_rsp_valid_i,
   input alloc_rsp_t                     alloc_rsp_i,
   input logic                           copy_load_i,
+  input logic                           rsp_read_i,
+  input logic       [         RowW-1:0] rsp_data_i,
+
+  // GROUP MOVE
+  output logic     move_start_o,      // the edited array's own bank refused it
+  output logic     move_give_up_o,    // no bank lies before the children of the group
+  output logic     move_scan_left_o,
+  output upd_req_t move_read_req_o,
 
   // STEPS
   output step_e      alloc_first_o,
@@ -60,6 +68,79 @@ module pys_lpm_upd_apply
   output logic [ShrinkFrees-1:0] shrink_free_valid_o,
   output free_req_t [ShrinkFrees-1:0] shrink_free_o
 );
+
+  // GROUP MOVE
+  // Only the first request of a new leaf or a split asks for an existing group's stage exactly, and
+  // only an insert moves the group when that bank refuses.
+  logic                          move_ok;
+  logic                          move_range_ok;
+  logic                          move_active;
+  logic        [     StageW-1:0] move_lo;
+  logic        [     StageW-1:0] move_hi;
+  place_e                        move_policy;
+  logic                          move_alloc_any;
+  logic                          move_alloc_more;
+  alloc_req_t                    move_alloc_req;
+  logic                          move_copy_more;
+  copy_req_t                     move_copy_req;
+  logic        [  MoveSlots-1:0] move_base_valid;
+  move_bases_t                   move_base;
+  logic        [ShrinkFrees-1:0] move_free_valid;
+  free_req_t   [ShrinkFrees-1:0] move_free;
+  logic        [ShrinkFrees-1:0] shrink_free_valid;
+  free_req_t   [ShrinkFrees-1:0] shrink_free;
+
+  assign move_ok = (cmd_i.op == OP_INSERT) && !plan_i.anchor_root
+                && ((plan_i.plan == PlanLeafAdd) || (plan_i.plan == PlanSplit))
+                && (step_i == StepChain) && (chain_index_i == '0)
+                && (plan_i.ins.req.stage_lo == plan_i.ins.req.stage_hi)
+                && (walk_i.node_ptr.stage != LastStage) && !move_active;
+  assign move_start_o = (state_i == StAlloc) && alloc_rsp_valid_i && !alloc_rsp_i.ok && move_ok;
+  assign move_give_up_o = (state_i == StMoveRead) && !move_scan_left_o && !move_range_ok;
+
+  pys_lpm_upd_move u_move (
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .state_i          (state_i),
+    .step_i           (step_i),
+    .clear_i          (capture_i || (state_i == StIdle)),
+    .start_i          (move_start_o),
+    .node_i           (node_i),
+    .bitmap_i         (walk_i.node_ptr.code == CODE_BITMAP),
+    .node_stage_i     (walk_i.node_ptr.stage),
+    .internal_i       (plan_i.plan == PlanSplit),
+    .edit_bitmap_i    (1'b0),
+    .edit_quarter_i   (cur_byte_i[7:6]),
+    .leaf_units_i     (leaf_units_i),
+    .limit_i          (stage_limit(cmd_i.family, walk_i.level + 1'b1)),
+    .rsp_read_i       (rsp_read_i),
+    .rsp_data_i       (rsp_data_i),
+    .new_stage_i      (ins_ptr_i.stage),
+    .alloc_rsp_valid_i(alloc_rsp_valid_i),
+    .alloc_rsp_i      (alloc_rsp_i),
+    .copy_load_i      (copy_load_i),
+    .active_o         (move_active),
+    .scan_left_o      (move_scan_left_o),
+    .read_req_o       (move_read_req_o),
+    .range_ok_o       (move_range_ok),
+    .stage_lo_o       (move_lo),
+    .stage_hi_o       (move_hi),
+    .policy_o         (move_policy),
+    .alloc_any_o      (move_alloc_any),
+    .alloc_more_o     (move_alloc_more),
+    .alloc_req_o      (move_alloc_req),
+    .copy_more_o      (move_copy_more),
+    .copy_req_o       (move_copy_req),
+    .base_valid_o     (move_base_valid),
+    .base_o           (move_base),
+    .free_valid_o     (move_free_valid),
+    .free_o           (move_free)
+  );
+
+
+  // A shrink belongs to a delete and a move to an insert, so they share the extra free slots
+  assign shrink_free_valid_o = (plan_i.plan == PlanShrink) ? shrink_free_valid : move_free_valid;
+  assign shrink_free_o       = (plan_i.plan == PlanShrink) ? shrink_free : move_free;
 
   // BITMAP NODE BACK TO A LIST
   logic       shrink_alloc_any;
@@ -93,8 +174,8 @@ module pys_lpm_upd_apply
     .copy_more_o      (shrink_copy_more),
     .copy_req_o       (shrink_copy_req),
     .list_o           (shrink_list),
-    .free_valid_o     (shrink_free_valid_o),
-    .free_o           (shrink_free_o)
+    .free_valid_o     (shrink_free_valid),
+    .free_o           (shrink_free)
   );
 
   // STEP ORDER
@@ -114,6 +195,14 @@ module pys_lpm_upd_apply
     .shrink_alloc_req_i (shrink_alloc_req),
     .shrink_copy_any_i  (shrink_copy_any),
     .shrink_copy_more_i (shrink_copy_more),
+    .move_i             (move_active),
+    .move_lo_i          (move_lo),
+    .move_hi_i          (move_hi),
+    .move_policy_i      (move_policy),
+    .move_alloc_any_i   (move_alloc_any),
+    .move_alloc_more_i  (move_alloc_more),
+    .move_alloc_req_i   (move_alloc_req),
+    .move_copy_more_i   (move_copy_more),
     .alloc_first_o      (alloc_first_o),
     .alloc_next_o       (alloc_next_o),
     .alloc_req_o        (alloc_req_o),
@@ -150,6 +239,9 @@ module pys_lpm_upd_apply
     .collapse_leaf_i    (collapse_leaf_i),
     .shrink_list_i      (shrink_list),
     .shrink_copy_i      (shrink_copy_req),
+    .move_copy_i        (move_copy_req),
+    .move_base_valid_i  (move_base_valid),
+    .move_base_i        (move_base),
     .copy_o             (copy_o),
     .write_o            (write_o),
     .copy_req_o         (copy_req_o),

@@ -31,6 +31,9 @@ module pys_lpm_upd_build
   input  logic        [        LeafW-1:0] collapse_leaf_i,
   input  list_node_t                      shrink_list_i,
   input  copy_req_t                       shrink_copy_i,
+  input  copy_req_t                       move_copy_i,
+  input  logic        [    MoveSlots-1:0] move_base_valid_i,    // arrays of a moved group
+  input  move_bases_t                     move_base_i,
   output logic                            copy_o,               // the step is a copy, else a write
   output upd_req_t                        write_o,
   output copy_req_t                       copy_req_o,
@@ -40,13 +43,15 @@ module pys_lpm_upd_build
   // The helpers take whole records and read only the fields they need
   /* verilator lint_off UNUSEDSIGNAL */
 
-  // Copy of an array into its new block with the edit applied
+  // Copy of an array into its new block with the edit applied. An array with elements was asked
+  // for exactly in its group's stage, which is where they are read even when the group moved.
   function automatic copy_req_t array_copy(input array_edit_t array, input alloc_rsp_t dst,
                                            input edit_e edit, input logic [RowW-1:0] data);
     return
     '{
         mem: array.req.mem,
         stage: dst.stage,
+        src_stage: (array.req.stage_lo == array.req.stage_hi) ? array.req.stage_lo : dst.stage,
         src_addr: array.src,
         dst_addr: dst.addr,
         count: array.count,
@@ -282,6 +287,7 @@ module pys_lpm_upd_build
     copy_req_o = '{
         mem: MEM_BANK,
         stage: '0,
+        src_stage: '0,
         src_addr: '0,
         dst_addr: '0,
         count: '0,
@@ -337,9 +343,45 @@ module pys_lpm_upd_build
         copy_o     = 1'b1;
         copy_req_o = shrink_copy_i;
       end
+      StepMove: begin
+        copy_o     = 1'b1;
+        copy_req_o = move_copy_i;
+      end
       default: begin
       end
     endcase
+  end
+
+  // MOVED GROUP
+  // The edit sets the base of the edited array, and every other array of a moved group takes its
+  // new base here. Slots 4 to 7 hold bitmap arrays, the others list or leaf arrays by quarter.
+  logic [RowW-1:0] moved_node;
+
+  always_comb begin
+    list_node_t   list_moved;
+    bitmap_node_t bitmap_moved;
+    logic         internal;
+    internal     = plan_i.plan == PlanSplit;
+    list_moved   = list_node_t'(edit_out[$bits(list_node_t)-1:0]);
+    bitmap_moved = bitmap_node_t'(edit_out[$bits(bitmap_node_t)-1:0]);
+    for (int q = 0; q < 4; q++) begin
+      if (move_base_valid_i[q] && !internal) begin
+        list_moved.leaf_base      = move_base_i[q];
+        bitmap_moved.leaf_base[q] = move_base_i[q];
+      end
+      if (move_base_valid_i[q] && internal) begin
+        list_moved.list_base      = move_base_i[q][UnitAddrW-1:2];
+        bitmap_moved.list_base[q] = move_base_i[q][UnitAddrW-1:2];
+      end
+      if (move_base_valid_i[4+q]) begin
+        list_moved.bitmap_base      = move_base_i[4+q][UnitAddrW-1:4];
+        bitmap_moved.bitmap_base[q] = move_base_i[4+q][UnitAddrW-1:4];
+      end
+    end
+    moved_node = (walk_i.node_ptr.code == CODE_BITMAP) ? RowW'(bitmap_moved) : RowW'(list_moved);
+    if (move_base_valid_i == '0) begin
+      moved_node = edit_out;
+    end
   end
 
   // COMMIT WRITE
@@ -398,7 +440,7 @@ module pys_lpm_upd_build
         code_units(
           walk_i.node_ptr.code, leaf_units
         ),
-        edit_out
+        moved_node
       );
     end
   end

@@ -189,6 +189,10 @@ module pys_lpm_upd_engine
   );
 
   // PLAN APPLICATION
+  logic                         move_start;  // the group's own bank refused the edited array
+  logic                         move_give_up;  // no bank lies before the children of the group
+  logic                         move_scan_left;
+  upd_req_t                     move_read_req;
   logic                         shrink_busy;
   logic       [ShrinkFrees-1:0] shrink_free_valid;
   free_req_t  [ShrinkFrees-1:0] shrink_free;
@@ -238,6 +242,12 @@ module pys_lpm_upd_engine
     .alloc_rsp_valid_i  (alloc_rsp_valid_i),
     .alloc_rsp_i        (alloc_rsp_i),
     .copy_load_i        (copy_load),
+    .rsp_read_i         (rsp_read),
+    .rsp_data_i         (bus_rsp_i.rdata),
+    .move_start_o       (move_start),
+    .move_give_up_o     (move_give_up),
+    .move_scan_left_o   (move_scan_left),
+    .move_read_req_o    (move_read_req),
     .alloc_first_o      (alloc_step_first),
     .alloc_next_o       (alloc_step_next),
     .alloc_req_o        (alloc_next),
@@ -258,33 +268,35 @@ module pys_lpm_upd_engine
   logic commit_done;
 
   pys_lpm_upd_access u_access (
-    .clk_i           (clk_i),
-    .rst_ni          (rst_ni),
-    .state_i         (state_q),
-    .step_i          (step_q),
-    .walk_i          (walk_q),
-    .root_index_i    (root_index),
-    .build_copy_i    (build_copy),
-    .build_write_i   (build_write),
-    .build_copy_req_i(build_copy_req),
-    .commit_write_i  (commit_write),
-    .bus_req_valid_o (bus_req_valid_o),
-    .bus_req_ready_i (bus_req_ready_i),
-    .bus_req_o       (bus_req_o),
-    .bus_rsp_valid_i (bus_rsp_valid_i),
-    .bus_rsp_i       (bus_rsp_i),
-    .copy_valid_o    (copy_valid_o),
-    .copy_ready_i    (copy_ready_i),
-    .copy_req_o      (copy_req_o),
-    .copy_done_i     (copy_done_i),
-    .bus_load_o      (bus_load),
-    .copy_load_o     (copy_load),
-    .rsp_read_o      (rsp_read),
-    .rsp_write_o     (rsp_write),
-    .commit_take_o   (commit_take),
-    .commit_o        (commit_done),
-    .version_o       (version_o),
-    .stall_o         (stall_o)
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .state_i          (state_q),
+    .step_i           (step_q),
+    .walk_i           (walk_q),
+    .root_index_i     (root_index),
+    .build_copy_i     (build_copy),
+    .build_write_i    (build_write),
+    .build_copy_req_i (build_copy_req),
+    .commit_write_i   (commit_write),
+    .move_read_valid_i(move_scan_left),
+    .move_read_i      (move_read_req),
+    .bus_req_valid_o  (bus_req_valid_o),
+    .bus_req_ready_i  (bus_req_ready_i),
+    .bus_req_o        (bus_req_o),
+    .bus_rsp_valid_i  (bus_rsp_valid_i),
+    .bus_rsp_i        (bus_rsp_i),
+    .copy_valid_o     (copy_valid_o),
+    .copy_ready_i     (copy_ready_i),
+    .copy_req_o       (copy_req_o),
+    .copy_done_i      (copy_done_i),
+    .bus_load_o       (bus_load),
+    .copy_load_o      (copy_load),
+    .rsp_read_o       (rsp_read),
+    .rsp_write_o      (rsp_write),
+    .commit_take_o    (commit_take),
+    .commit_o         (commit_done),
+    .version_o        (version_o),
+    .stall_o          (stall_o)
   );
 
   // FREES AND COMPLETION
@@ -330,7 +342,8 @@ module pys_lpm_upd_engine
   assign skip_frees  = (dec_capture && (dec_state == StFinish))
                     || ((state_q == StIdle) && cmd_valid_i && started_q && cmd_i.malformed)
                     || ((state_q == StFailFree) && fail_done && !kind_refused && retried_q);
-  assign fail_start = (state_q == StAlloc) && alloc_rsp_valid_i && !alloc_rsp_i.ok;
+  assign fail_start = ((state_q == StAlloc) && alloc_rsp_valid_i && !alloc_rsp_i.ok && !move_start)
+                   || move_give_up;
 
   logic alloc_take;
 
@@ -508,7 +521,9 @@ module pys_lpm_upd_engine
           end
           if (alloc_rsp_valid_i) begin
             alloc_wait_q <= 1'b0;
-            if (!alloc_rsp_i.ok) begin
+            if (move_start) begin
+              state_q <= StMoveRead;
+            end else if (!alloc_rsp_i.ok) begin
               state_q <= StFailFree;
             end else begin
               log_q[log_count_q] <= '{
@@ -536,6 +551,22 @@ module pys_lpm_upd_engine
               chain_index_q <= chain_index_q + 1'b1;
               step_q        <= alloc_step_next;
             end
+          end
+        end
+
+        StMoveRead: begin
+          if (move_give_up) begin
+            state_q <= StFailFree;
+          end else if (!move_scan_left) begin
+            state_q <= StAlloc;
+          end else if (bus_load) begin
+            state_q <= StMoveWait;
+          end
+        end
+
+        StMoveWait: begin
+          if (rsp_read) begin
+            state_q <= StMoveRead;
           end
         end
 

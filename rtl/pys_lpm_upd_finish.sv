@@ -24,7 +24,7 @@ module pys_lpm_upd_finish
   input logic       [     VersionW-1:0] version_i,
   input logic       [         TagW-1:0] tag_i,
   input logic                           cpl_done_i,           // completion already taken
-  input logic       [  ShrinkFrees-1:0] shrink_free_valid_i,  // quarter arrays of a shrunk node
+  input logic       [  ShrinkFrees-1:0] shrink_free_valid_i,  // arrays of a shrink or a move
   input free_req_t  [  ShrinkFrees-1:0] shrink_free_i,
 
   // SEQUENCING
@@ -77,7 +77,7 @@ module pys_lpm_upd_finish
       finish_free_valid = plan_i.fix_valid[free_slot_q[1:0]];
       finish_free       = plan_i.fix[free_slot_q[1:0]];
     end else if (free_slot_q < SlotsDone) begin
-      finish_free_valid = (plan_i.plan == PlanShrink) && shrink_free_valid_i[shrink_slot];
+      finish_free_valid = shrink_free_valid_i[shrink_slot];
       finish_free       = shrink_free_i[shrink_slot];
     end else begin
       finish_free_valid = path_left;
@@ -138,7 +138,7 @@ module pys_lpm_upd_finish
       end else if (state_i == StFinish) begin
         if (free_slot_q < SlotsDone) begin
           if ((!finish_free_valid || free_load) && (free_slot_q == FreeSlotW'(FixedFrees - 1))
-              && (plan_i.plan != PlanShrink)) begin
+              && (shrink_free_valid_i == '0)) begin
             free_slot_q <= SlotsDone;
           end else if (!finish_free_valid || free_load) begin
             free_slot_q <= free_slot_q + 1'b1;

@@ -4,11 +4,13 @@ package pys_lpm_upd_pkg;
   import pys_lpm_pkg::*;
 
   localparam int unsigned CountW = 9;  // elements of one array, up to 256
-  localparam int unsigned AllocLogDepth = 20;  // a chain of 16 lists and four arrays
+  localparam int unsigned AllocLogDepth = 28;  // a chain of 16 lists, four arrays and a moved group
   localparam int unsigned LogIdxW = 5;
   localparam int unsigned FixedFrees = 4;
   localparam int unsigned ShrinkFrees = 12;  // quarter arrays of a shrunk bitmap node, per code
   localparam int unsigned FreeSlotW = 5;
+  localparam int unsigned MoveSlots = 8;  // list and bitmap arrays of four quarters
+  typedef logic [MoveSlots-1:0][UnitAddrW-1:0] move_bases_t;
   // A bitmap node left with this many entries or fewer becomes a list. The gap to the 17 entries
   // that make a list grow keeps a route inserted and deleted at the boundary from rebuilding nodes.
   localparam int unsigned ShrinkEntries = 12;
@@ -39,7 +41,9 @@ package pys_lpm_upd_pkg;
     StCommitAnswer,
     StFinish,
     StFailFree,
-    StFailIdle
+    StFailIdle,
+    StMoveRead,
+    StMoveWait
   } upd_state_e;
 
   typedef enum logic [3:0] {
@@ -60,7 +64,7 @@ package pys_lpm_upd_pkg;
   } plan_e;
 
   // Allocation and build steps run in this order, each only where needed
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     StepChain,
     StepBottomLeaf,
     StepBottomResult,
@@ -68,6 +72,7 @@ package pys_lpm_upd_pkg;
     StepIns,
     StepRem,
     StepShrink,
+    StepMove,
     StepDone
   } step_e;
 

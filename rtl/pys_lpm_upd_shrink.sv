@@ -250,6 +250,7 @@ module pys_lpm_upd_shrink
     copy_req_o = '{
         mem: MEM_BANK,
         stage: stage[copy_code],
+        src_stage: stage[copy_code],
         src_addr: AllocAddrW'(base[copy_code][copy_quarter]),
         dst_addr:
         array_q[copy_code].addr

@@ -25,6 +25,14 @@ module pys_lpm_upd_steps
   input  alloc_req_t               shrink_alloc_req_i,
   input  logic                     shrink_copy_any_i,    // a shrink copies quarter arrays
   input  logic                     shrink_copy_more_i,
+  input  logic                     move_i,               // the edited array's group moves
+  input  logic       [ StageW-1:0] move_lo_i,
+  input  logic       [ StageW-1:0] move_hi_i,
+  input  place_e                   move_policy_i,
+  input  logic                     move_alloc_any_i,     // the group has other arrays to move
+  input  logic                     move_alloc_more_i,
+  input  alloc_req_t               move_alloc_req_i,
+  input  logic                     move_copy_more_i,
   output step_e                    alloc_first_o,
   output step_e                    alloc_next_o,
   output alloc_req_t               alloc_req_o,
@@ -45,6 +53,8 @@ module pys_lpm_upd_steps
       alloc_next_o = StepChain;
     end else if ((step_i == StepShrink) && shrink_alloc_more_i) begin
       alloc_next_o = StepShrink;
+    end else if ((step_i == StepMove) && move_alloc_more_i) begin
+      alloc_next_o = StepMove;
     end else if ((step_i <= StepChain) && bottom_i.leaf_need) begin
       alloc_next_o = StepBottomLeaf;
     end else if ((step_i <= StepBottomLeaf) && bottom_i.result_need) begin
@@ -55,6 +65,8 @@ module pys_lpm_upd_steps
       alloc_next_o = StepRem;
     end else if ((step_i <= StepRem) && (plan_i.plan == PlanShrink) && shrink_alloc_any_i) begin
       alloc_next_o = StepShrink;
+    end else if ((step_i <= StepShrink) && move_alloc_any_i) begin
+      alloc_next_o = StepMove;
     end
   end
 
@@ -63,6 +75,11 @@ module pys_lpm_upd_steps
     alloc_req_o = plan_i.ins.req;
     unique case (step_i)
       StepChain: begin
+        if ((chain_index_i == '0) && move_i) begin
+          alloc_req_o.stage_lo = move_lo_i;
+          alloc_req_o.stage_hi = move_hi_i;
+          alloc_req_o.policy   = move_policy_i;
+        end
         if (chain_index_i != '0) begin
           alloc_req_o = bank_req(
             last_stage_i + 1'b1,
@@ -94,6 +111,9 @@ module pys_lpm_upd_steps
       StepShrink: begin
         alloc_req_o = shrink_alloc_req_i;
       end
+      StepMove: begin
+        alloc_req_o = move_alloc_req_i;
+      end
       default: begin
       end
     endcase
@@ -115,6 +135,8 @@ module pys_lpm_upd_steps
       build_first_o = StepRem;
     end else if ((plan_i.plan == PlanShrink) && shrink_copy_any_i) begin
       build_first_o = StepShrink;
+    end else if (move_alloc_any_i) begin
+      build_first_o = StepMove;
     end else begin
       build_first_o = StepDone;
     end
@@ -126,6 +148,8 @@ module pys_lpm_upd_steps
       build_next_o = StepChain;
     end else if ((step_i == StepShrink) && shrink_copy_more_i) begin
       build_next_o = StepShrink;
+    end else if ((step_i == StepMove) && move_copy_more_i) begin
+      build_next_o = StepMove;
     end else if ((step_i <= StepChain) && bottom_i.leaf_need) begin
       build_next_o = StepBottomLeaf;
     end else if ((step_i <= StepBottomLeaf) && bottom_i.result_need) begin
@@ -138,6 +162,8 @@ module pys_lpm_upd_steps
       build_next_o = StepRem;
     end else if ((step_i <= StepRem) && (plan_i.plan == PlanShrink) && shrink_copy_any_i) begin
       build_next_o = StepShrink;
+    end else if ((step_i <= StepShrink) && move_alloc_any_i) begin
+      build_next_o = StepMove;
     end
   end
 

@@ -110,6 +110,7 @@ struct Row {
 struct CopyJob {
   int mem = kMemBank;
   int stage = 0;
+  int src_stage = 0;  // the same bank unless the copy moves an array
   uint32_t src = 0;
   uint32_t dst = 0;
   int count = 0;
@@ -168,6 +169,7 @@ class Bench {
   // stimulus knobs
   int lookup_percent = 0;
   int master_percent = 0;
+  int cross_percent = 0;  // bank copies whose source is in another bank
   bool in_reset = false;
   bool first_after_reset = false;
 
@@ -350,7 +352,7 @@ class Bench {
     std::vector<uint64_t> values;
     int units = c.count * c.elem;
     for (int u = 0; u < units; u++)
-      values.push_back(c.mem == kMemBank ? model.bank[c.stage][c.src + u] : model.result[c.src + u]);
+      values.push_back(c.mem == kMemBank ? model.bank[c.src_stage][c.src + u] : model.result[c.src + u]);
     return values;
   }
 
@@ -382,6 +384,7 @@ class Bench {
   void present_copy(const CopyJob& c) {
     top->copy_mem_i = c.mem;
     top->copy_stage_i = c.stage;
+    top->copy_src_stage_i = c.mem == kMemBank ? c.src_stage : 0;
     top->copy_src_i = c.src;
     top->copy_dst_i = c.dst;
     top->copy_count_i = c.count;
@@ -398,6 +401,9 @@ class Bench {
     CopyJob c;
     c.mem = chance(30) ? kMemResult : kMemBank;
     c.stage = rand_below(kStages);
+    c.src_stage = c.stage;
+    if (c.mem == kMemBank && chance(cross_percent))
+      c.src_stage = (c.stage + 1 + rand_below(kStages - 1)) % kStages;
     if (c.mem == kMemBank) {
       static const int sizes[3] = {1, 4, 16};
       c.elem = sizes[rand_below(3)];
@@ -447,7 +453,8 @@ class Bench {
         dst = rand_below((space - out) / c.elem + 1) * c.elem;
       }
       bool fits = (int)dst + out <= space;
-      bool apart = (src + in_units <= dst) || (dst + out <= src) || in_units == 0 || out == 0;
+      bool apart = (src + in_units <= dst) || (dst + out <= src) || in_units == 0 || out == 0 ||
+                   c.src_stage != c.stage;
       if (fits && apart) {
         c.src = src;
         c.dst = dst;
@@ -463,10 +470,12 @@ class Bench {
 
   bool unit_in_copy(int mem, int stage, uint32_t unit) {
     if (!copy_active && !copy_presented) return false;
-    if (job.mem != mem || (mem == kMemBank && job.stage != stage)) return false;
+    if (job.mem != mem) return false;
     uint32_t in_units = job.count * job.elem;
     uint32_t out = out_units(job);
-    return (unit >= job.src && unit < job.src + in_units) || (unit >= job.dst && unit < job.dst + out);
+    bool in_source = (mem != kMemBank || job.src_stage == stage) && unit >= job.src && unit < job.src + in_units;
+    bool in_destination = (mem != kMemBank || job.stage == stage) && unit >= job.dst && unit < job.dst + out;
+    return in_source || in_destination;
   }
 
   // DIRECT MASTERS
@@ -481,8 +490,9 @@ class Bench {
     bool near_copy = (copy_active || copy_presented) && chance(60);
     if (r.mem == kMemBank) {
       if (near_copy && job.mem == kMemBank) {
-        r.stage = job.stage;
-        uint32_t base = chance(50) ? job.dst : job.src;
+        bool near_source = chance(50);
+        r.stage = near_source ? job.src_stage : job.stage;
+        uint32_t base = near_source ? job.src : job.dst;
         r.row = base / kRowUnits + rand_below(2);
         if (r.row >= (uint32_t)kBankRows) r.row = kBankRows - 1;
       } else {
@@ -789,6 +799,8 @@ class Bench {
       } else {
         copy_reads++;
         if (r.mem == kMemRoot) fail("copier read of the root table");
+        if (copy_active && (r.mem != job.mem || (r.mem == kMemBank && r.stage != job.src_stage)))
+          fail("copier read outside the source memory");
         uint32_t rows = r.mem == kMemBank ? kBankRows : kResultEntries / kResultLanes;
         if (r.row >= rows) fail("copier read row out of range");
       }
@@ -937,6 +949,7 @@ static CopyJob make_copy(int mem, int stage, uint32_t src, uint32_t dst, int cou
   CopyJob c;
   c.mem = mem;
   c.stage = stage;
+  c.src_stage = stage;
   c.src = src;
   c.dst = dst;
   c.count = count;
@@ -944,6 +957,13 @@ static CopyJob make_copy(int mem, int stage, uint32_t src, uint32_t dst, int cou
   c.edit = edit;
   c.edit_index = edit_index;
   for (int u = 0; u < kRowUnits; u++) c.insert[u] = rng();
+  return c;
+}
+
+static CopyJob make_move(int src_stage, int stage, uint32_t src, uint32_t dst, int count, int elem,
+                         int edit, int edit_index, std::mt19937_64& rng) {
+  CopyJob c = make_copy(kMemBank, stage, src, dst, count, elem, edit, edit_index, rng);
+  c.src_stage = src_stage;
   return c;
 }
 
@@ -994,6 +1014,12 @@ int main(int argc, char** argv) {
        make_copy(kMemBank, 7, 4096, 8192, 63, 16, kEditInsert, 20, rng)},
       {"bitmap array, 64-1 elements, remove at 20",
        make_copy(kMemBank, 7, 12288, 16384, 64, 16, kEditRemove, 20, rng)},
+      {"IPv4 leaf array, 63+1 elements, insert in the middle, bank 3 to bank 9",
+       make_move(3, 9, 2053, 6153, 63, 1, kEditInsert, 30, rng)},
+      {"bitmap array, 63+1 elements, insert at 20, bank 7 to bank 12",
+       make_move(7, 12, 4096, 4096, 63, 16, kEditInsert, 20, rng)},
+      {"list array, 16 elements, no edit, same addresses, bank 12 to bank 2",
+       make_move(12, 2, 512, 512, 16, 4, kEditNone, 0, rng)},
   };
   printf("seed %llu\n", (unsigned long long)seed);
   bench.lookup_percent = 0;
@@ -1007,7 +1033,7 @@ int main(int argc, char** argv) {
 
   // Same copies with lookups in three of four cycles on every memory.
   bench.lookup_percent = 75;
-  for (int i : {0, 3, 5}) {
+  for (int i : {0, 3, 5, 8, 9}) {
     long total = 0;
     const int repeats = 20;
     for (int r = 0; r < repeats; r++) {
@@ -1041,12 +1067,25 @@ int main(int argc, char** argv) {
   };
   for (auto& c : corners) bench.run_copy(c, 100000);
 
+  // MOVES UNDER LOAD
+  // Copies between two banks, with lookups and direct masters on both.
+  long moves = copies / 4;
+  bench.cross_percent = 100;
+  for (long n = 0; n < moves && bench.errors == 0; n++) {
+    bench.lookup_percent = 50 + bench.rand_below(46);
+    bench.master_percent = bench.chance(30) ? 0 : 10 + bench.rand_below(60);
+    CopyJob c = bench.random_copy();
+    bench.run_copy(c, 400000);
+  }
+  printf("moves between banks under load: %ld\n", moves);
+
   // RANDOM COPIES UNDER LOAD
   // Every 250th copy is cut short by a reset, and a copy and direct
   // accesses are offered in the first cycle after it.
   static const int loads[5] = {0, 25, 50, 75, 95};
   long resets = 0;
   long resets_mid_copy = 0;
+  bench.cross_percent = 20;
   for (long n = 0; n < copies && bench.errors == 0; n++) {
     bench.lookup_percent = loads[bench.rand_below(5)];
     bench.master_percent = bench.chance(50) ? 0 : 10 + bench.rand_below(60);
@@ -1084,7 +1123,7 @@ int main(int argc, char** argv) {
     return 1;
   }
   printf("PASS seed %llu: %ld copies in %ld cycles\n", (unsigned long long)seed,
-         copies + (long)corners.size() + (long)costed.size(), bench.cycle);
+         copies + moves + (long)corners.size() + (long)costed.size(), bench.cycle);
   bench.top->final();
   return 0;
 }

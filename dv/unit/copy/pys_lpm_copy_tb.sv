@@ -23,6 +23,7 @@ module pys_lpm_copy_tb
   output logic                                copy_ready_o,
   input  logic [1:0]                          copy_mem_i,
   input  logic [StageW-1:0]                   copy_stage_i,
+  input  logic [StageW-1:0]                   copy_src_stage_i,
   input  logic [AllocAddrW-1:0]               copy_src_i,
   input  logic [AllocAddrW-1:0]               copy_dst_i,
   input  logic [8:0]                          copy_count_i,
@@ -91,6 +92,7 @@ module pys_lpm_copy_tb
     copy_req             = '0;
     copy_req.mem         = mem_e'(copy_mem_i);
     copy_req.stage       = copy_stage_i;
+    copy_req.src_stage   = copy_src_stage_i;
     copy_req.src_addr    = copy_src_i;
     copy_req.dst_addr    = copy_dst_i;
     copy_req.count       = copy_count_i;

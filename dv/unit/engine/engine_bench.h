@@ -33,7 +33,7 @@ const int kGrantAddr = 0, kGrantStage = 19, kGrantOk = 24;
 const int kFreeDeferred = 0, kFreeSize = 1, kFreeAddr = 17, kFreeStage = 36, kFreeMem = 41;
 // copy_req_t
 const int kCopyData = 0, kCopyEditIndex = 1024, kCopyEdit = 1033, kCopyElem = 1035, kCopyCount = 1040,
-          kCopyDst = 1049, kCopySrc = 1068, kCopyStage = 1087, kCopyMem = 1092, kCopyWords = 35;
+          kCopyDst = 1049, kCopySrc = 1068, kCopySrcStage = 1087, kCopyStage = 1092, kCopyMem = 1097, kCopyWords = 35;
 }  // namespace layout
 
 enum Status { kInserted = 0, kReplaced = 1, kDeleted = 2, kNotFound = 3, kNoMemory = 4, kMalformed = 5 };
@@ -94,6 +94,13 @@ struct CommandRecord {
   bool retry_pending = false;
   bool refuse_persist = false;
   bool idle_since_refusal = false;
+  // An insert whose exact request for a group's stage is refused may ask once more for the same
+  // size over a range that holds that stage, which moves the group
+  bool move_pending = false;
+  int move_stage = 0;
+  uint32_t move_size = 0;
+  bool move_persist_before = false;
+  int moves = 0;
   int64_t commit = -1;
   int commits = 0;
   bool completed = false;
@@ -874,7 +881,15 @@ class Bench {
       record->shrink_wait_pending = false;
       if (!record->idle_since_refusal) fail("collapse tried again before alloc_idle_i was seen high");
     }
-    if (record && record->retry_pending) {
+    bool move = false;
+    if (record && record->move_pending) {
+      record->move_pending = false;
+      move = mem == kMemBank && low < high && low <= record->move_stage && record->move_stage <= high && size == record->move_size;
+    }
+    if (move) {
+      record->moves++;
+      record->retry_pending = false;
+    } else if (record && record->retry_pending) {
       record->retry_pending = false;
       if (!record->idle_since_refusal) fail("allocation retried before alloc_idle_i was seen high");
       if (!record->root_read_since_refusal) fail("allocation after a refusal without walking again from the root entry");
@@ -907,6 +922,8 @@ class Bench {
       record->refuse_persist = uniform() < 0.5;
     }
     if (record && record->refusals + record->shrink_refusals > 0 && record->refuse_persist) refuse = true;
+    // A full bank sets refuse_persist, which must not decide the move to another bank
+    if (move) refuse = knobs.refuse_all || (record->move_persist_before && record->refusals > 0);
     uint32_t answer = 0;
     if (ok && !refuse) {
       int stage = 0;
@@ -940,11 +957,23 @@ class Bench {
       record->shrink_wait_pending = record->shrink_refusals == 1;
       record->idle_since_refusal = false;
     } else if (!ok && record) {
+      bool persist_before = record->refuse_persist;
       if (!refuse) record->refuse_persist = true;
       record->refusals++;
       record->retry_pending = true;
       record->root_read_since_refusal = false;
       record->idle_since_refusal = false;
+      if (!move && record->command.op == 1 && mem == kMemBank && low == high) {
+        record->move_pending = true;
+        record->move_stage = low;
+        record->move_size = size;
+        record->move_persist_before = persist_before;
+      }
+    }
+    if (ok && move) {
+      // The move took the place of the refusal before it
+      record->refusals--;
+      record->refuse_persist = record->move_persist_before;
     }
     if (trace) {
       std::printf("%llu alloc mem %d stages %d-%d policy %d size %u -> %s stage %u addr %u\n", (unsigned long long)cycle, mem, low, high, policy, size,
@@ -1010,6 +1039,7 @@ class Bench {
     std::copy(request, request + layout::kCopyWords, copy_req_);
     int mem = int(get_bits(request, layout::kCopyMem, 2));
     int stage = int(get_bits(request, layout::kCopyStage, 5));
+    int source_stage = int(get_bits(request, layout::kCopySrcStage, 5));
     uint32_t source = uint32_t(get_bits(request, layout::kCopySrc, 19));
     uint32_t destination = uint32_t(get_bits(request, layout::kCopyDst, 19));
     uint32_t count = uint32_t(get_bits(request, layout::kCopyCount, 9));
@@ -1017,7 +1047,8 @@ class Bench {
     int edit = int(get_bits(request, layout::kCopyEdit, 2));
     uint32_t edit_index = uint32_t(get_bits(request, layout::kCopyEditIndex, 9));
     if (trace) {
-      std::printf("%llu copy mem %d stage %d src %u dst %u count %u elem %u edit %d at %u\n", (unsigned long long)cycle, mem, stage, source, destination,
+      std::printf("%llu copy mem %d stage %d from %d src %u dst %u count %u elem %u edit %d at %u\n", (unsigned long long)cycle, mem, stage, source_stage,
+                  source, destination,
                   count, element, edit, edit_index);
     }
     copy_busy_ = true;
@@ -1029,8 +1060,8 @@ class Bench {
     }
     bad_copy_ = true;
     if (mem == kMemBank) {
-      if (stage >= kStages || (element != 1 && element != 4 && element != 16)) {
-        fail("copy in stage %d with element size %u", stage, element);
+      if (stage >= kStages || source_stage >= kStages || (element != 1 && element != 4 && element != 16)) {
+        fail("copy from stage %d to stage %d with element size %u", source_stage, stage, element);
         return;
       }
     } else if (mem == kMemResult) {
@@ -1052,16 +1083,18 @@ class Bench {
       copy_due_ = cycle + 1 + uint64_t((3 + 2 * rows) / (1.0 - load));
     }
     int memory_index = mem == kMemResult ? kMemResultIndex : stage;
+    int source_index = mem == kMemResult ? kMemResultIndex : source_stage;
     uint32_t limit = AllocatorModel::capacity(memory_index);
     if (source % element || destination % element || source + count * element > limit || destination + out * element > limit) {
       fail("copy from %u to %u of %u elements of %u units is misaligned or out of range", source, destination, count, element);
       return;
     }
-    if (source < destination + out * element && destination < source + count * element) fail("copy source and destination overlap");
+    if (source_index == memory_index && source < destination + out * element && destination < source + count * element)
+      fail("copy source and destination overlap");
     int current_index = record ? record->index : -1;
     for (uint32_t unit = source; unit < source + count * element; unit++) {
-      if (alloc.owner[memory_index][unit] <= 0) {
-        fail("copy source at memory %d unit %u is not allocated", memory_index, unit);
+      if (alloc.owner[source_index][unit] <= 0) {
+        fail("copy source at memory %d unit %u is not allocated", source_index, unit);
         return;
       }
     }
@@ -1081,6 +1114,7 @@ class Bench {
     const uint32_t* request = copy_req_;
     int mem = int(get_bits(request, layout::kCopyMem, 2));
     int stage = int(get_bits(request, layout::kCopyStage, 5));
+    int source_stage = int(get_bits(request, layout::kCopySrcStage, 5));
     uint32_t source = uint32_t(get_bits(request, layout::kCopySrc, 19));
     uint32_t destination = uint32_t(get_bits(request, layout::kCopyDst, 19));
     uint32_t count = uint32_t(get_bits(request, layout::kCopyCount, 9));
@@ -1092,7 +1126,7 @@ class Bench {
       std::vector<uint64_t> value(element);
       for (uint32_t unit = 0; unit < element; unit++) {
         uint32_t at = source + k * element + unit;
-        value[unit] = mem == kMemResult ? memory.result[at] : memory.bank[stage][at];
+        value[unit] = mem == kMemResult ? memory.result[at] : memory.bank[source_stage][at];
       }
       elements.push_back(value);
     }

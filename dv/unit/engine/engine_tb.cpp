@@ -1049,6 +1049,85 @@ static bool test_copy_move(Bench& bench) {
   return delete_all(bench, 0, 70);
 }
 
+// A level-0 bitmap node with leaves in four quarters and list children in three. Banks 1 to 5 keep
+// too little room for early placement, so the node's groups start in bank 6 and the leaf arrays of
+// its children land later. Each group then moves when its bank fills.
+static bool test_bitmap_move(Bench& bench) {
+  random_load(bench, 0.3);
+  for (int stage = 1; stage <= 5; stage++) bench.alloc.fill(stage, 2048);
+  char text[32];
+  std::vector<int> octets;
+  for (int octet = 20; octet <= 36; octet++) octets.push_back(octet);
+  octets.push_back(40);
+  octets.push_back(70);
+  octets.push_back(100);
+  for (int octet : octets) {
+    std::snprintf(text, sizeof text, "%d.0.0.0", octet);
+    if (!expect(bench, v4(1, 74, text, 16, uint32_t(octet)), kInserted)) return false;
+  }
+  for (int octet : {20, 40, 70}) {
+    std::snprintf(text, sizeof text, "%d.1.0.0", octet);
+    if (!expect(bench, v4(1, 74, text, 16, uint32_t(1000 + octet)), kInserted)) return false;
+  }
+  if (!bench.settle()) return false;
+  int internal = first_array_stage(bench, 0, 74, kCodeList);
+  int leaf = first_array_stage(bench, 0, 74, kCodeLeaf);
+  std::printf("level-0 bitmap node arrays: node arrays in bank %d, leaf arrays in bank %d\n", internal, leaf);
+  if (internal <= 1 || leaf < 0) {
+    bench.fail("the set-up did not place the arrays as intended");
+    return false;
+  }
+
+  // The internal group's bank fills, and a split in quarter 3 needs a new list array there
+  occupy(bench, internal);
+  if (!expect(bench, v4(1, 74, "100.1.0.0", 16, 1100), kInserted)) return false;
+  if (!expect_lookup(bench, 0, 74, parse_v4("100.1.2.3"), 2, 16, 1100)) return false;
+  int moved = first_array_stage(bench, 0, 74, kCodeList);
+  std::printf("node arrays moved from bank %d to bank %d\n", internal, moved);
+  if (moved == internal) {
+    bench.fail("the internal group stayed in its full bank %d", internal);
+    return false;
+  }
+
+  // The leaf group's bank fills, and a new leaf child in quarter 1 needs a longer leaf array. The
+  // bank is filled again because the move has just freed the old node arrays.
+  occupy(bench, leaf);
+  if (!expect(bench, v4(1, 74, "50.0.0.0", 16, 50), kInserted)) return false;
+  if (!expect_lookup(bench, 0, 74, parse_v4("50.0.9.9"), 2, 16, 50)) return false;
+  int leaf_moved = first_array_stage(bench, 0, 74, kCodeLeaf);
+  std::printf("leaf arrays moved from bank %d to bank %d\n", leaf, leaf_moved);
+  if (leaf_moved == leaf) {
+    bench.fail("the leaf group stayed in its full bank %d", leaf);
+    return false;
+  }
+  return delete_all(bench, 0, 74);
+}
+
+// A list node's leaf group moves to a fresh bank, and when every later bank is full the insert
+// completes with no-memory and leaves the table as it was.
+static bool test_move_refused(Bench& bench) {
+  random_load(bench, 0.3);
+  if (!expect(bench, v4(1, 75, "10.0.0.0", 16, 1), kInserted)) return false;
+  if (!expect(bench, v4(1, 75, "12.0.0.0", 16, 2), kInserted)) return false;
+  if (!bench.settle()) return false;
+  int leaf = first_array_stage(bench, 0, 75, kCodeLeaf);
+  if (leaf < 0) {
+    bench.fail("the set-up did not place the leaf array");
+    return false;
+  }
+  occupy(bench, leaf);
+  if (!expect(bench, v4(1, 75, "14.0.0.0", 16, 3), kInserted)) return false;
+  int moved = first_array_stage(bench, 0, 75, kCodeLeaf);
+  std::printf("leaf array moved from bank %d to bank %d\n", leaf, moved);
+  if (moved == leaf) {
+    bench.fail("the leaf group stayed in its full bank %d", leaf);
+    return false;
+  }
+  for (int stage = 1; stage < kStages; stage++) occupy(bench, stage);
+  if (!expect(bench, v4(1, 75, "16.0.0.0", 16, 4), kNoMemory)) return false;
+  return expect_lookup(bench, 0, 75, parse_v4("12.0.1.1"), 2, 16, 2);
+}
+
 // COST
 static bool measure(Bench& bench, const char* label, double busy, double* average_out) {
   for (int target = 0; target < kTargets; target++) bench.knobs.busy[target] = 0.0;
@@ -1137,6 +1216,8 @@ int main(int argc, char** argv) {
       {"collapse", test_collapse},
       {"collapse_refused", test_collapse_refused},
       {"copy_move", test_copy_move},
+      {"bitmap_move", test_bitmap_move},
+      {"move_refused", test_move_refused},
       {"bitmap_shrink", test_bitmap_shrink},
       {"shrink_refused", test_shrink_refused},
       {"churn", [](Bench& bench) { return test_churn(bench, 16384, 10000); }},
