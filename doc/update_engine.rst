@@ -344,7 +344,7 @@ Two plans ask for an existing group's stage in their first request, and both mov
 - a new leaf child (``PlanLeafAdd``) moves the node's leaf group;
 - a split (``PlanSplit``) moves the node's internal group, because the top of the chain enters the node's list array.
 
-When the allocator refuses that first request, ``pys_lpm_upd_move`` takes the node row and records, per array of the group, its base, its element count and whether it holds elements. A slot table of eight entries covers the list and bitmap arrays of four quarters, and a list node uses the first list and bitmap slots only. For an internal group the engine then reads every node of the group from the old bank, one at a time (states ``StMoveRead`` and ``StMoveWait``), and the unit keeps the smallest child stage. A list node has at most 16 such nodes and a bitmap node at most 256. When the range is empty, the engine frees what it took for the command and follows the no-memory rule.
+When the allocator refuses that first request, ``pys_lpm_upd_move`` takes the node row and records, per array of the group, its base, its element count and whether it holds elements. A slot table of eight entries covers the list and bitmap arrays of four quarters, and a list node uses the first list and bitmap slots only. For an internal group the engine then reads every node of the group from the old bank, one at a time (states ``StMoveRead`` and ``StMoveWait``), and the unit keeps the smallest child stage. A list node has at most 16 such nodes and a bitmap node at most 256. When the range is empty or holds only the old bank, the engine frees what it took for the command and follows the no-memory rule.
 
 The edited array is then requested again with the range and the move policy, and the plan's other requests follow as usual, so the chain of a split continues after the new stage. Every other array of the group that holds elements is then requested exactly in the new stage at its own size (``StepMove``). The build copies the edited array with its edit from the old bank to the new one, and after the plan's own build steps copies every other array of the group with no edit. The anchor's commit writes the new stage and every new base in its one write, and the old arrays of the group are freed after the commit, deferred. They use the extra free slots that a shrink uses, because a shrink belongs to a delete and a move to an insert. If any request is refused, the engine frees everything it took for the command and follows the no-memory rule. The walk after the retry plans the move afresh.
 

@@ -109,7 +109,6 @@ module pys_lpm_upd_apply
     .bitmap_i         (walk_i.node_ptr.code == CODE_BITMAP),
     .node_stage_i     (walk_i.node_ptr.stage),
     .internal_i       (plan_i.plan == PlanSplit),
-    .edit_bitmap_i    (1'b0),
     .edit_quarter_i   (cur_byte_i[7:6]),
     .leaf_units_i     (leaf_units_i),
     .limit_i          (stage_limit(cmd_i.family, walk_i.level + 1'b1)),

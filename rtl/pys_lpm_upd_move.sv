@@ -17,7 +17,6 @@ module pys_lpm_upd_move
   input logic                    bitmap_i,           // the node is a bitmap node
   input logic       [StageW-1:0] node_stage_i,
   input logic                    internal_i,         // the internal group moves, else leaves
-  input logic                    edit_bitmap_i,      // the edited array holds bitmap nodes
   input logic       [       1:0] edit_quarter_i,
   input logic       [       4:0] leaf_units_i,
   input logic       [StageW-1:0] limit_i,            // stage limit of the child level
@@ -88,7 +87,8 @@ module pys_lpm_upd_move
   logic [Slots-1:0]                start_used;
   logic [SlotW-1:0]                edit_slot;
 
-  assign edit_slot = {internal_i && edit_bitmap_i, bitmap_i ? edit_quarter_i : 2'd0};
+  // The edited array is a leaf array or, for a split, a list array
+  assign edit_slot = {1'b0, bitmap_i ? edit_quarter_i : 2'd0};
 
   always_comb begin
     for (int s = 0; s < Slots; s++) begin
@@ -170,8 +170,9 @@ module pys_lpm_upd_move
 
   assign read_req_o = read_req(MEM_BANK, old_stage_q, UpdRowW'(scan_addr[UnitAddrW-1:4]));
 
-  // Child stages of a node that was read. A list child sits in one quarter of the row.
-  // Result bases and spare bits of the child are not needed
+  // CHILD STAGES
+  // A list child fills one quarter of the row it was read from. Its result base and spare bits are
+  // not needed.
   /* verilator lint_off UNUSEDSIGNAL */
   list_node_t                child_list;
   bitmap_node_t              child_bitmap;
@@ -235,7 +236,9 @@ module pys_lpm_upd_move
                      : ((child_bound[StageW-1:0] < limit_q) && !child_bound[StageW])
                        ? child_bound[StageW-1:0] : limit_q;
   assign policy_o = internal_q ? PLACE_EARLY : PLACE_EMPTY;
-  assign range_ok_o = !internal_q || (!child_bound[StageW] && (lower_q <= stage_hi_o));
+  // A range that holds only the old bank cannot help, so the engine gives up at once.
+  assign range_ok_o = (!internal_q || !child_bound[StageW]) && (lower_q <= stage_hi_o)
+                   && !((lower_q == stage_hi_o) && (lower_q == old_stage_q));
   assign active_o = active_q;
   assign scan_left_o = scan_q != '0;
 

@@ -100,7 +100,6 @@ struct CommandRecord {
   int move_stage = 0;
   uint32_t move_size = 0;
   bool move_persist_before = false;
-  int moves = 0;
   int64_t commit = -1;
   int commits = 0;
   bool completed = false;
@@ -887,7 +886,6 @@ class Bench {
       move = mem == kMemBank && low < high && low <= record->move_stage && record->move_stage <= high && size == record->move_size;
     }
     if (move) {
-      record->moves++;
       record->retry_pending = false;
     } else if (record && record->retry_pending) {
       record->retry_pending = false;
