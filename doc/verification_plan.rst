@@ -83,7 +83,7 @@ Tests
      - See ``design_review.rst``
    * - Random differential
      - Top
-     - Random inserts, deletes and lookups over many VRFs in both families, with command gaps, completion backpressure, malformed commands and resets in mid-traffic. Tables are shaped random, evenly spread and in bursts.
+     - Random inserts, deletes and lookups over many VRFs in both families, with command gaps, completion backpressure, malformed commands and resets in mid-traffic. Tables are shaped random, evenly spread and in bursts. Each commit is followed by an audit, and a run with fewer audits than commits fails. The node-kind changes that the commands cause are counted by the shape model and logged.
      - Passes (``random_ipv4``, ``random_ipv6``, ``random_mixed``)
    * - Reset
      - Top
@@ -105,10 +105,18 @@ Tests
      - Top
      - The team-generated 16K BGP-like IPv4 table loaded through the update path, counting every allocated block in the node banks and the result memory. The target is at most 16 bytes per prefix. The evenly spread table is reported beside it.
      - Passes (``density_bgp``), 11.09 bytes per prefix, and 13.19 for the evenly spread table (``density_even``)
-   * - Node shape and churn
+   * - Node kinds
      - Top
-     - After loads and churn, the node kinds in memory are compared node by node with the trie that the specification gives for the same routes (``node_transitions``, ``churn_ipv4``, ``churn_ipv6``), and a bank filled with small lists is churned with lookups at 74.4 percent of cycles until it ends on its starting table (``churn_bank_full``, ``churn_bank_busy``). Free units of every memory must return to their starting figures.
-     - ``churn_ipv4``, ``churn_ipv6`` and ``churn_bank_busy`` pass. ``node_transitions`` fails because bitmap nodes are not shrunk, and ``churn_bank_full`` fails because its load is refused from about 57 percent of a bank. Both are listed as known failures.
+     - One command at a time with lookups in 60 percent of cycles, and after each command the table's nodes compared with the shape model, kinds included (``node_transitions``). See Node kinds below.
+     - Passes
+   * - Churned against fresh
+     - Top
+     - A table churned back to its starting routes compared with the same routes loaded fresh after a reset, by the rule of the churned-table bound (``churn_fresh_ipv4``, ``churn_fresh_ipv6``). See Node kinds below.
+     - Both pass. The full sizes were measured only before bitmap nodes were shrunk, and are listed as known failures until they are run again
+   * - Churn
+     - Top
+     - After loads and churn, the node kinds in memory are compared with the trie that the specification gives for the same routes, a bitmap node of 13 to 16 entries being accepted in either kind (``churn_ipv4``, ``churn_ipv6``), and a bank filled with small lists is churned with lookups at 74.4 percent of cycles until it ends on its starting table (``churn_bank_full``, ``churn_bank_busy``). Free units of every memory must return to their starting figures.
+     - ``churn_ipv4``, ``churn_ipv6`` and ``churn_bank_busy`` pass. ``churn_bank_full`` fails because its load is refused from about 57 percent of a bank, and is listed as a known failure.
    * - Returning block
      - Top
      - A bank is filled through the command port until its free space, with the ready blocks counted as free, holds no block of orders 6 to 9 and nothing above but the reserve block. A node in that bank keeps nine lists (36 units) in a block of order 6. Deleting a /24 of its middle region collapses the region into a leaf and copies the array down to order 5, and putting the /24 back needs order 6 again, which only the block that the delete freed can give. The delete and the insert are sent back to back, alone and at 74.4 percent lookup load, and must complete as deleted and inserted with the free space of the bank the same as before. The free space is read through the backdoor before the pair and after a rehearsal of each command alone, and the test fails when the state is not reached (``alloc_returning_tail_bank``). Note that a refusal which the engine retries once the allocator is idle also completes as inserted, so the test shows that the command is served but not whether the drain or the retry served it. The same case in the result memory, with a 33-entry result array, needs the memory filled by about 390,000 inserts and runs with ``make capacity`` (``alloc_returning_tail_result``).
@@ -128,11 +136,105 @@ Tests
    * - Capacity
      - Top
      - 256K BGP-like IPv4 routes, both IPv6 profiles of the design review, 64K random /128 routes, and full-size versions of the second review cases and churn tests, loaded through the update path by ``make capacity``.
-     - The first four fail (see the README). The full-size review and churn runs have not been run.
+     - The first four fail (see the README). ``churn_fresh_ipv4_full`` and ``churn_fresh_ipv6_full`` failed before bitmap nodes were shrunk and have not been run since (see Node kinds below). The other full-size review and churn runs have not been run.
    * - Registers
      - Top and unit
      - Reset values, every access type, unmapped accesses, counters against the model's counts after a random run, atomic wide reads while counting, the interrupt raised and cleared for each error source, reset in mid-traffic on every port and an access on every port in the first cycle after reset. The C header is checked against the RTL register package.
      - Passes (``reg_*`` tests and the register unit testbench)
+
+Node kinds
+----------
+
+The shape model (``dv/model/trie_shape.cpp``) gives the trie that the specification builds for a route set, and follows node kinds through the commands that commit. A new node takes the kind of a fresh load. A list becomes a bitmap node on its 17th entry. A bitmap node keeps its kind until a delete removes one of its own entries, and becomes a list only when that leaves it 12 entries or fewer. Nodes off the command's path never change. The testbench gives the model every command that completes as inserted, replaced or deleted, checks that the model and the reference model hold the same routes, and then compares every node and leaf of the table read through the backdoor with the model's, by path, kind, prefix count and child count.
+
+``node_transitions`` runs these cases in both families, each in its own VRF (0, 4095 and 50 to 63):
+
+- twenty prefixes of one node, grown from a leaf through a list into a bitmap node and deleted again, with the node at level 0 under the root entry, deeper under a chain from the root pointer, and deeper under a level-0 list;
+- a node of 18 entries holding prefixes and leaf, list and bitmap children in all four quarters, taken into the gap by its own deletes, kept there over a collapse of a list child, a delete in its bitmap child and an insert, then shrunk to a list with children of every code, grown again and emptied in a random order;
+- chains of single-entry lists collapsed into one leaf under the root pointer and under a level-0 list, an IPv6 chain parting at level 11, and 24 IPv4 host routes in one last-level node;
+- with and without a /0 route, and after the last route of each VRF is deleted its root entry must have both pointers none and the /0 flag and next hop as the /0 route leaves them.
+
+Lookups check every result against the reference model throughout, and every route is probed at the end.
+
+The churned-table bound of the update engine specification is checked by ``churn_fresh_ipv4`` and ``churn_fresh_ipv6``. A table is loaded into VRF 130 and churned by random inserts and deletes that end on the starting routes with their own next hops, with lookups in 25 percent of cycles. Seven of every ten steps take a starting route out or add a new route from the same address blocks, and 15 of every 16 picks take the neighbour in prefix order of the previous pick, so whole nodes empty and fill. The churn must cause at least one list-to-bitmap change, one bitmap-to-list change and one bitmap node kept in the gap, as counted by the shape model. The block is then reset and the same routes are loaded into the same VRF. We compare after a reset rather than in a second VRF because in an earlier version of ``churn_fresh_ipv4_full`` the fresh load into VRF 131 of the churned memory completed with no-memory at its 13,928th route, with about 30,300 routes in memory. With H the number of bitmap nodes of 13 to 16 entries in the churned table, the test requires that:
+
+- both tables match the shape model node by node, and H equals the model's count;
+- leaves and result entries, counted in pairs, are equal;
+- the churned table has H more bitmap nodes, H fewer lists and 12 H more node units, both by node kind and by the reachable blocks of the audit.
+
+The IPv4 table is ``bgp-ipv4-16k``. The IPv6 table is the same table moved below 2001:db8::/32, so that IPv6 levels 4 to 7 hold the nodes of IPv4 levels 0 to 3 with 4-unit leaves. CI runs the first 4,096 routes of each in load order with 2,500 commands. The full sizes, 16,384 routes and 10,000 commands, run as ``churn_fresh_ipv4_full`` and ``churn_fresh_ipv6_full`` under ``make capacity``.
+
+A run of the quarter sizes takes about 4 and 5 minutes and a run of the full sizes about 15 and 21 minutes, measured with two tests sharing a loaded eight-core machine. With bitmap shrink in the engine both quarter sizes pass:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Shrinks in the churn
+     - H
+     - Bitmap nodes, churned and fresh
+     - Node units, churned and fresh
+     - Result entries
+   * - ``churn_fresh_ipv4`` (``make test``)
+     - 5
+     - 1
+     - 21, 20
+     - 6,076, 6,064
+     - 2,822 in both
+   * - ``churn_fresh_ipv6`` (``make test``)
+     - 6
+     - 3
+     - 23, 20
+     - 10,772, 10,736
+     - 2,822 in both
+
+The results before the engine shrank bitmap nodes were these, and the full sizes have not been run since. Node units and result entries are those of the table's reachable blocks.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Routes, commands
+     - Shrinks in the churn
+     - H
+     - Bitmap nodes, churned and fresh
+     - Node units, churned and fresh
+     - Result entries
+     - Result
+   * - ``churn_fresh_ipv4`` (``make test``)
+     - 4,096, 2,500
+     - 2
+     - 2
+     - 22, 20
+     - 6,088, 6,064
+     - 2,822 in both
+     - Passes
+   * - ``churn_fresh_ipv6`` (``make test``)
+     - 4,096, 2,500
+     - 4
+     - 2
+     - 25, 20
+     - 10,796, 10,736
+     - 2,822 in both
+     - Fails, three bitmap nodes of 7, 12 and 12 entries where the shape model has lists
+   * - ``churn_fresh_ipv4_full`` (``make capacity``)
+     - 16,384, 10,000
+     - 23
+     - 31
+     - 223, 191
+     - 17,949, 17,565
+     - 15,118 in both
+     - Fails, a bitmap node of 12 prefixes where the shape model has a list, 12 units over the bound
+   * - ``churn_fresh_ipv6_full`` (``make capacity``)
+     - 16,384, 10,000
+     - 18
+     - 30, the shape model 28
+     - 221, 191
+     - 25,468, 25,108
+     - 15,118 in both
+     - Fails, two bitmap nodes of 14 and 16 entries where the shape model has lists, within the bound by count
+
+``churn_fresh_ipv4`` passed on that design only because the two nodes that its churn shrank held 17 entries or more again when the churn ended.
 
 Cover points
 ------------
@@ -171,8 +273,8 @@ Cover points are either ``PYS_COVER`` properties in the RTL or counters in a tes
      - Each of inserted, replaced, deleted, not-found, no-memory and malformed at the top level
      - Planned
    * - Node-kind transitions
-     - Each of none to leaf, leaf to list, list to bitmap, bitmap to list, list to leaf and leaf to none, under a root pointer and under a node
-     - Planned
+     - Each change of the shape model in both families: none to leaf, leaf to list, list to bitmap, bitmap to list, list to leaf, a chain to one leaf, leaf to none, a bitmap node kept in the gap after its own delete and one kept over a delete below it
+     - Exists (``node_transitions``)
    * - Lookup meets commit
      - A lookup reads the anchor in the cycle before and in the cycle after its commit
      - Planned
@@ -213,6 +315,33 @@ Cover points are either ``PYS_COVER`` properties in the RTL or counters in a tes
 Proofs and mutants
 ------------------
 
-``make formal`` proves ordering, exclusive grants and nothing lost or duplicated for the FIFO, the update arbiters, the reclamation queue, the command intake, the node bank and the root table, as ``formal.rst`` describes, and every property is also a concurrent assertion in simulation. ``make mutants`` applies the drawn one-line faults of ``dv/mutants/mutants.tsv`` to copies of the RTL and runs each against its unit test. Survivors are listed in ``dv/mutants/known_survivors.txt`` with their reasons.
+``make formal`` proves ordering, exclusive grants and nothing lost or duplicated for the FIFO, the update arbiters, the reclamation queue, the command intake, the node bank and the root table, as ``formal.rst`` describes, and every property is also a concurrent assertion in simulation.
+
+``make mutants`` runs ``dv/mutants/run.sh``. It applies each drawn one-line fault of ``dv/mutants/mutants.tsv`` to a copy of the RTL (with ``dv/mutants/apply.py``), builds that copy's unit testbench and runs its seeds. ``MUTANT_UNITS`` selects units and ``MUTANT_JOBS`` sets the number of mutants run at once. Each mutant gets one verdict:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Verdict
+     - Meaning
+   * - ``KILLED``
+     - The unit test failed.
+   * - ``EQUIVALENT``
+     - The test passed and the mutant's eqy proof in ``formal/eqy`` passed (``formal.rst``).
+   * - ``UNPROVED``
+     - The test passed and the mutant's eqy proof failed or was undecided. This fails the run.
+   * - ``SURVIVED``
+     - The test passed and there is no proof. This fails the run unless the mutant is listed in ``dv/mutants/known_survivors.txt`` with its reason.
+   * - ``WAIVED``
+     - The test passed and the row carries a waiver.
+   * - ``BUILD-ERROR``, ``LINE-GONE``, ``TIMEOUT``
+     - The mutant could not be judged. This fails the run. A row that does not build or whose line is gone leaves the table.
+
+Listed survivors and waived rows count together, and more than two of them fail the run.
+
+The table is drawn by ``dv/mutants/draw.py`` from a named seed, and rows are only added. Its candidates skip comments, declarations, assertions, elaboration checks and check-only code. The register block's share was drawn after the rest with ``--seed regs-share --share regs``, which gives the unit its share of 30 among every unit's candidate lines. That share is two rows (M39 in control logic and M40 in data logic), and both are killed by the register unit test.
+
+The unit testbenches of the register block, the command path and the copier take named seeds, hashed to numbers as in the top-level test list. The lookup unit test still takes numbered seeds, because two of three named seeds missed one coverage bin each (``list child rank 3+`` and ``read stage 1``). Its table builder reaches those only by chance.
 
 Line and branch coverage with a target of 90 percent is planned and not collected yet.
