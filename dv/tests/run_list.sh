@@ -7,7 +7,15 @@ logs=$5
 jobs=${TEST_JOBS:-2}
 timeout_seconds=${TEST_TIMEOUT:-1200}
 
-if [ ! -x "$sim" ] || [ ! -r "$list" ] || [ ! -r "$known" ]; then
+if [ "$sim" = "--one" ]; then
+  one=1
+  sim=$2 cases=$3 logs=$4 timeout_seconds=$5
+  set -- "$6" "${7:-}"
+fi
+
+if [ -n "${one:-}" ]; then
+  :
+elif [ ! -x "$sim" ] || [ ! -r "$list" ] || [ ! -r "$known" ]; then
   echo "FAIL simulator, test list or known failure list missing"
   exit 1
 fi
@@ -36,14 +44,18 @@ run_one() {
   echo "seconds $(( $(date +%s) - begin ))" >> "$log"
 }
 
+# One test, started by xargs below
+if [ -n "${one:-}" ]; then
+  run_one "$1" "$2"
+  exit 0
+fi
+
+# Tests run TEST_JOBS at a time through xargs, because the job table of
+# /bin/sh does not drop finished jobs and cannot bound the parallel runs.
 rm -f "$logs"/*.log
-grep -v '^[[:space:]]*\(#\|$\)' "$list" | {
-  while read -r name seed_name rest; do
-    while [ "$(jobs -p | wc -l)" -ge "$jobs" ]; do sleep 1; done
-    run_one "$name" "$seed_name" &
-  done
-  wait
-}
+grep -v '^[[:space:]]*\(#\|$\)' "$list" | while read -r name seed_name rest; do
+  printf '%s\0%s\0' "$name" "$seed_name"
+done | xargs -0 -n 2 -P "$jobs" sh "$0" --one "$sim" "$cases" "$logs" "$timeout_seconds"
 
 # SUMMARY
 unexpected=0
