@@ -35,6 +35,7 @@ Paysandu-LPM is a longest-prefix-match route lookup block for IPv4 and IPv6 unic
 - One update arbiter per memory, so accesses to different memories proceed in the same cycle.
 - Update engine with walk, plan, copy-on-write build, write fence, a commit counted from the answer of its anchor write, commit spacing of one pipeline latency, deferred reclamation, and completions in command order with the table version.
 - Deletes collapse a list left with a single route, and the chain of single-entry lists above it, into one leaf, and rebuild a bitmap node left with 12 entries or fewer as a list. Growing and shrinking thresholds leave a gap, so one route inserted and deleted at the boundary never rebuilds a node.
+- A copied array whose bank refuses it on an insert moves with its whole group to another legal bank, with one commit for the new stage and every new base. The copier reads the source bank and writes the destination bank.
 - A buddy allocator sequencer per bank and for the result memory, each with its own free lists, range queue, ready blocks and head-bit RAM, exact-size arrays, order-checked merges, a sweep after reset and a no-memory answer given only after every pending tail and free of the memory has reached its lists.
 - APB4 register block with status, free units and low-water marks per memory, the table version, 48-bit counters of lookups and commands read atomically, sticky errors with the first and last failing command tag, an interrupt with its mask, and a C header generated from the same register table as the RTL package (`sw/pys_lpm_regs.h`, by `sw/gen_regs.py`).
 
@@ -81,6 +82,8 @@ Each figure names the make target that measured it.
 | Density, BGP-like 16K IPv4 table (`bgp-ipv4-16k`), every allocated block | `make test` (`density_bgp`) | 11.09 bytes per prefix | at most 16 |
 | Density, evenly spread 16K IPv4 table, for information | `make test` (`density_even`) | 13.19 bytes per prefix | |
 | Update engine alone, root table and result memory busy 74.4 percent | `make test` (engine unit test, `cost`) | 64.3 cycles per command on average, 113 at worst | |
+| Churned against fresh table, `bgp-ipv4-16k` after 10,000 inserts and deletes that end on the same routes | `make capacity` (`churn_fresh_ipv4_full`) | 17,841 node units churned, 17,565 fresh, with 23 bitmap nodes of 13 to 16 entries, so 276 units over, exactly the bound | at most 12 units per such node, the update engine specification's bound |
+| Same, the table placed below 2001:db8::/32 | `make capacity` (`churn_fresh_ipv6_full`) | 25,420 node units churned, 25,108 fresh, 26 such nodes, 312 units over | same bound |
 | Capacity, 256K BGP-like IPv4 routes | `make capacity` (`capacity_ipv4`) | first no-memory at route 50,301 | 262,144 routes |
 | Capacity, 8,192 IPv6 /56s with eight /64s each | `make capacity` (`capacity_customers`) | first no-memory at route 17,360 | 65,536 routes |
 | Capacity, 64K IPv6 /48s eight to a /41 | `make capacity` (`capacity_aggregates`) | first no-memory at route 17,040 | 65,536 routes |
@@ -96,9 +99,12 @@ Each line is a missing feature, a missed or unmeasured target, a failing test or
 
 - CNT_UPD_STALL counts every cycle in which the engine's update request waits, including waits caused by the copier and the allocator, not only by lookups.
 - No unit reports an internal error yet, so the engine and allocator error bits of ERR_STATUS never set.
-- Every `make capacity` run that has been run misses its target. The first no-memory comes at route 50,301 of 262,144 BGP-like IPv4 routes and between routes 17,040 and 18,077 of 65,536 in the three IPv6 profiles, when one bank has no free block above the reserve order while other legal banks are nearly empty. These runs were measured before the allocator was rebuilt with a sequencer per memory. The full-size review and churn runs of that list have not been run.
-- A copied array whose bank is full does not move to another legal bank (engine unit test `copy_move`, top-level `review_early_bank`). Moving is specified, not built, and needs a source stage in the copier. A 131,072-route /24 table is projected to overflow its level-2 bank at about 32,700 routes.
-- A bank whose list arrays grow by copying refuses their growth while about a third of it is free, because the tail of a split block only serves smaller arrays (`churn_bank_full`: 10,096 free units in blocks of 4 to 32 at the first refusal). The allocator follows its specification here, and the specified cure is the move of the group to another bank. A model of the specified rules with the move puts this table's bank near 68 percent, so the test's 85 percent fill is not expected even then.
+- Every capacity load that has been run misses its target. The first no-memory comes at route 50,301 of 262,144 BGP-like IPv4 routes and between routes 17,040 and 18,077 of 65,536 in the three IPv6 profiles, when one bank has no free block above the reserve order while other legal banks are nearly empty. These loads were measured before the allocator was rebuilt with a sequencer per memory and before group moves were built, and have not been run since. Of the other entries of `dv/tests/capacity_list.txt`, only the two churned-table runs have been run (before group moves), and both pass. A probe loading `bgp-ipv4-16k` into a second VRF after 10,000 churn commands in the first got no-memory at its 13,928th route with about 30,300 routes in memory, which was not diagnosed.
+- A conversion never moves the parent's internal group, and a refused removal copy within an insert (the node's leaf array in a split) does not move its group. Both complete with no-memory while other banks have room.
+- A move of a bitmap node's internal group reads up to 256 nodes one at a time, so that insert can take well over the 400-cycle share of one update at one million updates per second. No test measures it.
+- A copy between two banks waits at each switch between them, because the update paths give the copier one memory at a time: 160 cycles against 130 for a 64-element bitmap array (`make -C dv/unit/copy run`).
+- `review_early_bank` still projects the level-2 bank of a 131,072-route /24 table to overflow at about 32,700 routes. Its projection is linear per bank and ignores moves, so it cannot show whether moves carry the load. The full-size load (`capacity_early_bank`) has not been run.
+- A bank whose list arrays grow by copying refuses their growth while about a third of it is free, because the tail of a split block only serves smaller arrays (`churn_bank_full`: 10,096 free units in blocks of 4 to 32 at the first refusal). The allocator follows its specification here. With group moves built the load is no longer refused, but bank 2 reaches 69.3 percent, short of the test's 85 percent, and after the churn 952 free units have moved between banks 2 and 3 while the total is unchanged. The test's per-bank checks assume that arrays keep their bank.
 - A delete that used the reserve does not restore it, so a later large delete in a full memory can complete with no-memory (`review_reserve_restore`). The restoration is specified and needs a flag from the allocator that is not built.
 - IPv6 internal nodes have no path compression. A /128 pair below its own /64 costs 32 units on levels 8 to 15, so stages 8 to 19 hold 12,288 such pairs instead of 32,768 (`review_ipv6_pairs`).
 - A /17 region holding two prefixes costs a 32-byte list and two results, 18.76 bytes per prefix against the 16-byte density target (`review_pair_density`). A 2-unit list for up to four entries is not built. The BGP-like table of the density target meets it.
