@@ -136,7 +136,7 @@ Tests
    * - Capacity
      - Top
      - 256K BGP-like IPv4 routes, both IPv6 profiles of the design review, 64K random /128 routes, and full-size versions of the second review cases and churn tests, loaded through the update path by ``make capacity``.
-     - The first four fail (see the README). ``churn_fresh_ipv4_full`` and ``churn_fresh_ipv6_full`` failed before bitmap nodes were shrunk and have not been run since (see Node kinds below). The other full-size review and churn runs have not been run.
+     - The first four fail (see the README). ``churn_fresh_ipv4_full`` and ``churn_fresh_ipv6_full`` pass (see Node kinds below). The other full-size review and churn runs have not been run.
    * - Registers
      - Top and unit
      - Reset values, every access type, unmapped accesses, counters against the model's counts after a random run, atomic wide reads while counting, the interrupt raised and cleared for each error source, reset in mid-traffic on every port and an access on every port in the first cycle after reset. The C header is checked against the RTL register package.
@@ -188,14 +188,14 @@ A run of the quarter sizes takes about 4 and 5 minutes and a run of the full siz
      - 10,772, 10,736
      - 2,822 in both
 
-The results before the engine shrank bitmap nodes were these, and the full sizes have not been run since. Node units and result entries are those of the table's reachable blocks.
+These are the results with bitmap nodes shrunk, before group moves were built. Node units and result entries are those of the table's reachable blocks.
 
 .. list-table::
    :header-rows: 1
 
    * - Test
      - Routes, commands
-     - Shrinks in the churn
+     - Bitmap to list in the churn
      - H
      - Bitmap nodes, churned and fresh
      - Node units, churned and fresh
@@ -203,36 +203,36 @@ The results before the engine shrank bitmap nodes were these, and the full sizes
      - Result
    * - ``churn_fresh_ipv4`` (``make test``)
      - 4,096, 2,500
-     - 2
-     - 2
-     - 22, 20
-     - 6,088, 6,064
+     - 5
+     - 1
+     - 21, 20
+     - 6,076, 6,064
      - 2,822 in both
      - Passes
    * - ``churn_fresh_ipv6`` (``make test``)
      - 4,096, 2,500
-     - 4
-     - 2
-     - 25, 20
-     - 10,796, 10,736
+     - 6
+     - 3
+     - 23, 20
+     - 10,772, 10,736
      - 2,822 in both
-     - Fails, three bitmap nodes of 7, 12 and 12 entries where the shape model has lists
+     - Passes
    * - ``churn_fresh_ipv4_full`` (``make capacity``)
      - 16,384, 10,000
+     - 28
      - 23
-     - 31
-     - 223, 191
-     - 17,949, 17,565
+     - 214, 191
+     - 17,841, 17,565
      - 15,118 in both
-     - Fails, a bitmap node of 12 prefixes where the shape model has a list, 12 units over the bound
+     - Passes, 276 units over, exactly the bound
    * - ``churn_fresh_ipv6_full`` (``make capacity``)
      - 16,384, 10,000
-     - 18
-     - 30, the shape model 28
-     - 221, 191
-     - 25,468, 25,108
+     - 25
+     - 26
+     - 217, 191
+     - 25,420, 25,108
      - 15,118 in both
-     - Fails, two bitmap nodes of 14 and 16 entries where the shape model has lists, within the bound by count
+     - Passes, 312 units over, exactly the bound
 
 ``churn_fresh_ipv4`` passed on that design only because the two nodes that its churn shrank held 17 entries or more again when the churn ended.
 
