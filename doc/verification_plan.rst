@@ -164,31 +164,7 @@ The churned-table bound of the update engine specification is checked by ``churn
 
 The IPv4 table is ``bgp-ipv4-16k``. The IPv6 table is the same table moved below 2001:db8::/32, so that IPv6 levels 4 to 7 hold the nodes of IPv4 levels 0 to 3 with 4-unit leaves. CI runs the first 4,096 routes of each in load order with 2,500 commands. The full sizes, 16,384 routes and 10,000 commands, run as ``churn_fresh_ipv4_full`` and ``churn_fresh_ipv6_full`` under ``make capacity``.
 
-A run of the quarter sizes takes about 4 and 5 minutes and a run of the full sizes about 15 and 21 minutes, measured with two tests sharing a loaded eight-core machine. With bitmap shrink in the engine both quarter sizes pass:
-
-.. list-table::
-   :header-rows: 1
-
-   * - Test
-     - Shrinks in the churn
-     - H
-     - Bitmap nodes, churned and fresh
-     - Node units, churned and fresh
-     - Result entries
-   * - ``churn_fresh_ipv4`` (``make test``)
-     - 5
-     - 1
-     - 21, 20
-     - 6,076, 6,064
-     - 2,822 in both
-   * - ``churn_fresh_ipv6`` (``make test``)
-     - 6
-     - 3
-     - 23, 20
-     - 10,772, 10,736
-     - 2,822 in both
-
-These are the results with bitmap nodes shrunk, before group moves were built. Node units and result entries are those of the table's reachable blocks.
+A run of the quarter sizes takes about 4 and 5 minutes and a run of the full sizes about 15 and 21 minutes, measured with two tests sharing a loaded eight-core machine. With bitmap shrink in the engine every size passes. These results were measured before group moves were built. Node units and result entries are those of the table's reachable blocks.
 
 .. list-table::
    :header-rows: 1
