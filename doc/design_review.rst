@@ -66,7 +66,7 @@ The plan was reviewed before design work by reviewers who had no part in it and 
      - IPv4 capacity missed
      - Internal nodes take the earliest legal bank with at least 4,096 free units, and only leaves take the emptiest bank. A copy refused in its full bank moves the node's whole group: a leaf group to any bank after the node, an internal group to a bank between the node and its old bank.
      - Engine unit test ``copy_move`` (both groups), top-level test ``review_early_bank`` (projected), ``capacity_early_bank`` in ``make capacity``
-     - Placement fixed. Moving is specified and not built, so ``copy_move`` and ``review_early_bank`` fail and are listed as known failures.
+     - Placement fixed and group moves built. ``copy_move`` passes. ``review_early_bank`` still fails and is listed, because its projection ignores moves.
    * - With memory full apart from the reserve, a small delete takes one pair from the reserve and the old pairs are freed elsewhere, so the next large delete finds no block of the reserve's size and fails.
      - Control-plane lockup
      - The allocator flags a block granted only through the reserve. After such a delete the engine keeps the old block, waits out the commit spacing, copies the new array back into it, rewrites the anchor without a new version and frees the reserve block, all before the next command.
@@ -160,7 +160,7 @@ The specification of shrink on delete, moving a copied array to another bank and
    * - A collapse under a parent freed the top of the chain twice, and a bitmap shrink freed the bitmap node twice and could free the result array it kept.
      - Data corruption
      - Collapse and shrink have their own rows in the table of freed blocks, so each block is freed once and only when it is unlinked.
-     - Engine unit test ``collapse`` with an ownership audit after every command. Shrink is not built.
+     - Engine unit tests ``collapse``, ``bitmap_shrink`` and ``shrink_refused`` with an ownership audit after every command
      - Passes for collapse
    * - A collapse where the remaining route and the deleted entry are of different kinds leaked one array, and a later delete after a collapse that was left out had no stated frees.
      - False no-memory under churn

@@ -52,7 +52,7 @@ Tests
    * - Update engine
      - Unit
      - The engine alone with modelled memories, allocator and copier. After every command the whole memory image is decoded and compared with a reference prefix set, with random lookups against a brute-force longest match. Publication rules (fence, single commit write, spacing, deferred frees), refusal at every allocation of multi-allocation inserts, long bus stalls, every node-kind transition, 255 prefixes and 256 children in one node, and cycles per command.
-     - Passes, 20 tests. ``copy_move`` (moving a copied array) and ``bitmap_shrink`` fail and are listed as known failures in its Makefile
+     - Passes, 25 tests, none listed as a known failure
    * - Walk-through
      - Top
      - The table 0.0.0.0/0, 192.168.0.0/16, 192.168.1.0/24 and 192.168.1.128/25 of the Step-by-Step Example in "Understanding Routing Table Lookup Algorithm: Network Algorithm", loaded through the command port. Lookups of 192.168.1.200, 192.168.1.10 and 8.8.8.8 must return the /25, the /24 and the default route.
