@@ -8,7 +8,7 @@ FLOW_ARGS = -f $(FLOW_HOME)/Makefile \
   WORK_HOME=$(BUILD) \
   NUM_CORES=$(NUM_CORES)
 
-.PHONY: synth gate-reset check-flow clean
+.PHONY: synth gate-reset gate-test check-flow clean
 
 synth: check-flow
 	mkdir -p $(BUILD)
@@ -29,6 +29,23 @@ gate-reset: check-flow
 	vvp -n $(BUILD)/gate_reset.vvp > $(BUILD)/gate_reset.log
 	@cat $(BUILD)/gate_reset.log
 	@grep -q '^PASS' $(BUILD)/gate_reset.log
+
+# GATE-LEVEL TOP-LEVEL TEST
+DV_DIR := $(abspath $(CURDIR)/../dv)
+GATE_CASE ?= $(DV_DIR)/tests/cases/gate_netlist.txt
+
+gate-test: check-flow
+	@test -f $(NETLIST) || { echo "no netlist at $(NETLIST), run synth first" >&2; exit 1; }
+	mkdir -p $(BUILD)/gate_test
+	g++ -std=c++17 -O2 -I$(DV_DIR)/model -o $(BUILD)/gate_test/gate_vectors \
+	  $(DV_DIR)/gate/gate_vectors.cpp $(DV_DIR)/model/lpm_model.cpp
+	$(BUILD)/gate_test/gate_vectors $(GATE_CASE) $(BUILD)/gate_test/vectors.txt
+	iverilog -g2012 -o $(BUILD)/gate_test/gate_test.vvp -s pys_lpm_gate_test_tb \
+	  $(CURDIR)/gate_test_tb.v $(CURDIR)/models/fakeram7_2048x39.v $(CELL_MODELS) $(NETLIST)
+	vvp -n $(BUILD)/gate_test/gate_test.vvp +vectors=$(BUILD)/gate_test/vectors.txt \
+	  > $(BUILD)/gate_test/gate_test.log
+	@grep -E '^(PASS|FAIL)' $(BUILD)/gate_test/gate_test.log | tail -n 20
+	@grep -q '^PASS' $(BUILD)/gate_test/gate_test.log
 
 check-flow:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME must name the flow directory of OpenROAD-flow-scripts" >&2; exit 1; }

@@ -66,9 +66,12 @@ module pys_lpm_gate_reset_tb;
   always #HalfPeriod clk = ~clk;
 
   // CHECK
+  // In reset every valid, ready, error and interrupt output must be low and
+  // the table version zero. After reset they need only be known.
   task check_known(input integer in_reset);
     begin
-      if (^{res_valid, cmd_tready, cpl_tvalid, cpl_tlast, pready, pslverr, irq, version} === 1'bx)
+      if (^{res_valid, cmd_tready, cpl_tvalid, cpl_tlast, pready, pslverr, irq, version} === 1'bx ||
+          (in_reset && {res_valid, cmd_tready, cpl_tvalid, pready, pslverr, irq, version} !== 38'd0))
       begin
         errors = errors + 1;
         $display("FAIL cycle %0d%s: res_valid %b cmd_tready %b cpl_tvalid %b cpl_tlast %b pready %b pslverr %b irq %b version %h",
@@ -92,7 +95,7 @@ module pys_lpm_gate_reset_tb;
       $display("PASS: control outputs known in %0d reset cycles and %0d cycles after reset",
                ResetCycles, RunCycles);
     end else begin
-      $display("FAIL: %0d cycles with an unknown control output", errors);
+      $display("FAIL: %0d cycles with an unknown or wrong control output", errors);
     end
     $finish;
   end
