@@ -47,7 +47,7 @@ The outputs land under ``<dir>/results``, ``<dir>/reports`` and ``<dir>/logs``, 
      - Synthesis maps to the slow corner. Both corners are read for timing, each with the macro library added.
    * - ``MACRO_PLACE_HALO``
      - 2 2
-     - A 2 um halo instead of the platform's 10 um, because a wide halo around each of 856 macros would waste much of the core. Used from floorplan on.
+     - A 2 um halo instead of the platform's 10 um, because a wide halo around each of 863 macros would waste much of the core. Used from floorplan on.
    * - ``GDS_ALLOW_EMPTY``
      - ``fake.*``
      - The fakeram macros have no layout. Used at the final merge.
@@ -100,22 +100,29 @@ Every memory uses ``fakeram7_2048x39``. The cost is unused width, shown below.
      - 192
      - 7,864,320
      - 51.3%
-   * - Allocator head bits
-     - 3,328 x 128
-     - 2
-     - 4 x 2
-     - 16
-     - 851,968
-     - 66.7%
+   * - Allocator head bits of a bank
+     - 2,048 x 16
+     - 20
+     - 1 x 1
+     - 20
+     - 655,360
+     - 41.0%
+   * - Allocator head bits of the result memory
+     - 2,048 x 96
+     - 1
+     - 3 x 1
+     - 3
+     - 196,608
+     - 82.1%
    * - Total
      -
-     - 331
+     - 350
      -
-     - 856
+     - 863
      - 51,191,808
-     - 74.9%
+     - 74.3%
 
-The 856 macros take 2.90 mm\ :sup:`2` of outline. The result memory is the poorest fit because a 20-bit lane leaves 19 bits of every word empty. Each lane is written on its own, so two entries cannot share a word of a macro that has no write mask.
+The 863 macros take 2.92 mm\ :sup:`2` of outline. The result memory is the poorest fit because a 20-bit lane leaves 19 bits of every word empty. Each lane is written on its own, so two entries cannot share a word of a macro that has no write mask.
 
 Macro choice
 ~~~~~~~~~~~~
@@ -205,24 +212,31 @@ A 64-bit column of two 39-bit macros leaves 14 of every 78 bits unused. ``fakera
      - 0.404
      - 0.867
      - 83.3%
-   * - Allocator head bits, 2 of 3,328 x 128
+   * - Allocator head bits, 20 of 2,048 x 16 and 1 of 2,048 x 96
      - ``fakeram7_2048x39`` (used)
-     - 4 x 2
-     - 16
-     - 0.054
-     - 0.066
-     - 66.7%
-   * - Allocator head bits
+     - 1 x 1 and 3 x 1
+     - 23
+     - 0.078
+     - 0.095
+     - 46.4%
+   * - Allocator head bits, folded to 128-bit words
      - ``fakeram_256x128``
-     - 1 x 13
+     - 1 x 1 and 1 x 6
      - 26
      - 0.037
      - 0.047
      - 100%
+   * - Allocator head bits
+     - ``fakeram_512x8``
+     - 2 x 4 and 12 x 4
+     - 208
+     - 0.037
+     - 0.078
+     - 100%
 
 - The root table stays on ``fakeram7_2048x39``. Every smaller shape needs 64 macros or more and is larger with its halo.
 - The result memory stays on ``fakeram7_2048x39``, which has the smallest footprint once the halo is counted. Two entries per word would need 40 bits, one more than the macro holds, and a write mask, because a next-hop change writes one entry. ``fakeregfile_128x64`` has the mask and could hold two entries per word in 1,536 macros (0.431 mm\ :sup:`2` of outline, 0.714 with the halo), which saves 10% for eight times the macros.
-- The allocator head bits would save 0.019 mm\ :sup:`2` (29% of their footprint) with ``fakeram_256x128`` for 10 more macros. The wrapper already tiles any shape, so this needs a second macro in the tiling of ``pys_lpm_ram_sp``, its simulation model and its LEF and Liberty files in the configuration. We leave it until the allocator's memories are settled.
+- Each allocator sequencer has its own head-bit store of 2,048 rows. A bank row holds 16 bits, so 23 of every 39 bits of its macro are unused. The store already reads a row before it writes one bit back, so it could hold eight bank rows in a 128-bit word at no cost in cycles. With ``fakeram_256x128`` the 21 stores would take 26 macros and 0.047 mm\ :sup:`2` with the halo instead of 0.095, and the sweep after reset would cover 256 rows in a bank store and 1,536 in the result store. This needs the folded addressing in ``pys_lpm_alloc_head_bits``, a second macro in the tiling of ``pys_lpm_ram_sp``, its simulation model and its LEF and Liberty files in the configuration. It is the cheapest of the macro savings and is not yet built.
 
 Update side of the memories
 ---------------------------

@@ -8,7 +8,7 @@ FLOW_ARGS = -f $(FLOW_HOME)/Makefile \
   WORK_HOME=$(BUILD) \
   NUM_CORES=$(NUM_CORES)
 
-.PHONY: synth gate-reset gate-test check-flow clean
+.PHONY: synth check-report gate-reset gate-test check-flow clean
 
 synth: check-flow
 	mkdir -p $(BUILD)
@@ -16,6 +16,23 @@ synth: check-flow
 	cd $(BUILD) && $(MAKE) $(FLOW_ARGS) run \
 	  RUN_SCRIPT=$(CURDIR)/report_timing.tcl \
 	  RUN_LOG_NAME_STEM=1_3_timing
+	@$(MAKE) --no-print-directory check-report
+
+# A report that lacks a section or a slack figure fails the target.
+REPORT = $(BUILD)/reports/asap7/$(DESIGN_NAME)/base/1_3_timing.rpt
+REPORT_SECTIONS = 'as synthesized' 'after electrical repair' 'total negative slack' \
+  'Setup violations' 'Worst setup paths' 'each top-level instance' 'Worst setup endpoints' \
+  'Worst hold paths' 'area by top-level instance' 'Cell usage'
+
+check-report:
+	@test -f $(REPORT) || { echo "no timing report at $(REPORT)" >&2; exit 1; }
+	@for section in $(REPORT_SECTIONS); do \
+	  grep -q "^==== .*$$section" $(REPORT) || { echo "timing report lacks the section: $$section" >&2; exit 1; }; \
+	done
+	@test $$(grep -cE '^(WC|BC) (setup|hold) -?[0-9]+\.[0-9]$$' $(REPORT)) -eq 8 || \
+	  { echo "timing report lacks a worst slack figure" >&2; exit 1; }
+	@grep -qE '^total +[0-9]+ ' $(REPORT) || { echo "timing report lacks the area total" >&2; exit 1; }
+	@echo "timing report complete: $(REPORT)"
 
 # GATE-LEVEL RESET CHECK
 NETLIST ?= $(BUILD)/results/asap7/$(DESIGN_NAME)/base/1_2_yosys.v

@@ -73,6 +73,41 @@ report_checks -path_delay min -scenes BC -group_path_count 3 -digits 1 \
   >> $report_file
 
 # CELLS
+heading "Cells and LEF outline area by top-level instance (um2)"
+# Cells that sit directly in the top module are counted as "top".
+set block [ord::get_db_block]
+set dbu [$block getDbUnitsPerMicron]
+set count [dict create]
+set area [dict create]
+foreach inst [$block getInsts] {
+  set master [$inst getMaster]
+  set name [$inst getName]
+  set unit top
+  if {[string first / $name] >= 0} {
+    regexp {^[A-Za-z0-9_]+} $name unit
+  }
+  set key [list $unit [expr { [$master isBlock] ? "macro" : "cell" }]]
+  dict incr count $key
+  if {![dict exists $area $key]} {
+    dict set area $key 0.0
+  }
+  dict set area $key [expr { [dict get $area $key] + \
+    double([$master getWidth]) * [$master getHeight] / $dbu / $dbu }]
+}
+note [format "%-24s %10s %12s %8s %14s" unit cells cell_area macros macro_area]
+set totals {0 0.0 0 0.0}
+foreach unit [lsort -unique [lmap key [dict keys $count] { lindex $key 0 }]] {
+  set row {}
+  foreach kind {cell macro} {
+    set key [list $unit $kind]
+    lappend row [expr { [dict exists $count $key] ? [dict get $count $key] : 0 }]
+    lappend row [expr { [dict exists $area $key] ? [dict get $area $key] : 0.0 }]
+  }
+  note [format "%-24s %10d %12.1f %8d %14.1f" $unit {*}$row]
+  set totals [lmap total $totals value $row { expr { $total + $value } }]
+}
+note [format "%-24s %10d %12.1f %8d %14.1f" total {*}$totals]
+
 heading "Cell usage"
 tee -quiet -append -file $report_file { report_cell_usage }
 tee -quiet -append -file $report_file { report_design_area }
