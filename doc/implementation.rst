@@ -305,16 +305,168 @@ Timing report
 - the total negative slack and every failing endpoint at WC
 - the ten worst setup paths at WC, with fanout, load and slew
 - the worst setup path ending in each top-level instance
-- the 50 worst endpoints, three hold paths at BC and the cell usage
+- the 50 worst endpoints and three hold paths at BC
+- cells, macros and LEF outline area per top-level instance, and the cell usage
 
-Hold slack before clock tree synthesis is for reference only.
+Hold slack before clock tree synthesis is for reference only. ``make synth`` ends with ``check-report``, which fails the target when the report lacks one of these sections, one of the eight worst-slack figures or the area total. Modules below the keep size are merged into their parent, and cells that end up in ``pys_lpm_top`` itself are counted as ``top``. These hold the lookup intake, the completion queue and the node bank port logic.
 
 Results
 -------
 
-The figures below were measured by ``make synth`` on the full-size design as integrated at the top level (``pys_lpm_top`` from ``rtl/pys_lpm.f``), with two cores. Timing is at the slow corner (WC) before placement, with an ideal clock and no wire load, after the drivers were resized. They come from the first full run, before the engine's decode was rebuilt and before the memories took their update registers.
+The figures below were measured by ``make synth`` on the full-size design (``pys_lpm_top`` from ``rtl/pys_lpm.f``) with two cores, on a machine shared with other builds. Timing is at the slow corner (WC) before placement, with an ideal clock and no wire load. Every figure comes from ``1_3_timing.rpt``, ``synth_stat.txt`` and the flow's logs of that run.
 
-.. list-table:: Run time and memory
+Run 1 was made on the design with a sequencer per allocator memory and list collapse, before bitmap shrink and the split of the update engine.
+
+.. list-table:: Run 1, timing summary (ps)
+   :header-rows: 1
+   :widths: 50 25 25
+
+   * - Check
+     - WC
+     - BC
+   * - Worst setup slack, as synthesized and after resizing
+     - +189.4
+     - +1,378.3
+   * - Total negative setup slack
+     - 0
+     -
+   * - Failing setup endpoints
+     - 0
+     -
+   * - Worst hold slack, ideal clock
+     - 31.1
+     - -1.9
+
+Resizing changed 103 drivers and did not move the worst slack. It left 266 slew and 255 capacitance violations on nets that only buffering at placement can fix. The negative hold slack at BC is a write-data flop of a node bank column that drives a macro pin directly against the macro's 50 ps hold time. Hold is repaired after clock tree synthesis.
+
+.. list-table:: Run 1, worst setup path into each unit at WC
+   :header-rows: 1
+   :widths: 18 41 41 10
+
+   * - Unit
+     - Start
+     - End
+     - Slack (ps)
+   * - ``u_engine``
+     - ``u_engine/node_q[87]``
+     - ``u_engine/conv_q[154]``
+     - 189.4
+   * - ``u_alloc``
+     - ``u_alloc.u_front/u_place/round4_q[1]``
+     - ``u_alloc.g_mem[9].u_seq/u_range/count_q[2]``
+     - 379.7
+   * - ``u_copy``
+     - ``u_copy/src_q[0]``
+     - ``u_copy/queue_units_q[6]``
+     - 703.4
+   * - ``u_lookup``
+     - ``rd_out[21]`` of a macro of ``g_bank[17]``
+     - ``u_lookup.gen_stage[17].u_stage/state_o[48]``
+     - 780.5
+   * - ``g_bank``
+     - ``u_copy/src_q[0]``
+     - ``g_bank[6].u_bank.col_wdata_q[182]``
+     - 810.1
+   * - ``u_result``
+     - ``u_copy/src_q[0]``
+     - ``u_result.lane_row_q[117]``
+     - 842.2
+   * - ``u_arb``
+     - ``u_copy/src_q[0]``
+     - ``u_arb/eng_pend_q[2]``
+     - 1,058.4
+   * - ``u_regs``
+     - ``u_copy/src_q[0]``
+     - ``u_regs/engine_stall_q``
+     - 1,065.5
+   * - ``u_root``
+     - ``u_copy/src_q[0]``
+     - ``u_root/held_index_q[12]``
+     - 1,117.4
+   * - output ports
+     - ``u_alloc.g_mem[13].u_seq/state_q[3]``
+     - ``s_axis_cmd_tready_o``
+     - 1,457.7
+   * - ``u_cmd``
+     - ``u_alloc.g_mem[13].u_seq/state_q[3]``
+     - ``u_cmd/u_queue.entry_q[1][124]``
+     - 1,651.9
+
+The worst path is the list-to-bitmap conversion of the update engine, 48 cells from ``node_q`` to ``conv_q`` (``pys_lpm_upd_list_conv``). It has the least margin for wire delay after placement. The ten worst paths all belong to it.
+
+.. list-table:: Run 1, cells and area by unit
+   :header-rows: 1
+   :widths: 34 16 18 10 22
+
+   * - Unit (instance)
+     - Standard cells
+     - Standard-cell area (um\ :sup:`2`)
+     - Macros
+     - Macro area (um\ :sup:`2`)
+   * - Lookup pipeline (``u_lookup``)
+     - 238,043
+     - 28,711.8
+     - 0
+     - 0
+   * - Allocator (``u_alloc``)
+     - 215,015
+     - 25,517.2
+     - 23
+     - 77,900.5
+   * - Update bus arbiter (``u_arb``)
+     - 197,451
+     - 17,448.4
+     - 0
+     - 0
+   * - Update engine (``u_engine``)
+     - 170,656
+     - 19,377.9
+     - 0
+     - 0
+   * - Array copier (``u_copy``)
+     - 43,023
+     - 5,644.0
+     - 0
+     - 0
+   * - Root table (``u_root``)
+     - 34,223
+     - 5,848.7
+     - 8
+     - 27,095.8
+   * - Register block (``u_regs``)
+     - 8,839
+     - 1,325.7
+     - 0
+     - 0
+   * - Result memory (``u_result``)
+     - 7,864
+     - 708.4
+     - 192
+     - 650,299.8
+   * - Command intake (``u_cmd``)
+     - 4,844
+     - 673.3
+     - 0
+     - 0
+   * - Node banks (``g_bank``, 320 wrappers)
+     - 320
+     - 14.0
+     - 640
+     - 2,167,665.9
+   * - Top level
+     - 94,602
+     - 15,511.2
+     - 0
+     - 0
+   * - Total
+     - 1,014,880
+     - 120,780.6
+     - 863
+     - 2,922,962.0
+
+The design has 88,190 flops. The arbiter grew to 197,451 cells because each of its 22 targets selects a whole request, 1,024 bits of write data included, from every source that can reach it, one port of each allocator sequencer among them. Most of those cells are AND-OR multiplexer cells (AO21 and AND2) and buffers.
+
+.. list-table:: Run 1, run time and memory
    :header-rows: 1
    :widths: 40 30 30
 
@@ -322,172 +474,47 @@ The figures below were measured by ``make synth`` on the full-size design as int
      - Wall time
      - Peak memory
    * - Yosys read and elaboration
-     - 20 s
-     - 0.27 GB
+     - 26 s
+     - 0.38 GB
    * - Yosys synthesis and mapping
-     - 55 min 33 s
-     - 4.94 GB
+     - 1 h 47 min
+     - 16.3 GB
    * - Netlist to OpenDB
-     - 34 s
-     - 1.96 GB
-   * - Timing report
-     - 4 min 3 s
+     - 1 min 27 s
      - 2.98 GB
-   * - ``make synth`` in all
-     - about 61 min
-     - 4.94 GB
+   * - Timing report
+     - about 14 min
+     - 4.2 GB
 
-Synthesis took close to an hour, most of it in ABC on the 20 walk stages and the update engine. It stayed far below the memory limit, so the design was not split into units.
+ABC took 58 of the 107 minutes of Yosys. The peak memory of Yosys rose from 4.9 GB in earlier runs to 16.3 GB, which is close to what a 24 GB machine can give one job while others run.
 
-.. list-table:: Cells and area by unit (Liberty area, um\ :sup:`2`)
-   :header-rows: 1
-   :widths: 34 14 10 16 16 10
+Earlier runs
+~~~~~~~~~~~~
 
-   * - Unit (instance)
-     - Standard cells
-     - Macros
-     - Standard-cell area
-     - Macro area
-     - Worst setup slack (ps)
-   * - Lookup pipeline (``u_lookup``)
-     - 236,503
-     - 0
-     - 28,574
-     - 0
-     - 740.6
-   * - Update engine (``u_engine``)
-     - 218,185
-     - 0
-     - 24,047
-     - 0
-     - -5,856.0
-   * - Allocator (``u_alloc``)
-     - 60,962
-     - 16
-     - 8,194
-     - 53,662
-     - 1,069.2
-   * - Array copier (``u_copy``)
-     - 38,061
-     - 0
-     - 4,891
-     - 0
-     - 736.9
-   * - Root table (``u_root``)
-     - 33,807
-     - 8
-     - 5,747
-     - 26,831
-     - 409.6
-   * - Update bus arbiter (``u_arb``)
-     - 17,401
-     - 0
-     - 2,105
-     - 0
-     - 1,178.7
-   * - Result memory (``u_result``)
-     - 7,896
-     - 192
-     - 717
-     - 643,941
-     - -1,979.4
-   * - Command intake (``u_cmd``)
-     - 5,203
-     - 0
-     - 714
-     - 0
-     - 1,645.8
-   * - Node banks (``g_bank``, 320 wrappers)
-     - 320
-     - 640
-     - 14
-     - 2,146,468
-     - 548.3
-   * - Top level
-     - 6,369
-     - 0
-     - 897
-     - 0
-     - 1,445.1
-   * - Total
-     - 624,707
-     - 856
-     - 75,898
-     - 2,870,902
-     - -5,856.0
+Before the memories took their update registers, the result memory failed by 2.0 ns at the address pins of its 192 macros, and the update engine failed by 5.9 ns in its node decode. Both were fixed in the RTL. The run after those fixes, on the earlier allocator, gave 715,905 cells, 92,475 um\ :sup:`2` of standard cells, 856 macros and +141.3 ps of worst setup slack as synthesized.
 
-Modules below the keep size are merged into their parent, so the top-level row holds the lookup intake and result stage, the node bank port logic, the completion queue and the register stub. The area of the lookup pipeline row is that of its 20 walk stages, while its slack covers every path ending in ``u_lookup``. The worst top-level path runs from ``penable_i`` to ``pslverr_o`` through the register stub.
+Gate-level checks
+-----------------
 
-.. list-table:: Timing summary (ps)
-   :header-rows: 1
-   :widths: 50 25 25
+Both checks compile the synthesized netlist (``1_2_yosys.v``) in Icarus with the platform's RVT cell models, ``empty.v`` and our macro model in ``syn/models``. Every flop and every macro word starts unknown. They run outside CI and need ``FLOW_HOME`` for the cell models and a finished ``make synth`` in the same ``BUILD``.
 
-   * - Check
-     - WC
-     - BC
-   * - Worst setup slack
-     - -5,856.0
-     - -1,532.0
-   * - Total negative setup slack
-     - -5,367,188.5
-     -
-   * - Failing setup endpoints
-     - 2,629
-     -
-   * - Worst hold slack, ideal clock
-     - 31.1
-     - 30.8
+``make -C syn BUILD=<dir> gate-reset`` holds ``rst_ni`` low for four cycles with every input idle and then runs 64 cycles more. It fails if ``res_valid_o``, ``s_axis_cmd_tready_o``, ``m_axis_cpl_tvalid_o``, ``pready_o``, ``pslverr_o``, ``irq_o`` or ``table_version_o`` differs from its reset value in a reset cycle, or if one of them or ``m_axis_cpl_tlast_o`` is unknown in any cycle.
 
-.. list-table:: Failing endpoints at WC
-   :header-rows: 1
-   :widths: 50 20 30
+``make -C syn BUILD=<dir> gate-test`` runs one top-level test on the netlist. ``dv/gate/gate_vectors.cpp`` reads a route case in the format of ``dv/tests/cases`` (``gate_netlist.txt`` by default, or ``GATE_CASE``) and feeds it to the reference model of ``dv/model``, which gives every completion and every lookup result. The testbench ``syn/gate_test_tb.v`` then:
 
-   * - Endpoints
-     - Count
-     - Worst slack (ps)
-   * - ``u_engine/facts_q``
-     - 139
-     - -5,856.0
-   * - ``u_engine/parent_facts_q``
-     - 130
-     - -5,720.1
-   * - ``u_engine/path_single_q``
-     - 16
-     - -4,928.4
-   * - Address and write-enable pins of the result memory macros
-     - 2,304
-     - -1,979.4
-   * - ``row_q`` of the result memory lanes
-     - 40
-     - -1,274.8
+- releases reset from unknown values and sends the lookups of the first batch at once, before the sweep has finished
+- sends each batch of commands back to back as soon as ``s_axis_cmd_tready_o`` allows, and compares every completion beat with the model
+- waits for the last completion and for ``table_version_o`` to reach the model's version, then sends the next lookups in consecutive cycles
+- checks each result and that it appears exactly 46 cycles after its lookup, and fails on any unknown control output, a missing or extra completion or result, or a time-out
 
-The worst path starts at ``u_engine/walk_q[111]`` and ends at ``u_engine/facts_q[50]``. The worst path into the result memory starts at ``u_copy/left_q[5]`` and ends at ``addr_in[7]`` of ``u_result.g_lane[0].u_ram/g_row[0].g_column[0].u_macro``.
+``make -C syn BUILD=<run 1> gate-reset`` passed on the netlist of run 1. Icarus took about 27 minutes to compile the netlist and 39 minutes in all, with a peak of 10.3 GB, which is about 5 seconds per simulated cycle once loaded.
 
-Second run
-~~~~~~~~~~
-
-``make synth`` was run again with the update registers of the memories, the rebuilt engine decode and the register block in. Yosys took 89 minutes with a peak of 4.63 GB, on a machine shared with other builds. The design has 715,905 cells, 92,475 um\ :sup:`2` of standard cells and the same 856 macros (2.871 mm\ :sup:`2`). The update registers add about 24,000 flops in the node banks alone, because each of the 320 columns holds its own row and 64 bits of write data. Its timing report gave a worst setup slack of +141.3 ps at the slow corner as synthesized, before the drivers were resized, and +1,362.5 ps at the fast corner. Hold slack with an ideal clock was 31.1 ps (WC) and -1.9 ps (BC). The slack after resizing, the path list and the slack by unit were still being computed when these notes were written.
-
-A first attempt at the same measurement on the tree before these changes stopped after 45 minutes in ABC with status F (a terminate signal from outside the flow) and gave no figures.
-
-Known timing failures
----------------------
-
-The update engine fails by 5.9 ns. Its node decode (``pys_lpm_upd_node_info``, two instances) counts prefixes, ranks and children per code with running sums in ``for`` loops. The sums over 255 bitmap positions and the array indexed by child code inside the 64-entry loop become adder and multiplexer chains, and the worst path passes 164 gates, 154 of them in that module. The fix is in that module:
-
-- Build one mask per question (bitmap bits below ``pos_i``, one 64-bit mask per child code in the quarter, one 16-bit mask per code for list nodes) and count each with a popcount tree, as the walk stage does. The walk stage decodes the same formats in one cycle with 740 ps to spare.
-- Register ``cur_pos`` and ``cur_byte`` with the walk state, so the position no longer waits for the subtract and shift of ``prefix_pos``.
-- If the decode still does not fit, register the masks and count in the next cycle. The engine reads a node in a handful of cycles against a budget of about 400 cycles per update, so one more cycle per node costs little.
-
-The first two steps were taken, and the engine alone, synthesized from the same configuration with ``make -C syn BUILD=<dir> DESIGN_NAME=pys_lpm_upd_engine synth``, went from -5,603 ps to +167 ps of worst slack at the slow corner. Its worst path is now the list-to-bitmap conversion, 47 gates from ``node_q`` to ``conv_q``. The engine still takes the same cycles per command. The full design has not been synthesized again since, so the tables above still show the engine as it was.
-
-The result memory fails by 2.0 ns at the address and write-enable pins of its 192 macros and at its row-select registers. The logic ahead of the net is 1,334 ps deep, running from the copier through the update bus arbiter into the lane address multiplexer, and the last gate then drives all 192 macro address pins (960 fF) with no buffer, which costs 3.1 ns. Buffering after placement will remove most of that, but the remaining 1.1 ns for a buffer tree across 0.64 mm\ :sup:`2` of macros is tight. The fix is a register on the update side of the result memory (address, write data and lane enables), so that the macros are driven from a flop. The update port then performs a request one cycle after it is taken at the earliest, and its answer moves one cycle later. The same applies with more margin to the root table, whose 8,192-way valid-flop read passes with 410 ps behind the same arbiter path. These registers are now built, as described under the update side of the memories, so the bus logic ends at flops in every memory wrapper.
-
+The default case loads the walk-through table, host and IPv6 routes in VRF 4095, then replaces a route, deletes present and absent prefixes, and checks 17 lookups across four table versions. It takes about 2,900 cycles, most of them waiting for the allocator sweep after reset. At the rate of the reset check that is several hours in Icarus, so ``gate-test`` has not been run on a full netlist yet. The testbench and vectors were run once against the RTL in Verilator to check the bench itself, and all 11 completions and 17 results matched the model.
 
 What was not run
 ----------------
 
 - Floorplan, placement, clock tree and routing. Recovery and removal of ``rst_ni``, hold with a real clock tree and wire delay are checked only there.
-- Gate-level simulation of the netlist. ``make -C syn BUILD=<dir> gate-reset`` compiles the netlist with the platform's RVT cell models and ``syn/models`` in Icarus, holds reset for four cycles from unknown flop values with every input idle, and fails if a control output (result valid, command ready, completion valid and last, APB4 ready and error, interrupt, table version) is unknown in any of those cycles or the 64 after them. It has not been run on a netlist yet, and no top-level test has been run on the netlist.
-- Synthesis of single units. The full design fitted in the memory limit and took about an hour, so ``make synth`` does not split it.
+- ``make -C syn gate-test`` on a full netlist, for the run time given above.
+- Synthesis of single units. ``make synth`` does not split the design, although Yosys now peaks at 16.3 GB.
 - A list of the setup paths at the fast corner. Only its worst slack is reported.
