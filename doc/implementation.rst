@@ -515,6 +515,7 @@ What was not run
 ----------------
 
 - Floorplan, placement, clock tree and routing. Recovery and removal of ``rst_ni``, hold with a real clock tree and wire delay are checked only there.
+- Synthesis of the design with bitmap shrink, the split update engine and the split allocator sequencer. Run 1 predates all three.
 - ``make -C syn gate-test`` on a full netlist, for the run time given above.
 - Synthesis of single units. ``make synth`` does not split the design, although Yosys now peaks at 16.3 GB.
 - A list of the setup paths at the fast corner. Only its worst slack is reported.
