@@ -500,6 +500,8 @@ Both checks compile the synthesized netlist (``1_2_yosys.v``) in Icarus with the
 
 ``make -C syn BUILD=<dir> gate-reset`` holds ``rst_ni`` low for four cycles with every input idle and then runs 64 cycles more. It fails if ``res_valid_o``, ``s_axis_cmd_tready_o``, ``m_axis_cpl_tvalid_o``, ``pready_o``, ``pslverr_o``, ``irq_o`` or ``table_version_o`` differs from its reset value in a reset cycle, or if one of them or ``m_axis_cpl_tlast_o`` is unknown in any cycle.
 
+It passed on the netlist of run 1. Icarus took about 28 minutes to compile the netlist, with a peak of 10.3 GB, and about 12 minutes to load and simulate the 68 cycles.
+
 ``make -C syn BUILD=<dir> gate-test`` runs one top-level test on the netlist. ``dv/gate/gate_vectors.cpp`` reads a route case in the format of ``dv/tests/cases`` (``gate_netlist.txt`` by default, or ``GATE_CASE``) and feeds it to the reference model of ``dv/model``, which gives every completion and every lookup result. The testbench ``syn/gate_test_tb.v`` then:
 
 - releases reset from unknown values and sends the lookups of the first batch at once, before the sweep has finished
@@ -507,9 +509,7 @@ Both checks compile the synthesized netlist (``1_2_yosys.v``) in Icarus with the
 - waits for the last completion and for ``table_version_o`` to reach the model's version, then sends the next lookups in consecutive cycles
 - checks each result and that it appears exactly 46 cycles after its lookup, and fails on any unknown control output, a missing or extra completion or result, or a time-out
 
-``make -C syn BUILD=<run 1> gate-reset`` passed on the netlist of run 1. Icarus took about 27 minutes to compile the netlist and 39 minutes in all, with a peak of 10.3 GB, which is about 5 seconds per simulated cycle once loaded.
-
-The default case loads the walk-through table, host and IPv6 routes in VRF 4095, then replaces a route, deletes present and absent prefixes, and checks 17 lookups across four table versions. It takes about 2,900 cycles, most of them waiting for the allocator sweep after reset. At the rate of the reset check that is several hours in Icarus, so ``gate-test`` has not been run on a full netlist yet. The testbench and vectors were run once against the RTL in Verilator to check the bench itself, and all 11 completions and 17 results matched the model.
+The default case loads the walk-through table, host and IPv6 routes in VRF 4095, then replaces a route, deletes present and absent prefixes, and checks 17 lookups across four table versions. It takes about 2,900 cycles, most of them waiting for the allocator sweep after reset. At the rate of the reset check that would take several hours in Icarus, so ``gate-test`` has not been run on a full netlist yet. The testbench and vectors were run once against the RTL in Verilator to check the bench itself, and all 11 completions and 17 results matched the model.
 
 What was not run
 ----------------
