@@ -488,7 +488,7 @@ The design has 88,190 flops. The arbiter grew to 197,451 cells because each of i
 
 ABC took 58 of the 107 minutes of Yosys. The peak memory of Yosys rose from 4.9 GB in earlier runs to 16.3 GB, which is close to what a 24 GB machine can give one job while others run.
 
-Run 2 was made on the design with bitmap shrink and the split update engine, before the allocator sequencer was split. Yosys took 1 h 40 min with a peak of 16.3 GB and gave 1,039,762 cells, macros included. As synthesized, the worst setup slack was +209.1 ps at WC and +1,384.0 ps at BC, and the worst hold slack with an ideal clock 31.1 ps (WC) and -1.9 ps (BC). Its resized slack, paths and area by unit were not yet reported when these notes were written.
+Run 2 was made on the design with bitmap shrink and the split update engine, before the allocator sequencer was split. Yosys took 1 h 40 min with a peak of 16.3 GB and gave 1,039,762 cells, macros included. As synthesized, the worst setup slack was +209.1 ps at WC and +1,384.0 ps at BC, and the worst hold slack with an ideal clock 31.1 ps (WC) and -1.9 ps (BC). After resizing the worst setup slack stayed +209.1 ps at WC with no failing endpoint, on the same list-to-bitmap conversion path, now from ``u_engine/u_walk/node_o`` to ``u_engine/u_walk/conv_o``. The standard cells took 123,286.5 um\ :sup:`2`, with 191,324 cells in the engine, 215,201 in the allocator, 197,451 in the update arbiters and 241,433 in the lookup pipeline, and the 863 macros were unchanged.
 
 Earlier runs
 ~~~~~~~~~~~~
@@ -517,7 +517,7 @@ What was not run
 ----------------
 
 - Floorplan, placement, clock tree and routing. Recovery and removal of ``rst_ni``, hold with a real clock tree and wire delay are checked only there.
-- Synthesis of the design with the split allocator sequencer. Run 2 predates it.
+- Synthesis of the design with the split allocator sequencer and group moves. Run 2 predates both.
 - ``make -C syn gate-test`` on a full netlist, for the run time given above.
 - Synthesis of single units. ``make synth`` does not split the design, although Yosys now peaks at 16.3 GB.
 - A list of the setup paths at the fast corner. Only its worst slack is reported.

@@ -88,10 +88,10 @@ Each figure names the make target that measured it.
 | Capacity, 8,192 IPv6 /56s with eight /64s each | `make capacity` (`capacity_customers`) | first no-memory at route 17,360 | 65,536 routes |
 | Capacity, 64K IPv6 /48s eight to a /41 | `make capacity` (`capacity_aggregates`) | first no-memory at route 17,040 | 65,536 routes |
 | Capacity, 64K random IPv6 /128s | `make capacity` (`capacity_hosts`) | first no-memory at route 18,077 | 65,536 routes |
-| Worst setup slack at the slow corner on data pins, before placement, full design | `make synth` | +189.4 ps after resizing, no failing endpoint | 0 ps or more |
-| Standard cells and macros, same design | `make synth` | 1,014,880 cells, 120,780.6 um2 of standard cells, 863 macros, 88,190 flops | |
+| Worst setup slack at the slow corner on data pins, before placement, full design | `make synth` | +209.1 ps after resizing, no failing endpoint | 0 ps or more |
+| Standard cells and macros, same design | `make synth` | 1,038,899 cells and macros, 123,286.5 um2 of standard cells, 863 macros | |
 
-The capacity figures were measured before the allocator was rebuilt with a sequencer per memory and before list collapse was added. The synthesis figures are of the design with the rebuilt allocator and list collapse, before bitmap shrink, the sequencer split and group moves. Its worst path is the engine's list-to-bitmap conversion, and area by unit is in the implementation notes. A second synthesis with bitmap shrink and the engine split gave +209.1 ps as synthesized. The update-rate run also reports that up to 1,483 bank units and 65,416 result entries were held at once by the reclamation queue, returning tails and ready blocks. Its reclamation lag has a median of 519 cycles, but one block was seen free only after 47,456 cycles, an upper bound because a block parked in a ready block is seen only when it is used. The placed-and-routed figures have not been measured.
+The capacity figures were measured before the allocator was rebuilt with a sequencer per memory and before list collapse was added. The synthesis figures are of the design with bitmap shrink and the split engine, before the allocator sequencer split and group moves. Its worst path is the engine's list-to-bitmap conversion, and area by unit is in the implementation notes. The design before bitmap shrink gave +189.4 ps. The update-rate run also reports that up to 1,483 bank units and 65,416 result entries were held at once by the reclamation queue, returning tails and ready blocks. Its reclamation lag has a median of 519 cycles, but one block was seen free only after 47,456 cycles, an upper bound because a block parked in a ready block is seen only when it is used. The placed-and-routed figures have not been measured.
 
 ## Known issues
 
@@ -114,8 +114,8 @@ Each line is a missing feature, a missed or unmeasured target, a failing test or
 - The returning-block test of the result memory (`alloc_returning_tail_result`) needs the memory filled by about 390,000 inserts. It is in the `make capacity` list and has not been run. Its bank counterpart and the free-and-allocation test run in CI.
 - No port or register shows whether an allocation was served by the allocator's drain or by the engine's retry after idle, so `alloc_returning_tail_bank` shows only that the command is served.
 - A list group that empties opens again wherever `PLACE_EARLY` then points, so after churn in a full bank its array can sit in another bank (40 units moved from bank 2 to bank 3 in a probe). `alloc_churn_group` keeps one region of every node to keep free units comparable.
-- The design as it stands, with the allocator sequencer split and group moves, has not been synthesized. The last complete `make synth` is of the design before bitmap shrink (+189.4 ps), and the one with bitmap shrink has its slack as synthesized only (+209.1 ps).
-- The worst path before placement, the engine's list-to-bitmap conversion (48 cells), has 189.4 ps of slack before any wire delay. Hold slack with an ideal clock is -1.9 ps at the fast corner, from a node bank write-data flop straight into a macro, to be fixed after clock tree synthesis.
+- The design as it stands, with the allocator sequencer split and group moves, has not been synthesized. The last `make synth` is of the design with bitmap shrink and the split engine.
+- The worst path before placement, the engine's list-to-bitmap conversion (48 cells), has 209.1 ps of slack before any wire delay. Hold slack with an ideal clock is -1.9 ps at the fast corner, from a node bank write-data flop straight into a macro, to be fixed after clock tree synthesis.
 - The update arbiters hold 197,451 cells, because every memory selects a whole request with its 1,024-bit write data from every source, each allocator sequencer included.
 - The synthesized netlist has not been run in a top-level test. `make -C syn gate-test` drives it with vectors and expected values from the reference model, but Icarus needs about 28 minutes and 10 GB to compile the netlist and would take hours for the test's 2,900 cycles, most of them the allocator sweep. The gate-level reset check from unknown values (`make -C syn gate-reset`) passes on the netlist of the design before bitmap shrink.
 - Two drawn mutants survive and are listed in `dv/mutants/known_survivors.txt`, which is the limit of two. M21 (reset value of the engine's completion-sent flag) has no equivalence proof, and the eqy proof of M34 (reset value of a placement valid flop) in `formal/eqy` does not finish. M05 and M06 are proved equivalent by eqy in `make mutants`.
