@@ -66,6 +66,7 @@ make lint elab test formal mutants
 | `make capacity` | the long loads of `dv/tests/capacity_list.txt` (outside CI, several hours) |
 | `make model` | Murphi models with rumur (outside CI, needs the Debian package `rumur`) |
 | `make synth` | ASAP7 synthesis and timing through the OpenROAD flow (outside CI, needs `FLOW_HOME`, about 2 hours and 17 GB) |
+| `make -C syn gate-reset`, `make -C syn gate-test` | the synthesized netlist in Icarus from unknown values: control outputs through reset, and a top-level test with vectors and expected values from the reference model (outside CI, after `make synth`) |
 
 Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys, eqy, g++ and Python 3 are needed. `.ci/run` checks for them and runs the test command.
 
