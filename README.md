@@ -105,7 +105,7 @@ Each line is a missing feature, a missed or unmeasured target, a failing test or
 - A move of a bitmap node's internal group reads up to 256 nodes one at a time, so that insert can take well over the 400-cycle share of one update at one million updates per second. No test measures it.
 - A copy between two banks waits at each switch between them, because the update paths give the copier one memory at a time: 160 cycles against 130 for a 64-element bitmap array (`make -C dv/unit/copy run`).
 - `review_early_bank` still projects the level-2 bank of a 131,072-route /24 table to overflow at about 32,700 routes. Its projection is linear per bank and ignores moves, so it cannot show whether moves carry the load. The full-size load (`capacity_early_bank`) has not been run.
-- A bank whose list arrays grow by copying refuses their growth while about a third of it is free, because the tail of a split block only serves smaller arrays (`churn_bank_full`: 10,096 free units in blocks of 4 to 32 at the first refusal). The allocator follows its specification here. With group moves built the load is no longer refused, but bank 2 reaches 69.3 percent, short of the test's 85 percent, and after the churn 952 free units have moved between banks 2 and 3 while the total is unchanged. The test's per-bank checks assume that arrays keep their bank.
+- A bank whose list arrays grow by copying refuses their growth while about a third of it is free, because the tail of a split block only serves smaller arrays (`churn_bank_full` had 10,096 free units in blocks of 4 to 32 at its first refusal before group moves were built). The allocator follows its specification here. With group moves built the load is no longer refused, but bank 2 reaches 69.3 percent, short of the test's 85 percent, and after the churn 952 free units have moved between banks 2 and 3 while the total is unchanged. The test's per-bank checks assume that arrays keep their bank.
 - A delete that used the reserve does not restore it, so a later large delete in a full memory can complete with no-memory (`review_reserve_restore`). The restoration is specified and needs a flag from the allocator that is not built.
 - IPv6 internal nodes have no path compression. A /128 pair below its own /64 costs 32 units on levels 8 to 15, so stages 8 to 19 hold 12,288 such pairs instead of 32,768 (`review_ipv6_pairs`).
 - A /17 region holding two prefixes costs a 32-byte list and two results, 18.76 bytes per prefix against the 16-byte density target (`review_pair_density`). A 2-unit list for up to four entries is not built. The BGP-like table of the density target meets it.
