@@ -4,14 +4,15 @@
 module pys_lpm_upd_list_conv
   import pys_lpm_pkg::*;
 (
-  // Clock and reset serve only the assertions, which synthesis leaves out
-  // verilator lint_off UNUSEDSIGNAL
   input  logic         clk_i,
+  // Reset serves only the assertions, which synthesis leaves out
+  // verilator lint_off UNUSEDSIGNAL
   input  logic         rst_ni,
   // verilator lint_on UNUSEDSIGNAL
-  input  list_node_t   list_i,
+  input  logic         count_i,   // take the quarter counts of list_i
+  input  list_node_t   list_i,    // held from count_i until bitmap_o is used
   input  family_e      family_i,
-  output bitmap_node_t bitmap_o
+  output bitmap_node_t bitmap_o   // valid from the cycle after count_i
 );
 
   localparam int unsigned CountW = 5;
@@ -21,21 +22,31 @@ module pys_lpm_upd_list_conv
 
   assign list = list_i;
 
+  // QUARTER COUNTS
   // Each quarter of the bitmap node points at its own slice of the list
-  // arrays, which hold their children in index order.
-  logic [3:0][3:0][CountW-1:0] below;  // per quarter and code
+  // arrays, which hold their children in index order. The counts are
+  // registered to keep the count and the base add out of one cycle.
+  logic [3:0][3:0][CountW-1:0] below_d;  // per quarter and code
+  logic [3:0][3:0][CountW-1:0] below_q;
 
   always_comb begin
-    below = '0;
+    below_d = '0;
     for (int q = 0; q < 4; q++) begin
       for (int k = 0; k < ListEntries; k++) begin
         if (list.entry[k].is_child && (32'(list.entry[k].value[7:6]) < q)) begin
-          below[q][list.entry[k].code] = below[q][list.entry[k].code] + 1'b1;
+          below_d[q][list.entry[k].code] = below_d[q][list.entry[k].code] + 1'b1;
         end
       end
     end
   end
 
+  always_ff @(posedge clk_i) begin
+    if (count_i) begin
+      below_q <= below_d;
+    end
+  end
+
+  // BITMAP NODE
   always_comb begin
     bitmap = '0;
     for (int k = 0; k < ListEntries; k++) begin
@@ -47,12 +58,12 @@ module pys_lpm_upd_list_conv
     end
     for (int q = 0; q < 4; q++) begin
       if (family_i == FAM_IPV6) begin
-        bitmap.leaf_base[q] = list.leaf_base + UnitAddrW'({below[q][CODE_LEAF], 2'b00});
+        bitmap.leaf_base[q] = list.leaf_base + UnitAddrW'({below_q[q][CODE_LEAF], 2'b00});
       end else begin
-        bitmap.leaf_base[q] = list.leaf_base + UnitAddrW'(below[q][CODE_LEAF]);
+        bitmap.leaf_base[q] = list.leaf_base + UnitAddrW'(below_q[q][CODE_LEAF]);
       end
-      bitmap.list_base[q]   = list.list_base + 13'(below[q][CODE_LIST]);
-      bitmap.bitmap_base[q] = list.bitmap_base + 11'(below[q][CODE_BITMAP]);
+      bitmap.list_base[q]   = list.list_base + 13'(below_q[q][CODE_LIST]);
+      bitmap.bitmap_base[q] = list.bitmap_base + 11'(below_q[q][CODE_BITMAP]);
     end
     bitmap.leaf_stage  = list.leaf_stage;
     bitmap.int_stage   = list.int_stage;
@@ -64,6 +75,7 @@ module pys_lpm_upd_list_conv
   logic unused_spare;
   assign unused_spare = ^list.spare;
 
-  `PYS_ASSERT_KNOWN(bitmap_known_a, bitmap_o, clk_i, rst_ni)
+  `PYS_ASSERT(list_held_a, count_i |=> $stable(list_i) && $stable(family_i), clk_i, rst_ni)
+  `PYS_ASSERT(bitmap_known_a, count_i |=> !$isunknown(bitmap_o), clk_i, rst_ni)
 
 endmodule

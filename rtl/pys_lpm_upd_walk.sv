@@ -86,11 +86,14 @@ module pys_lpm_upd_walk
   );
 
   // LIST TO BITMAP
+  // The conversion takes two cycles. Its quarter counts are taken in StInfo
+  // from node_q, which holds until the next node read, and conv_q in StDecode.
   bitmap_node_t conv_node;
 
   pys_lpm_upd_list_conv u_list_conv (
     .clk_i   (clk_i),
     .rst_ni  (rst_ni),
+    .count_i (state_i == StInfo),
     .list_i  (list_node_t'(node_q[$bits(list_node_t)-1:0])),
     .family_i(cmd_i.family),
     .bitmap_o(conv_node)
