@@ -70,6 +70,17 @@ module pys_lpm_upd_arb
   endfunction
   // verilator lint_on UNUSEDSIGNAL
 
+  // Write data and read data are cut to the width of the memory, because
+  // its wrapper uses no more and answers zero above it.
+  function automatic int unsigned data_width(input int unsigned target);
+    if (target == 32'(ResultTarget)) begin
+      return ResultLanes * NextHopW;
+    end else if (target == 32'(RootTarget)) begin
+      return RootW;
+    end
+    return RowW;
+  endfunction
+
   logic               active_q;  // nothing is taken in reset or in the first cycle after it
 
   // ONE MEMORY PER MASTER
@@ -95,14 +106,22 @@ module pys_lpm_upd_arb
                   || ((copy_pend_q == PendW'(1)) && copy_rsp_valid_o);
 
   // PER-MEMORY ARBITERS
+  // The copier never addresses the root table, and allocator port m serves
+  // memory m only, so those sources have no path to the other memories.
   logic [NumTargets-1:0][NumSrc-1:0] eligible;
+  logic [NumTargets-1:0][NumSrc-1:0] select;  // picked source, before the memory is ready
   logic [NumTargets-1:0][NumSrc-1:0] grant;
   logic [NumTargets-1:0][       1:0] first_q;  // master tried first in this memory
 
   for (genvar t = 0; t < NumTargets; t++) begin : g_target
-    logic     [1:0] pick;
-    logic           alloc_valid;
-    upd_req_t       alloc_req;
+    localparam int unsigned DataW = data_width(t);
+    localparam bit HasCopy = (t != 32'(RootTarget));
+
+    logic     [       1:0] pick;
+    logic     [       2:0] candidate;
+    logic                  alloc_valid;
+    upd_req_t              alloc_req;
+    upd_req_t [NumSrc-1:0] offer;  // each source's request, cut to this memory
 
     if (t < NumAlloc) begin : g_alloc_port
       assign alloc_valid = alloc_req_valid_i[t];
@@ -113,33 +132,53 @@ module pys_lpm_upd_arb
     end
 
     always_comb begin
+      offer[Eng]         = eng_req_i;
+      offer[Eng].wdata   = RowW'(eng_req_i.wdata[DataW-1:0]);
+      offer[Alloc]       = alloc_req;
+      offer[Alloc].wdata = RowW'(alloc_req.wdata[DataW-1:0]);
+      offer[Copy]        = '0;
       eligible[t][Eng]   = eng_req_valid_i && (eng_target == TargetW'(t)) && eng_free;
-      eligible[t][Copy]  = copy_req_valid_i && (copy_target == TargetW'(t)) && copy_free;
+      eligible[t][Copy]  = 1'b0;
       eligible[t][Alloc] = alloc_valid;
+      if (HasCopy) begin
+        offer[Copy]       = copy_req_i;
+        offer[Copy].wdata = RowW'(copy_req_i.wdata[DataW-1:0]);
+        eligible[t][Copy] = copy_req_valid_i && (copy_target == TargetW'(t)) && copy_free;
+      end
 
-      pick               = first_q[t];
+      // Round robin from first_q, wrapped without a modulo
+      pick = first_q[t];
       for (int step = NumSrc - 1; step >= 0; step--) begin
-        if (eligible[t][(32'(first_q[t])+step)%NumSrc]) begin
-          pick = 2'((32'(first_q[t]) + step) % NumSrc);
+        candidate = {1'b0, first_q[t]} + 3'(step);
+        if (candidate >= 3'(NumSrc)) begin
+          candidate = candidate - 3'(NumSrc);
+        end
+        if (eligible[t][candidate[1:0]]) begin
+          pick = candidate[1:0];
         end
       end
 
-      grant[t] = '0;
-      if (active_q && mem_up_ready_i[t] && (eligible[t] != '0)) begin
-        grant[t][pick] = 1'b1;
+      select[t] = '0;
+      if (eligible[t] != '0) begin
+        select[t][pick] = 1'b1;
       end
+      grant[t] = (active_q && mem_up_ready_i[t]) ? select[t] : '0;
     end
 
     // Offered only in a cycle the wrapper takes it, so an offer never waits
     assign mem_up_valid_o[t] = (grant[t] != '0);
 
+    // AND-OR select from the one-hot pick. The fields are left to the wrapper,
+    // which reads them only with mem_up_valid_o.
     always_comb begin
-      unique case (pick)
-        2'd0: mem_up_o[t] = eng_req_i;
-        2'd1: mem_up_o[t] = copy_req_i;
-        default: mem_up_o[t] = alloc_req;
-      endcase
-      mem_up_o[t].src = UpdSrcW'(pick);
+      mem_up_o[t] = '0;
+      for (int unsigned source = 0; source < NumSrc; source++) begin
+        mem_up_o[t] |= offer[source] & {$bits(upd_req_t) {select[t][source]}};
+      end
+      mem_up_o[t].src = '0;
+      for (int unsigned source = 0; source < NumSrc; source++) begin
+        mem_up_o[t].src |= select[t][source] ? UpdSrcW'(source) : '0;
+      end
     end
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -168,30 +207,39 @@ module pys_lpm_upd_arb
   assign copy_req_ready_o = copy_taken;
 
   // ANSWERS
+  // The engine and the copier each take answers from one memory at a time, so
+  // their answer vectors are one-hot and the read data is an AND-OR.
+  logic [NumTargets-1:0]           eng_answers;
+  logic [NumTargets-1:0]           copy_answers;
+  logic [NumTargets-1:0][RowW-1:0] answer_data;  // read data cut to the memory's width
+
+  for (genvar t = 0; t < NumTargets; t++) begin : g_answer
+    localparam int unsigned DataW = data_width(t);
+
+    assign answer_data[t] = RowW'(mem_rdata_i[t][DataW-1:0]);
+    assign eng_answers[t] = mem_rsp_valid_i[t] && (mem_rsp_tag_i[t] == UpdSrcEngine);
+    assign copy_answers[t] = mem_rsp_valid_i[t] && (mem_rsp_tag_i[t] == UpdSrcCopy)
+                          && (t != 32'(RootTarget));
+  end
+
   always_comb begin
-    eng_rsp_valid_o  = 1'b0;
+    eng_rsp_valid_o  = (eng_answers != '0);
     eng_rsp_o        = '0;
-    copy_rsp_valid_o = 1'b0;
+    eng_rsp_o.src    = UpdSrcEngine;
+    copy_rsp_valid_o = (copy_answers != '0);
     copy_rsp_o       = '0;
+    copy_rsp_o.src   = UpdSrcCopy;
     for (int unsigned t = 0; t < NumTargets; t++) begin
-      if (mem_rsp_valid_i[t] && mem_rsp_tag_i[t] == UpdSrcEngine) begin
-        eng_rsp_valid_o = 1'b1;
-        eng_rsp_o.src   = UpdSrcEngine;
-        eng_rsp_o.write = mem_rsp_write_i[t];
-        eng_rsp_o.rdata = mem_rdata_i[t];
-      end
-      if (mem_rsp_valid_i[t] && mem_rsp_tag_i[t] == UpdSrcCopy) begin
-        copy_rsp_valid_o = 1'b1;
-        copy_rsp_o.src   = UpdSrcCopy;
-        copy_rsp_o.write = mem_rsp_write_i[t];
-        copy_rsp_o.rdata = mem_rdata_i[t];
-      end
+      eng_rsp_o.write |= eng_answers[t] && mem_rsp_write_i[t];
+      eng_rsp_o.rdata |= answer_data[t] & {RowW{eng_answers[t]}};
+      copy_rsp_o.write |= copy_answers[t] && mem_rsp_write_i[t];
+      copy_rsp_o.rdata |= answer_data[t] & {RowW{copy_answers[t]}};
     end
     for (int unsigned m = 0; m < NumAlloc; m++) begin
       alloc_rsp_valid_o[m] = mem_rsp_valid_i[m] && (mem_rsp_tag_i[m] == UpdSrcAlloc);
       alloc_rsp_o[m].src   = UpdSrcAlloc;
       alloc_rsp_o[m].write = mem_rsp_write_i[m];
-      alloc_rsp_o[m].rdata = mem_rdata_i[m];
+      alloc_rsp_o[m].rdata = answer_data[m];
     end
   end
 
@@ -216,19 +264,6 @@ module pys_lpm_upd_arb
     end
   end
 
-  // CHECKS
-`ifndef SYNTHESIS
-  logic [NumTargets-1:0] eng_answers;
-  logic [NumTargets-1:0] copy_answers;
-
-  always_comb begin
-    for (int unsigned t = 0; t < NumTargets; t++) begin
-      eng_answers[t]  = mem_rsp_valid_i[t] && (mem_rsp_tag_i[t] == UpdSrcEngine);
-      copy_answers[t] = mem_rsp_valid_i[t] && (mem_rsp_tag_i[t] == UpdSrcCopy);
-    end
-  end
-`endif
-
   // ASSERTIONS
   for (genvar t = 0; t < NumTargets; t++) begin : g_target_checks
     `PYS_ASSERT(one_grant_a, $onehot0(grant[t]), clk_i, rst_ni)
@@ -252,8 +287,9 @@ module pys_lpm_upd_arb
   `PYS_ASSERT(copy_hold_a, copy_req_valid_i && !copy_req_ready_o |=> copy_req_valid_i && $stable
                            (copy_req_i), clk_i, rst_ni)
   `PYS_ASSERT(closed_after_reset_a, !active_q |-> mem_up_valid_o == '0, clk_i, rst_ni)
-  `PYS_ASSERT(root_no_alloc_answer_a,
-              !(mem_rsp_valid_i[RootTarget] && mem_rsp_tag_i[RootTarget] == UpdSrcAlloc), clk_i,
+  `PYS_ASSERT(copy_not_root_a, copy_req_valid_i |-> (copy_req_i.mem != MEM_ROOT), clk_i, rst_ni)
+  `PYS_ASSERT(root_engine_answer_a,
+              mem_rsp_valid_i[RootTarget] |-> (mem_rsp_tag_i[RootTarget] == UpdSrcEngine), clk_i,
               rst_ni)
   `PYS_COVER(parallel_grants_c, $countones(mem_up_valid_o) > 1, clk_i, rst_ni)
   `PYS_COVER(
