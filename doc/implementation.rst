@@ -490,6 +490,70 @@ ABC took 58 of the 107 minutes of Yosys. The peak memory of Yosys rose from 4.9 
 
 Run 2 was made on the design with bitmap shrink and the split update engine, before the allocator sequencer was split. Yosys took 1 h 40 min with a peak of 16.3 GB and gave 1,039,762 cells, macros included. As synthesized, the worst setup slack was +209.1 ps at WC and +1,384.0 ps at BC, and the worst hold slack with an ideal clock 31.1 ps (WC) and -1.9 ps (BC). After resizing the worst setup slack stayed +209.1 ps at WC with no failing endpoint, on the same list-to-bitmap conversion path, now from ``u_engine/u_walk/node_o`` to ``u_engine/u_walk/conv_o``. The standard cells took 123,286.5 um\ :sup:`2`, with 191,324 cells in the engine, 215,201 in the allocator, 197,451 in the update arbiters and 241,433 in the lookup pipeline, and the 863 macros were unchanged.
 
+Unit runs
+~~~~~~~~~
+
+Single units were synthesized with ``make -C syn synth BUILD=<dir> DESIGN_NAME=<module> NUM_CORES=1``, from the same configuration and SDC as the full design. The SDC budgets every port of the named module, so a unit's own inputs and outputs get the 500 ps of the block's ports, which stands for the logic of the neighbouring unit. Everything else is read as for the full design: slow corner, before placement, ideal clock, after resizing. Cells and area are standard cells.
+
+.. list-table:: Unit runs at WC
+   :header-rows: 1
+   :widths: 20 10 42 14 14
+
+   * - Module
+     - Worst setup slack (ps)
+     - Worst path (start, end, cells)
+     - Cells
+     - Area (um\ :sup:`2`)
+   * - ``pys_lpm_upd_engine``, before the conversion register
+     - +124.5
+     - ``u_walk/node_o[88]`` to ``u_walk/conv_o[149]``, 47
+     - 206,401
+     - 23,167.1
+   * - ``pys_lpm_upd_engine``
+     - +159.4
+     - input ``bus_rsp_valid_i`` to ``u_apply.u_shrink/left_q[443]``, 41
+     - 205,027
+     - 23,078.6
+   * - ``pys_lpm_alloc``
+     - +752.2, as synthesized
+     - not yet reported
+     - 234,350 with 23 macros
+     - 104,408.4 with the macros
+   * - ``pys_lpm_copy``
+     - +942.1
+     - input ``copy_i[1039]`` to ``last_row_q[15]``, 23
+     - 43,095
+     - 5,648.1
+   * - ``pys_lpm_upd_arb``
+     - not yet reported
+     - not yet reported
+     - 106,373
+     - 10,765.3
+
+The timing reports of the allocator and the arbiter were still running when these figures were recorded. The allocator's row gives the slack before resizing and the cells and area of the Yosys statistics (``synth_stat.txt``), macros included. The arbiter's row gives the Yosys statistics only. Of the finished reports none has a failing path. The engine, allocator and copier were taken from the design that run 2 does not yet cover (split allocator sequencer and group moves), the engine both before and after the change below.
+
+List-to-bitmap conversion
+^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The conversion of a full list node into a bitmap node counted, per quarter and child code, the list entries below the quarter and added the count to the list node's base in one cycle. That path was the worst of runs 1 and 2 and of the engine alone. ``pys_lpm_upd_list_conv`` now registers the counts (``below_q``) in ``StInfo``, and ``conv_q`` takes the bitmap node in ``StDecode`` as before. ``node_q`` is loaded only by a node read and holds through both states, and the conversion asserts that its input is stable in the cycle after the counts are taken. No engine state was added, so every command takes the cycles it took before. The engine unit test gives the same cost figures (64.3 cycles per command on average, 113 at worst, with the root table and result memory busy 74.4 percent).
+
+The worst path inside ``u_walk`` is now the first half of the conversion, ``node_o[87]`` to ``u_list_conv/below_q[32]`` at +547.1 ps, so the conversion has left the 50 worst endpoints of the engine. The engine's worst path is now an input path. ``bus_rsp_valid_i`` starts at its 500 ps budget and runs through the answer decode of ``u_access`` and the plan decode of ``u_plan`` to the load enable of the shrink unit's ``left_q``. Fifteen of its 41 cells are buffers, nine of them in series on one net of high fanout, which placement will replace by a tree. In the full design that input comes from the answer logic of the update arbiters. The same path had +376.8 ps in the unit run before the change and +305.8 ps in run 2, and its slack moves with the mapping of the plan decode.
+
+Update arbiters
+^^^^^^^^^^^^^^^
+
+Each of the 22 arbiters selected a whole request from its three sources with a case on the picked index, and the answers to the engine and the copier went through a priority chain over the 22 memories. The arbiters now:
+
+- select each memory's request with an AND-OR of the one-hot pick
+- cut write data to the memory's width (160 bits for the result memory, 65 for the root table) and read data likewise, since the wrappers use no more and answer zero above it
+- build the engine and copier answers as an AND-OR over the memories, which is exact because each of them takes answers from one memory at a time
+- give the copier no path to the root table, which it never addresses (``copy_not_root_a``)
+- step the round robin with a wrap instead of a 32-bit modulo
+
+The bus protocol, the round-robin order and every port are unchanged, and ``make formal`` still proves the arbiters (``upd_arb``). The old arbiter could not be synthesized alone. Its Yosys run grew past 10 GB in the technology mapping of the 132 modulo operators of the round robin before constant folding, and was stopped. Its figure is therefore the 197,451 cells and 17,448.4 um\ :sup:`2` of ``u_arb`` in runs 1 and 2, where it was kept as its own module. The new arbiter has 106,373 cells, 46 percent fewer, and Yosys peaked at 0.58 GB. Of those cells 40,058 are ``BUFx2`` buffers on the pick and answer nets, and most of the rest are AO22, AO21, AO221 and AO32 cells.
+
+A further cut would need a protocol change. Every bank wrapper already selects its update register's input per column, so it could take the write data of the three sources directly and select by the source tag. The arbiter would then drop its 20 copies of the 1,024-bit write data, about 40,000 cells, but the wrapper's update port and the bus record would change.
+
 Earlier runs
 ~~~~~~~~~~~~
 
@@ -519,5 +583,5 @@ What was not run
 - Floorplan, placement, clock tree and routing. Recovery and removal of ``rst_ni``, hold with a real clock tree and wire delay are checked only there.
 - Synthesis of the design with the split allocator sequencer and group moves. Run 2 predates both.
 - ``make -C syn gate-test`` on a full netlist, for the run time given above.
-- Synthesis of single units. ``make synth`` does not split the design, although Yosys now peaks at 16.3 GB.
+- Unit synthesis of the units not listed under unit runs, and of the old update arbiter (stopped, see above). ``make synth`` does not split the design, although Yosys peaks at 16.3 GB.
 - A list of the setup paths at the fast corner. Only its worst slack is reported.
