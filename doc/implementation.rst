@@ -550,7 +550,7 @@ Each of the 22 arbiters selected a whole request from its three sources with a c
 - give the copier no path to the root table, which it never addresses (``copy_not_root_a``)
 - step the round robin with a wrap instead of a 32-bit modulo
 
-The bus protocol, the round-robin order and every port are unchanged, and ``make formal`` still proves the arbiters (``upd_arb``). The old arbiter could not be synthesized alone. Its Yosys run grew past 10 GB in the technology mapping of the 132 modulo operators of the round robin before constant folding, and was stopped. Its figure is therefore the 197,451 cells and 17,448.4 um\ :sup:`2` of ``u_arb`` in runs 1 and 2, where it was kept as its own module. The new arbiter has 106,373 cells, 46 percent fewer, and Yosys peaked at 0.58 GB. Of those cells 40,058 are ``BUFx2`` buffers on the pick and answer nets, and most of the rest are AO22, AO21, AO221 and AO32 cells.
+The bus protocol, the round-robin order and every port are unchanged, and the arbiter proof of ``make formal`` (``upd_arb``, unbounded) passes on the new arbiter. The old arbiter could not be synthesized alone. Its Yosys run grew past 10 GB in the technology mapping of the 132 modulo operators of the round robin before constant folding, and was stopped. Its figure is therefore the 197,451 cells and 17,448.4 um\ :sup:`2` of ``u_arb`` in runs 1 and 2, where it was kept as its own module. The new arbiter has 106,373 cells, 46 percent fewer, and Yosys peaked at 0.58 GB. Of those cells 40,058 are ``BUFx2`` buffers on the pick and answer nets, and most of the rest are AO22, AO21, AO221 and AO32 cells.
 
 A further cut would need a protocol change. Every bank wrapper already selects its update register's input per column, so it could take the write data of the three sources directly and select by the source tag. The arbiter would then drop its 20 copies of the 1,024-bit write data, about 40,000 cells, but the wrapper's update port and the bus record would change.
 
