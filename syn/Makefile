@@ -8,7 +8,7 @@ FLOW_ARGS = -f $(FLOW_HOME)/Makefile \
   WORK_HOME=$(BUILD) \
   NUM_CORES=$(NUM_CORES)
 
-.PHONY: synth check-report gate-reset gate-test check-flow clean
+.PHONY: synth check-report gate-reset gate-vectors gate-test gate-rtl check-flow clean
 
 synth: check-flow
 	mkdir -p $(BUILD)
@@ -48,21 +48,54 @@ gate-reset: check-flow
 	@grep -q '^PASS' $(BUILD)/gate_reset.log
 
 # GATE-LEVEL TOP-LEVEL TEST
+# The netlist runs in Verilator with every cell replaced by its Liberty
+# function, two-state and from random flop and memory contents. The check
+# from unknown values stays with gate-reset in Icarus.
 DV_DIR := $(abspath $(CURDIR)/../dv)
+RTL_DIR := $(abspath $(CURDIR)/../rtl)
 GATE_CASE ?= $(DV_DIR)/tests/cases/gate_netlist.txt
+GATE_DIR = $(BUILD)/gate_test
+GATE_SEED ?= 1
+GATE_TIMEOUT ?= 1200
+LIBERTY = $(filter-out %FAKE.lib,$(wildcard $(FLOW_HOME)/platforms/asap7/lib/NLDM/asap7sc7p5t_*_RVT_SS_nldm_*.lib*))
+GATE_VFLAGS = --cc --exe --main --timing --build --build-jobs 2 --timescale 1ps/1ps \
+  --top-module pys_lpm_gate_test_tb --x-assign unique --x-initial unique \
+  -Wno-fatal -Wno-lint -Wno-style -fno-dfg --output-split 20000 --output-split-cfuncs 2000 \
+  -MAKEFLAGS "OPT_FAST=$(GATE_OPT) OPT_SLOW=$(GATE_OPT) OPT_GLOBAL=$(GATE_OPT)"
+GATE_OPT ?= -O0
+GATE_RUN = +vectors=$(GATE_DIR)/vectors.txt +verilator+seed+$(GATE_SEED) +verilator+rand+reset+2
 
-gate-test: check-flow
-	@test -f $(NETLIST) || { echo "no netlist at $(NETLIST), run synth first" >&2; exit 1; }
-	mkdir -p $(BUILD)/gate_test
-	g++ -std=c++17 -O2 -I$(DV_DIR)/model -o $(BUILD)/gate_test/gate_vectors \
+gate-vectors:
+	mkdir -p $(GATE_DIR)
+	g++ -std=c++17 -O2 -I$(DV_DIR)/model -o $(GATE_DIR)/gate_vectors \
 	  $(DV_DIR)/gate/gate_vectors.cpp $(DV_DIR)/model/lpm_model.cpp
-	$(BUILD)/gate_test/gate_vectors $(GATE_CASE) $(BUILD)/gate_test/vectors.txt
-	iverilog -g2012 -o $(BUILD)/gate_test/gate_test.vvp -s pys_lpm_gate_test_tb \
-	  $(CURDIR)/gate_test_tb.v $(CURDIR)/models/fakeram7_2048x39.v $(CELL_MODELS) $(NETLIST)
-	vvp -n $(BUILD)/gate_test/gate_test.vvp +vectors=$(BUILD)/gate_test/vectors.txt \
-	  > $(BUILD)/gate_test/gate_test.log
-	@grep -E '^(PASS|FAIL)' $(BUILD)/gate_test/gate_test.log | tail -n 20
-	@grep -q '^PASS' $(BUILD)/gate_test/gate_test.log
+	$(GATE_DIR)/gate_vectors $(GATE_CASE) $(GATE_DIR)/vectors.txt
+
+gate-test: check-flow gate-vectors
+	@test -f $(NETLIST) || { echo "no netlist at $(NETLIST), run synth first" >&2; exit 1; }
+	@test -n "$(LIBERTY)" || { echo "no RVT Liberty files under $(FLOW_HOME)" >&2; exit 1; }
+	python3 $(CURDIR)/gate_netlist.py --netlist $(NETLIST) --output $(GATE_DIR)/netlist.v $(LIBERTY)
+	rm -rf $(GATE_DIR)/obj
+	verilator $(GATE_VFLAGS) --Mdir $(GATE_DIR)/obj -o $(GATE_DIR)/gate_test \
+	  $(CURDIR)/gate_test_tb.v $(CURDIR)/models/fakeram7_2048x39.v $(GATE_DIR)/netlist.v \
+	  > $(GATE_DIR)/build.log 2>&1 || { tail -n 40 $(GATE_DIR)/build.log; exit 1; }
+	timeout $(GATE_TIMEOUT) $(GATE_DIR)/gate_test $(GATE_RUN) > $(GATE_DIR)/gate_test.log 2>&1; \
+	  status=$$?; grep -E '^(PASS|FAIL)' $(GATE_DIR)/gate_test.log | tail -n 20; \
+	  test $$status -eq 0 || { echo "gate-test exited with status $$status" >&2; exit 1; }
+	@grep -q '^PASS' $(GATE_DIR)/gate_test.log
+
+# The same testbench and vectors on the RTL with the macro model, to tell a
+# netlist fault from a testbench fault.
+gate-rtl: gate-vectors
+	rm -rf $(GATE_DIR)/rtl_obj
+	verilator $(GATE_VFLAGS) --assert -DPYS_LPM_ASAP7_MACROS -F $(RTL_DIR)/pys_lpm.f -I$(RTL_DIR) \
+	  --Mdir $(GATE_DIR)/rtl_obj -o $(GATE_DIR)/gate_rtl \
+	  $(CURDIR)/gate_test_tb.v $(CURDIR)/models/fakeram7_2048x39.v \
+	  > $(GATE_DIR)/rtl_build.log 2>&1 || { tail -n 40 $(GATE_DIR)/rtl_build.log; exit 1; }
+	timeout $(GATE_TIMEOUT) $(GATE_DIR)/gate_rtl $(GATE_RUN) > $(GATE_DIR)/gate_rtl.log 2>&1; \
+	  status=$$?; grep -E '^(PASS|FAIL)' $(GATE_DIR)/gate_rtl.log | tail -n 20; \
+	  test $$status -eq 0 || { echo "gate-rtl exited with status $$status" >&2; exit 1; }
+	@grep -q '^PASS' $(GATE_DIR)/gate_rtl.log
 
 check-flow:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME must name the flow directory of OpenROAD-flow-scripts" >&2; exit 1; }
