@@ -498,20 +498,87 @@ Before the memories took their update registers, the result memory failed by 2.0
 Gate-level checks
 -----------------
 
-Both checks compile the synthesized netlist (``1_2_yosys.v``) in Icarus with the platform's RVT cell models, ``empty.v`` and our macro model in ``syn/models``. Every flop and every macro word starts unknown. They run outside CI and need ``FLOW_HOME`` for the cell models and a finished ``make synth`` in the same ``BUILD``.
+Two targets run the synthesized netlist (``1_2_yosys.v``) with our macro model from ``syn/models``. They run outside CI, need ``FLOW_HOME`` for the platform's cell models and Liberty files, and take the netlist of a finished ``make synth`` in the same ``BUILD`` or the file named by ``NETLIST``. A third target runs the same testbench on the RTL, so a netlist failure can be told from a testbench fault.
 
-``make -C syn BUILD=<dir> gate-reset`` holds ``rst_ni`` low for four cycles with every input idle and then runs 64 cycles more. It fails if ``res_valid_o``, ``s_axis_cmd_tready_o``, ``m_axis_cpl_tvalid_o``, ``pready_o``, ``pslverr_o``, ``irq_o`` or ``table_version_o`` differs from its reset value in a reset cycle, or if one of them or ``m_axis_cpl_tlast_o`` is unknown in any cycle.
+.. list-table:: Gate-level targets
+   :header-rows: 1
+   :widths: 22 30 20 28
 
-It passed on the netlist of run 1. Icarus took about 28 minutes to compile the netlist, with a peak of 10.3 GB, and about 12 minutes to load and simulate the 68 cycles.
+   * - Target
+     - Simulator and cells
+     - Flops and macro words at start
+     - Stimulus
+   * - ``gate-reset``
+     - Icarus with the platform's RVT cell models and ``empty.v``
+     - unknown
+     - reset for 4 cycles with every input idle, then 64 cycles
+   * - ``gate-test``
+     - Verilator, two-state, each cell replaced by its Liberty function
+     - random (``GATE_SEED``, default 1)
+     - vectors from the reference model, about 2,900 cycles
+   * - ``gate-rtl``
+     - Verilator on ``rtl/pys_lpm.f`` with ``PYS_LPM_ASAP7_MACROS`` and assertions
+     - random (``GATE_SEED``)
+     - the same vectors
 
-``make -C syn BUILD=<dir> gate-test`` runs one top-level test on the netlist. ``dv/gate/gate_vectors.cpp`` reads a route case in the format of ``dv/tests/cases`` (``gate_netlist.txt`` by default, or ``GATE_CASE``) and feeds it to the reference model of ``dv/model``, which gives every completion and every lookup result. The testbench ``syn/gate_test_tb.v`` then:
+Reset check
+~~~~~~~~~~~
 
-- releases reset from unknown values and sends the lookups of the first batch at once, before the sweep has finished
+``make -C syn BUILD=<dir> gate-reset`` fails if ``res_valid_o``, ``s_axis_cmd_tready_o``, ``m_axis_cpl_tvalid_o``, ``pready_o``, ``pslverr_o``, ``irq_o`` or ``table_version_o`` differs from its reset value in a reset cycle, or if one of them or ``m_axis_cpl_tlast_o`` is unknown in any cycle. The platform models keep the pessimism of their UDPs, which is what this check needs, so it stays in Icarus.
+
+Top-level test
+~~~~~~~~~~~~~~
+
+``dv/gate/gate_vectors.cpp`` reads a route case in the format of ``dv/tests/cases`` (``gate_netlist.txt`` by default, or ``GATE_CASE``) and feeds it to the reference model of ``dv/model``, which gives every completion and every lookup result. The testbench ``syn/gate_test_tb.v`` drives only the ports of ``pys_lpm_top`` and:
+
+- releases reset and sends the lookups of the first batch at once, before the sweep has finished
 - sends each batch of commands back to back as soon as ``s_axis_cmd_tready_o`` allows, and compares every completion beat with the model
 - waits for the last completion and for ``table_version_o`` to reach the model's version, then sends the next lookups in consecutive cycles
-- checks each result and that it appears exactly 46 cycles after its lookup, and fails on any unknown control output, a missing or extra completion or result, or a time-out
+- checks each result and that it appears exactly 46 cycles after its lookup, and fails on an unknown control output, a missing or extra completion or result, a missing or short vector file, or a time-out
 
-The default case loads the walk-through table, host and IPv6 routes in VRF 4095, then replaces a route, deletes present and absent prefixes, and checks 17 lookups across four table versions. It takes about 2,900 cycles, most of them waiting for the allocator sweep after reset. At the rate of the reset check that would take several hours in Icarus, so ``gate-test`` has not been run on a full netlist yet. The testbench and vectors were run once against the RTL in Verilator to check the bench itself, and all 11 completions and 17 results matched the model.
+The default case loads the walk-through table, host and IPv6 routes in VRF 4095, then replaces a route, deletes present and absent prefixes, and checks 17 lookups across four table versions. It takes 2,857 cycles, most of them waiting for the allocator sweep after reset. The target fails if the simulation does not print ``PASS``, exits with an error or runs past ``GATE_TIMEOUT`` (1,200 s).
+
+Icarus needs about 10 s a cycle on the full netlist, which would be about 8 hours for this test, so ``gate-test`` runs in Verilator. With the cells as a library of small modules, Verilator had taken 3.4 GB before it stopped at a port list of the netlist, less than half way through the file. A flattening read in Yosys passed 9 GB while still parsing. ``syn/gate_netlist.py`` therefore rewrites the netlist as text:
+
+- Every standard cell instance becomes a continuous assignment of its output function from the platform's RVT Liberty files at the slow corner.
+- Every flop gets a register of its own, clocked on its clock pin and set or cleared on the edges of its asynchronous pins, because the netlist declares every cell output as a wire.
+- Module hierarchy, net names and macro instances stay as they are. Attributes are dropped.
+- Lines over 4,000 characters are wrapped, because Verilator refuses a line of more than 40,000 tokens and the netlist has port lists of 250,000 characters.
+
+The script stops on a cell that is not in the Liberty files, a cell without a function (a latch or clock gate), an unconnected cell input, or a flop whose clear and preset are both driven. The flop model reacts only to the edges of clear and preset, so it is exact only while one of them is held inactive by a tie cell. Every one of the 23,151 set-reset flops of run 2 has one tied off.
+
+We compared the Liberty functions of the 75 cell types used in run 2 with the platform's Verilog models once, in Icarus. The 73 combinational types were driven through every input combination, and the two flop types through 4,000 random steps with one of clear and preset held inactive. No output differed. This comparison is not part of a make target.
+
+The simulation is two-state, so ``gate-test`` cannot see an unknown value, and that check stays with ``gate-reset``. The macro model drives X in every cycle that does not follow a read. With ``--x-assign unique`` that X becomes a random value fixed at start, so a read consumed a cycle late still returns wrong data. Verilator runs with ``-fno-dfg``, which shortens the Verilator step, and the C++ is compiled with ``-O0`` (``GATE_OPT``) in two jobs, because the simulation itself takes under a minute.
+
+Results
+~~~~~~~
+
+The first netlist run was of run 2 (``NETLIST`` set to its ``1_2_yosys.v``), with the steps of ``gate-test`` run one by one and Verilator's DFG optimizer still on. The machine was shared with a full synthesis and was swapping during the Verilator step.
+
+.. list-table:: gate-test on the run 2 netlist
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Step
+     - Time
+     - Peak memory
+   * - Rewrite by ``gate_netlist.py`` (1,038,899 cells of 75 types, 89,096 flops)
+     - 28 s
+     - 18 MB
+   * - Verilator, 474 MB of C++ in 524 files
+     - 1,316 s of CPU, 39 minutes elapsed
+     - 8.1 GB
+   * - C++ compile, ``-O0``, two jobs
+     - 1,136 s of CPU, 28 minutes elapsed
+     - 1.1 GB per job
+   * - Simulation
+     - 49 s
+     - 69 MB
+
+It passed, with 11 completions and 17 results matching the model in 2,857 cycles. ``make -C syn gate-rtl`` passed with the same counts in the same number of cycles, in 317 s with a peak of 0.8 GB.
+
+``gate-reset`` passed on the netlist of run 1. Icarus took about 28 minutes to compile the netlist, with a peak of 10.3 GB, and about 12 minutes to load and simulate the 68 cycles.
 
 What was not run
 ----------------

@@ -58,11 +58,12 @@ GATE_DIR = $(BUILD)/gate_test
 GATE_SEED ?= 1
 GATE_TIMEOUT ?= 1200
 LIBERTY = $(filter-out %FAKE.lib,$(wildcard $(FLOW_HOME)/platforms/asap7/lib/NLDM/asap7sc7p5t_*_RVT_SS_nldm_*.lib*))
-GATE_VFLAGS = --cc --exe --main --timing --build --build-jobs 2 --timescale 1ps/1ps \
+GATE_VFLAGS = --cc --exe --main --timing --build --build-jobs $(GATE_JOBS) --timescale 1ps/1ps \
   --top-module pys_lpm_gate_test_tb --x-assign unique --x-initial unique \
   -Wno-fatal -Wno-lint -Wno-style -fno-dfg --output-split 20000 --output-split-cfuncs 2000 \
   -MAKEFLAGS "OPT_FAST=$(GATE_OPT) OPT_SLOW=$(GATE_OPT) OPT_GLOBAL=$(GATE_OPT)"
 GATE_OPT ?= -O0
+GATE_JOBS ?= 2
 GATE_RUN = +vectors=$(GATE_DIR)/vectors.txt +verilator+seed+$(GATE_SEED) +verilator+rand+reset+2
 
 gate-vectors:
