@@ -549,7 +549,7 @@ The script stops on a cell that is not in the Liberty files, a cell without a fu
 
 We compared the Liberty functions of the 75 cell types used in run 2 with the platform's Verilog models once, in Icarus. The 73 combinational types were driven through every input combination, and the two flop types through 4,000 random steps with one of clear and preset held inactive. No output differed. This comparison is not part of a make target.
 
-The simulation is two-state, so ``gate-test`` cannot see an unknown value, and that check stays with ``gate-reset``. The macro model drives X in every cycle that does not follow a read. With ``--x-assign unique`` that X becomes a random value fixed at start, so a read consumed a cycle late still returns wrong data. Verilator runs with ``-fno-dfg``, which shortens the Verilator step, and the C++ is compiled with ``-O0`` (``GATE_OPT``) in two jobs, because the simulation itself takes under a minute.
+The simulation is two-state, so ``gate-test`` cannot see an unknown value, and that check stays with ``gate-reset``. The macro model drives X in every cycle that does not follow a read. With ``--x-assign unique`` that X becomes a random value fixed at start, so a read consumed a cycle late still returns wrong data. The C++ is compiled with ``-O0`` (``GATE_OPT``) in two jobs (``GATE_JOBS``), because the simulation itself takes under a minute. Verilator's DFG optimizer stays on. On run 2, ``-fno-dfg`` cut the Verilator step from 22 to 17 minutes of CPU but gave 37 percent more C++ (647 MB in 732 files) and 523 warnings of circular logic, and the compile is the longer step.
 
 Results
 ~~~~~~~
@@ -576,7 +576,11 @@ The first netlist run was of run 2 (``NETLIST`` set to its ``1_2_yosys.v``), wit
      - 49 s
      - 69 MB
 
-It passed, with 11 completions and 17 results matching the model in 2,857 cycles. ``make -C syn gate-rtl`` passed with the same counts in the same number of cycles, in 317 s with a peak of 0.8 GB.
+It passed, with 11 completions and 17 results matching the model in 2,857 cycles. The CPU times add up to about 41 minutes, so on an idle machine with two cores the whole target should take about 35 minutes, most of it in Verilator. On the shared machine it took 68 minutes. Its peak is the Verilator step, because the C++ build runs after Verilator has exited.
+
+``make -C syn gate-rtl`` passed with the same counts in the same number of cycles, in 5 to 9 minutes depending on load, with a peak of 0.8 GB.
+
+The netlist of the design with the split allocator sequencer and group moves was not yet written when these runs ended, so neither target has been run on it.
 
 ``gate-reset`` passed on the netlist of run 1. Icarus took about 28 minutes to compile the netlist, with a peak of 10.3 GB, and about 12 minutes to load and simulate the 68 cycles.
 

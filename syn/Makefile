@@ -41,6 +41,7 @@ CELL_MODELS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
 
 gate-reset: check-flow
 	@test -f $(NETLIST) || { echo "no netlist at $(NETLIST), run synth first" >&2; exit 1; }
+	mkdir -p $(BUILD)
 	iverilog -g2012 -o $(BUILD)/gate_reset.vvp -s pys_lpm_gate_reset_tb \
 	  $(CURDIR)/gate_reset_tb.v $(CURDIR)/models/fakeram7_2048x39.v $(CELL_MODELS) $(NETLIST)
 	vvp -n $(BUILD)/gate_reset.vvp > $(BUILD)/gate_reset.log
@@ -58,12 +59,12 @@ GATE_DIR = $(BUILD)/gate_test
 GATE_SEED ?= 1
 GATE_TIMEOUT ?= 1200
 LIBERTY = $(filter-out %FAKE.lib,$(wildcard $(FLOW_HOME)/platforms/asap7/lib/NLDM/asap7sc7p5t_*_RVT_SS_nldm_*.lib*))
-GATE_VFLAGS = --cc --exe --main --timing --build --build-jobs $(GATE_JOBS) --timescale 1ps/1ps \
-  --top-module pys_lpm_gate_test_tb --x-assign unique --x-initial unique \
-  -Wno-fatal -Wno-lint -Wno-style -fno-dfg --output-split 20000 --output-split-cfuncs 2000 \
-  -MAKEFLAGS "OPT_FAST=$(GATE_OPT) OPT_SLOW=$(GATE_OPT) OPT_GLOBAL=$(GATE_OPT)"
+GATE_VFLAGS = --cc --exe --main --timing --timescale 1ps/1ps --top-module pys_lpm_gate_test_tb \
+  --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
+  --output-split 20000 --output-split-cfuncs 2000
 GATE_OPT ?= -O0
 GATE_JOBS ?= 2
+GATE_CXX = -f Vpys_lpm_gate_test_tb.mk -j $(GATE_JOBS) OPT_FAST=$(GATE_OPT) OPT_SLOW=$(GATE_OPT) OPT_GLOBAL=$(GATE_OPT)
 GATE_RUN = +vectors=$(GATE_DIR)/vectors.txt +verilator+seed+$(GATE_SEED) +verilator+rand+reset+2
 
 gate-vectors:
@@ -72,15 +73,18 @@ gate-vectors:
 	  $(DV_DIR)/gate/gate_vectors.cpp $(DV_DIR)/model/lpm_model.cpp
 	$(GATE_DIR)/gate_vectors $(GATE_CASE) $(GATE_DIR)/vectors.txt
 
+# Verilator and the C++ build run as separate steps, so the Verilator
+# process does not hold its 8 GB while the compiler runs.
 gate-test: check-flow gate-vectors
 	@test -f $(NETLIST) || { echo "no netlist at $(NETLIST), run synth first" >&2; exit 1; }
 	@test -n "$(LIBERTY)" || { echo "no RVT Liberty files under $(FLOW_HOME)" >&2; exit 1; }
 	python3 $(CURDIR)/gate_netlist.py --netlist $(NETLIST) --output $(GATE_DIR)/netlist.v $(LIBERTY)
 	rm -rf $(GATE_DIR)/obj
-	verilator $(GATE_VFLAGS) --Mdir $(GATE_DIR)/obj -o $(GATE_DIR)/gate_test \
+	verilator $(GATE_VFLAGS) --Mdir $(GATE_DIR)/obj \
 	  $(CURDIR)/gate_test_tb.v $(CURDIR)/models/fakeram7_2048x39.v $(GATE_DIR)/netlist.v \
 	  > $(GATE_DIR)/build.log 2>&1 || { tail -n 40 $(GATE_DIR)/build.log; exit 1; }
-	timeout $(GATE_TIMEOUT) $(GATE_DIR)/gate_test $(GATE_RUN) > $(GATE_DIR)/gate_test.log 2>&1; \
+	$(MAKE) -C $(GATE_DIR)/obj $(GATE_CXX) >> $(GATE_DIR)/build.log 2>&1 || { tail -n 40 $(GATE_DIR)/build.log; exit 1; }
+	timeout $(GATE_TIMEOUT) $(GATE_DIR)/obj/Vpys_lpm_gate_test_tb $(GATE_RUN) > $(GATE_DIR)/gate_test.log 2>&1; \
 	  status=$$?; grep -E '^(PASS|FAIL)' $(GATE_DIR)/gate_test.log | tail -n 20; \
 	  test $$status -eq 0 || { echo "gate-test exited with status $$status" >&2; exit 1; }
 	@grep -q '^PASS' $(GATE_DIR)/gate_test.log
@@ -90,10 +94,10 @@ gate-test: check-flow gate-vectors
 gate-rtl: gate-vectors
 	rm -rf $(GATE_DIR)/rtl_obj
 	verilator $(GATE_VFLAGS) --assert -DPYS_LPM_ASAP7_MACROS -F $(RTL_DIR)/pys_lpm.f -I$(RTL_DIR) \
-	  --Mdir $(GATE_DIR)/rtl_obj -o $(GATE_DIR)/gate_rtl \
-	  $(CURDIR)/gate_test_tb.v $(CURDIR)/models/fakeram7_2048x39.v \
+	  --Mdir $(GATE_DIR)/rtl_obj $(CURDIR)/gate_test_tb.v $(CURDIR)/models/fakeram7_2048x39.v \
 	  > $(GATE_DIR)/rtl_build.log 2>&1 || { tail -n 40 $(GATE_DIR)/rtl_build.log; exit 1; }
-	timeout $(GATE_TIMEOUT) $(GATE_DIR)/gate_rtl $(GATE_RUN) > $(GATE_DIR)/gate_rtl.log 2>&1; \
+	$(MAKE) -C $(GATE_DIR)/rtl_obj $(GATE_CXX) >> $(GATE_DIR)/rtl_build.log 2>&1 || { tail -n 40 $(GATE_DIR)/rtl_build.log; exit 1; }
+	timeout $(GATE_TIMEOUT) $(GATE_DIR)/rtl_obj/Vpys_lpm_gate_test_tb $(GATE_RUN) > $(GATE_DIR)/gate_rtl.log 2>&1; \
 	  status=$$?; grep -E '^(PASS|FAIL)' $(GATE_DIR)/gate_rtl.log | tail -n 20; \
 	  test $$status -eq 0 || { echo "gate-rtl exited with status $$status" >&2; exit 1; }
 	@grep -q '^PASS' $(GATE_DIR)/gate_rtl.log
