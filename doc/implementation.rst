@@ -576,7 +576,7 @@ The first netlist run was of run 2 (``NETLIST`` set to its ``1_2_yosys.v``), wit
      - 49 s
      - 69 MB
 
-It passed, with 11 completions and 17 results matching the model in 2,857 cycles. The Verilator step needs 22 minutes of CPU on one core and the C++ build 19 minutes of CPU over two jobs. On the shared machine the steps took 68 minutes in all, and a run on an idle machine has not been timed. The peak memory is that of the Verilator step, because the C++ build starts after Verilator has exited.
+It passed, with 11 completions and 17 results matching the model in 2,857 cycles, and passed again with ``GATE_SEED=2``. The Verilator step needs 22 minutes of CPU on one core and the C++ build 19 minutes of CPU over two jobs. On the shared machine the steps took 68 minutes in all, and a run on an idle machine has not been timed. The peak memory is that of the Verilator step, because the C++ build starts after Verilator has exited.
 
 ``make -C syn gate-rtl`` passed with the same counts in the same number of cycles, in 5 to 9 minutes depending on load, with a peak of 0.8 GB.
 
