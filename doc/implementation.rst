@@ -554,7 +554,7 @@ The simulation is two-state, so ``gate-test`` cannot see an unknown value, and t
 Results
 ~~~~~~~
 
-The first netlist run was of run 2 (``NETLIST`` set to its ``1_2_yosys.v``), with the steps of ``gate-test`` run one by one and Verilator's DFG optimizer still on. The machine was shared with a full synthesis and was swapping during the Verilator step.
+The first netlist run was of run 2 (``NETLIST`` set to its ``1_2_yosys.v``), with the steps of ``gate-test`` run one by one. The machine was shared with a full synthesis and was swapping during the Verilator step.
 
 .. list-table:: gate-test on the run 2 netlist
    :header-rows: 1
