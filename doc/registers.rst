@@ -67,7 +67,7 @@ Ports
    * - ``engine_error_i``
      - in
      - 1
-     - Tied low, the engine reports no internal error
+     - ``error_o`` of the update engine
    * - ``version_i``
      - in
      - 32
@@ -87,7 +87,7 @@ Ports
    * - ``alloc_error_i``
      - in
      - 1
-     - Tied low, the allocator reports no internal error
+     - ``error_o`` of the allocator
    * - ``bank_free_units_i``
      - in
      - 20 x 16
@@ -97,7 +97,7 @@ Ports
      - 19
      - ``result_free_entries_o`` of the allocator
 
-The two tied inputs are ports already, so a unit that gains the signal only needs its wiring in ``pys_lpm_top``. Because the sources do not exist, the ENGINE and ALLOC interrupt paths are exercised only by the unit testbench, which drives these ports directly.
+Each of ``engine_error_i`` and ``alloc_error_i`` is high for one cycle per internal error that its unit detects, and sets ERR_STATUS.ENGINE or ERR_STATUS.ALLOC and both records with kind 3 or 4 and tag zero, like any other error event. The conditions are listed under Internal errors in the allocator and update engine sections. None of them can be caused through the ports of ``pys_lpm_top``, because each one needs a corrupt memory or a unit that breaks its own handshake. The ENGINE and ALLOC paths through this block are therefore exercised by the register unit testbench, which drives these inputs directly, and the sources by the allocator and engine unit testbenches.
 
 Assertions
 ----------
