@@ -321,7 +321,7 @@ Ordering
 Internal errors
 ---------------
 
-The allocator raises ``error_o`` for one cycle when it meets a request or a free block that correct operation never produces. ``pys_lpm_top`` passes it to ERR_STATUS.ALLOC. Each condition is handled so that the free lists, the head bits and the free counts stay as they were, and the allocator goes on working.
+The allocator raises ``error_o`` for one cycle for each request or free block that correct operation never produces, in the cycle after it is seen. ``pys_lpm_top`` passes it to ERR_STATUS.ALLOC. Each condition is handled so that the free lists, the head bits and the free counts stay as they were, and the allocator goes on working.
 
 .. list-table::
    :header-rows: 1
@@ -331,18 +331,18 @@ The allocator raises ``error_o`` for one cycle when it meets a request or a free
      - Seen
      - Handling
    * - A free outside its memory: a bank free with a stage above 19 or an end beyond unit 32,768, a result free with an odd address or an end beyond entry 393,216, or a memory code that does not exist
-     - At the free port, in the cycle the free is taken
+     - At the free port, when the free is taken
      - Taken and dropped, like a free of size zero
    * - A block about to be pushed whose own head bit is already set
      - In the push, by a head-bit test before the first link access
-     - The push is dropped. The units already head a free block.
+     - The push is dropped, because a free block already starts there
    * - A merge test that finds the buddy heading a free block of a higher order than the block
      - In the merge check, from the stored order that the merge already reads
-     - The block is dropped, because the larger free block already holds its units (or the lists are corrupt)
+     - The block is dropped, because that free block already holds its units (or the lists are corrupt)
 
 Frees of size zero and frees for the root table are legal and are ignored without an error.
 
-Both block checks are aimed at a range freed twice. A second free of a whole block is caught when nothing has merged that block further since the first free, because then either its own head bit or its buddy's stored order gives it away. A block that has since become part of a larger free block starting elsewhere is not caught, because finding that block would need a search of the head bits. The checks read only the head-bit RAM and the link word that the merge reads anyway, so they cost no update-port access. The test before a push adds three cycles to every push.
+Both block checks are aimed at a range freed twice. The sequencer checks every block that it cuts from a range, so a range can raise ``error_o`` once per block. A block freed a second time is caught when a free block starts at its own address, or when its buddy heads a larger free block. A block that lies inside a larger free block starting anywhere else is not caught, because finding that block would need a search of the head bits. The checks read only the head-bit RAM and the link word that the merge reads anyway, so they cost no update-port access. The test before a push adds three cycles to every push.
 
 The reclamation queue and the range queues cannot overflow, because each takes a free only with a handshake that it controls, so they have no condition of their own.
 

@@ -430,7 +430,7 @@ No allocation is needed for the restore, so it cannot fail. It costs one copy, o
 Internal errors
 ---------------
 
-The engine raises ``error_o`` for one cycle when the walk reads something that no committed table contains, or when the allocator or the copier answers a request that the engine never made. ``pys_lpm_top`` passes it to ERR_STATUS.ENGINE.
+The engine raises ``error_o`` for one cycle, in the cycle after the event, when the walk reads something that no committed table contains, or when the allocator or the copier answers a request that the engine never made. ``pys_lpm_top`` passes it to ERR_STATUS.ENGINE.
 
 .. list-table::
    :header-rows: 1
@@ -451,7 +451,7 @@ The engine raises ``error_o`` for one cycle when the walk reads something that n
 
 An abandoned command completes at the current version with status malformed and with nothing written. The walk comes before any allocation or build, and a retry walk starts only after the blocks of the refused attempt were returned, so no block is held at that point. The interface has no status for an internal error, and a well-formed command gets status malformed only in this way, so software can tell the two apart by ERR_STATUS.ENGINE. The malformed error also records the command tag in ERR_FIRST and ERR_LAST, and CNT_CMD_MALFORMED counts the command.
 
-The walk cannot pass the last level of its family, because it descends from a node only while the prefix is longer than that node's levels, so this needs no check. Other node contents (child codes, bases, counts within range) are not checked, because every value of those fields is a legal encoding. A corrupt value there leads to wrong writes that only an audit of the table can find.
+The walk cannot pass the last level of its family, because it descends from a node only while the prefix is longer than that node's levels, so this needs no check. Other node fields, such as child codes and array bases and stages, are not checked. Most of their values are legal encodings, and a corrupt value there leads to wrong writes that only an audit of the table finds.
 
 The engine unit testbench checks ``error_o`` in every cycle. An assertion (``error_unprovoked_a``) fails when ``error_o`` rises in a simulation that was not started with ``+internal_error_allowed``, which only the engine's internal error test passes.
 

@@ -37,7 +37,8 @@ module pys_lpm_alloc
   output logic                           idle_o,
   output logic [    NumStages-1:0][15:0] bank_free_units_o,
   output logic [   ResultIdxW-1:0]       result_free_entries_o,
-  output logic [ReclaimLevelW-1:0]       reclaim_level_o
+  output logic [ReclaimLevelW-1:0]       reclaim_level_o,
+  output logic                           error_o
 );
 
   localparam int unsigned NumMems = AllocMems;
@@ -45,6 +46,7 @@ module pys_lpm_alloc
   localparam int unsigned CountW = ResultPairW + 1;
   localparam int unsigned BlockAddrW = ResultPairW;
   localparam int unsigned CursorW = BlockAddrW + 2;
+  localparam int unsigned FreeEndW = AllocAddrW + 1;
 
   logic                                       reclaim_valid;
   logic                                       reclaim_ready;
@@ -72,6 +74,28 @@ module pys_lpm_alloc
   logic      [   NumMems-1:0]                 seq_drained;
   logic      [   NumMems-1:0]                 seq_swept;
   logic                                       sweep_done;
+  logic      [   NumMems-1:0]                 seq_error;
+  free_req_t                                  free_req;
+  logic                                       free_outside;
+  logic      [  FreeEndW-1:0]                 free_end;
+  logic                                       error_q;
+
+  // FREES OUTSIDE THE MEMORY
+  // Such a free enters the queue with size zero, which the front end takes and ignores
+  always_comb begin
+    free_end = FreeEndW'(free_req_i.addr) + FreeEndW'(free_req_i.size);
+    unique case (free_req_i.mem)
+      MEM_BANK: free_outside = (32'(free_req_i.stage) >= NumStages) || (32'(free_end) > BankUnits);
+      MEM_RESULT: free_outside = free_req_i.addr[0] || (32'(free_end) > ResultEntries);
+      MEM_ROOT: free_outside = 1'b0;
+      default: free_outside = 1'b1;
+    endcase
+    free_outside = free_outside && (free_req_i.size != '0);
+    free_req = free_req_i;
+    if (free_outside) begin
+      free_req.size = '0;
+    end
+  end
 
   // RECLAMATION QUEUE
   pys_lpm_reclaim #(
@@ -81,7 +105,7 @@ module pys_lpm_alloc
     .rst_ni      (rst_ni),
     .free_valid_i(free_valid_i),
     .free_ready_o(free_ready_o),
-    .free_req_i  (free_req_i),
+    .free_req_i  (free_req),
     .out_valid_o (reclaim_valid),
     .out_ready_i (reclaim_ready),
     .out_req_o   (reclaim_req),
@@ -151,6 +175,7 @@ module pys_lpm_alloc
       .quiet_o       (seq_quiet[m]),
       .drained_o     (seq_drained[m]),
       .sweep_done_o  (seq_swept[m]),
+      .error_o       (seq_error[m]),
       .req_valid_o   (mem_req_valid_o[m]),
       .req_ready_i   (mem_req_ready_i[m]),
       .req_o         (mem_req_o[m]),
@@ -168,6 +193,22 @@ module pys_lpm_alloc
     assign bank_free_units_o[b] = free_count[b][15:0];
   end
   assign result_free_entries_o = ResultIdxW'({free_count[NumStages], 1'b0});
+
+  // INTERNAL ERRORS
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      error_q <= 1'b0;
+    end else begin
+      error_q <= (free_valid_i && free_ready_o && free_outside) || (seq_error != '0);
+    end
+  end
+
+  assign error_o = error_q;
+
+`ifndef SYNTHESIS
+  bit error_allowed;
+  initial error_allowed = $test$plusargs("internal_error_allowed");
+`endif
 
   // Bank counts stop at 32,768 and fit 16 bits
   logic unused_count_bits;
@@ -191,6 +232,7 @@ module pys_lpm_alloc
   export "DPI-C" function pys_lpm_alloc_held_units;
   export "DPI-C" function pys_lpm_alloc_ready;
   export "DPI-C" function pys_lpm_alloc_ready_units;
+  export "DPI-C" function pys_lpm_alloc_allow_error;
 
   // Per-memory views gathered from the sequencers
   logic [NumMems-1:0][NumOrders-1:0][BlockAddrW-1:0] view_head_addr;
@@ -262,10 +304,16 @@ module pys_lpm_alloc
     end
   endfunction
 
+  // Lets a test provoke internal errors without failing error_unprovoked_a
+  function automatic void pys_lpm_alloc_allow_error(input bit allowed);
+    error_allowed = allowed;
+  endfunction
+
   initial pys_lpm_scope_register($sformatf("%m"), "alloc", 0, 0);
 `endif
 
   // ASSERTIONS
+  `PYS_ASSERT(error_unprovoked_a, !error_o || error_allowed, clk_i, rst_ni)
   `PYS_ASSERT(alloc_hold_a, alloc_valid_i && !alloc_ready_o |=> alloc_valid_i && $stable
                             (alloc_req_i), clk_i, rst_ni)
   `PYS_ASSERT(alloc_closed_a, !sweep_done |-> !alloc_ready_o, clk_i, rst_ni)

@@ -25,6 +25,7 @@ module pys_lpm_alloc_links
   output alloc_link_t read_link_o,
   output logic head_bit_o,
   output logic [OrderW-1:0] unlink_order_o,
+  output logic push_dropped_o,  // the last push found its block free already
 
   // LIST HEADS
   input  logic                                  head_write_i,
@@ -60,6 +61,7 @@ module pys_lpm_alloc_links
     LkUnlinkNext,
     LkUnlinkNextWrite,
     LkUnlinkHb,
+    LkPushHead,
     LkPushLink,
     LkPushWrite,
     LkPushHb
@@ -95,6 +97,7 @@ module pys_lpm_alloc_links
   hb_op_e hb_op_q, hb_op_d;
   logic [BlockAddrW-1:0] hb_addr_q, hb_addr_d;
   logic hb_bit_q, hb_bit_d;
+  logic dropped_q, dropped_d;
 
   // BLOCK BEING UNLINKED OR PUSHED
   logic [BlockAddrW-1:0] edit_addr_q, edit_addr_d;
@@ -137,6 +140,7 @@ module pys_lpm_alloc_links
     hb_op_d          = hb_op_q;
     hb_addr_d        = hb_addr_q;
     hb_bit_d         = hb_bit_q;
+    dropped_d        = dropped_q;
     edit_addr_d      = edit_addr_q;
     edit_order_d     = edit_order_q;
     unlink_link_d    = unlink_link_q;
@@ -150,6 +154,9 @@ module pys_lpm_alloc_links
       // COMMAND INTAKE
       LkIdle: begin
         return_d = LkIdle;
+        if (read_i || write_i || test_i || unlink_i || unlink_next_i || push_i) begin
+          dropped_d = 1'b0;
+        end
         if (read_i || write_i) begin
           access_write_d = write_i;
           access_addr_d  = addr_i;
@@ -168,14 +175,10 @@ module pys_lpm_alloc_links
         end else if (push_i) begin
           edit_addr_d  = addr_i;
           edit_order_d = order_i;
-          if (head_valid_q[order_i]) begin
-            access_write_d = 1'b0;
-            access_addr_d  = head_addr_q[order_i];
-            return_d       = LkPushLink;
-            state_d        = LkBusReq;
-          end else begin
-            state_d = LkPushWrite;
-          end
+          hb_op_d      = HbTest;
+          hb_addr_d    = addr_i;
+          return_d     = LkPushHead;
+          state_d      = LkHbRead;
         end
       end
 
@@ -256,6 +259,21 @@ module pys_lpm_alloc_links
       end
 
       // PUSH
+      // A block whose head bit is set is free already, so pushing it would corrupt its list
+      LkPushHead: begin
+        if (hb_bit_q) begin
+          dropped_d = 1'b1;
+          state_d   = LkIdle;
+        end else if (head_valid_q[edit_order_q]) begin
+          access_write_d = 1'b0;
+          access_addr_d  = head_addr_q[edit_order_q];
+          return_d       = LkPushLink;
+          state_d        = LkBusReq;
+        end else begin
+          state_d = LkPushWrite;
+        end
+      end
+
       LkPushLink: begin
         access_write_d           = 1'b1;
         access_link_d            = read_link_q;
@@ -296,12 +314,14 @@ module pys_lpm_alloc_links
     if (!rst_ni) begin
       state_q                    <= LkIdle;
       return_q                   <= LkIdle;
+      dropped_q                  <= 1'b0;
       head_valid_q               <= '0;
       head_valid_q[BankMaxOrder] <= 1'b1;
       head_addr_q                <= '0;
     end else begin
-      state_q  <= state_d;
-      return_q <= return_d;
+      state_q   <= state_d;
+      return_q  <= return_d;
+      dropped_q <= dropped_d;
 
       if (head_write) begin
         head_valid_q[head_write_order] <= head_write_valid;
@@ -328,6 +348,7 @@ module pys_lpm_alloc_links
   assign read_link_o    = read_link_q;
   assign head_bit_o     = hb_bit_q;
   assign unlink_order_o = unlink_link_q.order;
+  assign push_dropped_o = dropped_q;
   assign head_valid_o   = head_valid_q;
   assign head_addr_o    = head_addr_q;
 

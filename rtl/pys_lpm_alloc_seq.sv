@@ -40,6 +40,7 @@ module pys_lpm_alloc_seq
   output logic                 quiet_o,
   output logic                 drained_o,
   output logic                 sweep_done_o,
+  output logic                 error_o,         // a block that is free already was freed again
 
   // UPDATE PORT
   output logic     req_valid_o,
@@ -123,6 +124,7 @@ module pys_lpm_alloc_seq
   alloc_link_t                  read_link;
   logic                         buddy_bit;
   logic        [    OrderW-1:0] unlink_order;
+  logic                         push_dropped;
   logic                         hb_read;
   logic                         hb_write;
   logic                         hb_value;
@@ -281,6 +283,7 @@ module pys_lpm_alloc_seq
     .read_link_o       (read_link),
     .head_bit_o        (buddy_bit),
     .unlink_order_o    (unlink_order),
+    .push_dropped_o    (push_dropped),
     .head_write_i      (head_write),
     .head_write_order_i(block_order_q),
     .head_write_valid_i(head_write_valid),
@@ -521,12 +524,15 @@ module pys_lpm_alloc_seq
         end
       end
 
-      // A set head bit alone is not enough, the buddy must be free at this order
+      // A set head bit alone is not enough, the buddy must be free at this order.
+      // A higher order means the block lies in a free block already, so it is dropped.
       StMergeCheck: begin
         if (read_link.order == block_order_q) begin
           link_unlink = 1'b1;
           resume_d    = StUnlinkDone;
           state_d     = StWait;
+        end else if (read_link.order > block_order_q) begin
+          state_d = StIdle;
         end else begin
           state_d = StPush;
         end
@@ -560,8 +566,8 @@ module pys_lpm_alloc_seq
       end
 
       StPushDone: begin
-        head_write = 1'b1;
-        count_add  = 1'b1;
+        head_write = !push_dropped;
+        count_add  = !push_dropped;
         state_d    = StIdle;
       end
 
@@ -625,6 +631,8 @@ module pys_lpm_alloc_seq
   assign free_count_o = count_q;
   assign big_count_o = big_q;
   assign sweep_done_o = hb_swept && (state_q != StInit);
+  assign error_o      = ((state_q == StMergeCheck) && (read_link.order > block_order_q))
+                     || ((state_q == StPushDone) && push_dropped);
   assign quiet_o      = (state_q == StIdle) && !range_busy && !park_valid_q && !count_pending
                      && !want_any;
   assign drained_o    = (state_q == StIdle) && !range_busy && !park_valid_q && !count_pending

@@ -246,6 +246,7 @@ module pys_lpm_top
   free_req_t                            free_req;
   logic                                 sweep_done;
   logic                                 alloc_idle;
+  logic                                 alloc_error;
   logic       [    NumStages-1:0][15:0] bank_free_units;
   logic       [   ResultIdxW-1:0]       result_free_entries;
   logic       [ReclaimLevelW-1:0]       reclaim_level;
@@ -270,7 +271,8 @@ module pys_lpm_top
     .idle_o               (alloc_idle),
     .bank_free_units_o    (bank_free_units),
     .result_free_entries_o(result_free_entries),
-    .reclaim_level_o      (reclaim_level)
+    .reclaim_level_o      (reclaim_level),
+    .error_o              (alloc_error)
   );
 
   // COMMAND AND COMPLETION QUEUES
@@ -315,6 +317,7 @@ module pys_lpm_top
   logic engine_commit;
   logic engine_cpl_event;
   logic engine_stall;
+  logic engine_error;
 
   pys_lpm_upd_engine u_engine (
     .clk_i            (clk_i),
@@ -347,7 +350,8 @@ module pys_lpm_top
     .busy_o           (engine_busy),
     .commit_o         (engine_commit),
     .cpl_event_o      (engine_cpl_event),
-    .stall_o          (engine_stall)
+    .stall_o          (engine_stall),
+    .error_o          (engine_error)
   );
 
   // RESULT FAMILY
@@ -392,14 +396,14 @@ module pys_lpm_top
     .cpl_tag_i            (cpl.tag),
     .engine_busy_i        (engine_busy),
     .engine_stall_i       (engine_stall),
-    .engine_error_i       (1'b0),
+    .engine_error_i       (engine_error),
     .version_i            (table_version_o),
     .cmd_level_i          (cmd_level),
     .cpl_level_i          (cpl_level),
     .reclaim_level_i      (reclaim_level),
     .sweep_done_i         (sweep_done),
     .alloc_idle_i         (alloc_idle),
-    .alloc_error_i        (1'b0),
+    .alloc_error_i        (alloc_error),
     .bank_free_units_i    (bank_free_units),
     .result_free_entries_i(result_free_entries)
   );

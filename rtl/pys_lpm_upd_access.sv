@@ -50,7 +50,8 @@ module pys_lpm_upd_access
   output logic                commit_take_o,  // the anchor write is taken
   output logic                commit_o,       // the anchor write has been performed
   output logic [VersionW-1:0] version_o,
-  output logic                stall_o
+  output logic                stall_o,
+  output logic                copy_stray_o    // copy done with no copy outstanding, ignored
 );
 
   localparam int unsigned PendW = 6;
@@ -165,7 +166,7 @@ module pys_lpm_upd_access
 
       // Outstanding writes and copies
       write_pending_q <= write_pending_q + PendW'(bus_take && bus_req_q.write) - PendW'(rsp_write);
-      copy_pending_q  <= copy_pending_q + PendW'(copy_take) - PendW'(copy_done_i);
+      copy_pending_q  <= copy_pending_q + PendW'(copy_take) - PendW'(copy_done_i && !copy_stray_o);
 
       // Commit spacing and version
       if (commit_done) begin
@@ -199,6 +200,7 @@ module pys_lpm_upd_access
   assign commit_o        = commit_done;
   assign version_o       = version_q;
   assign stall_o         = bus_valid_q && !bus_req_ready_i;
+  assign copy_stray_o    = copy_done_i && (copy_pending_q == '0) && !copy_take;
 
   // ASSERTIONS
   `PYS_ASSERT(bus_hold_a, (bus_req_valid_o && !bus_req_ready_i) |=> (bus_req_valid_o && $stable
@@ -213,8 +215,6 @@ module pys_lpm_upd_access
               commit_o |-> ((write_pending_q == PendW'(1)) && (copy_pending_q == '0)), clk_i,
               rst_ni)
   `PYS_ASSERT(write_answer_expected_a, rsp_write |-> (write_pending_q != '0), clk_i, rst_ni)
-  `PYS_ASSERT(copy_done_expected_a, copy_done_i |-> ((copy_pending_q != '0) || copy_take), clk_i,
-              rst_ni)
   `PYS_ASSERT(
       read_answer_expected_a,
       rsp_read |-> (state_i inside {StRootWait, StNodeWait, StLeafWait, StCollapseWait, StMoveWait}),

@@ -50,7 +50,8 @@ module pys_lpm_upd_engine
   output logic                busy_o,
   output logic                commit_o,
   output logic                cpl_event_o,
-  output logic                stall_o
+  output logic                stall_o,
+  output logic                error_o
 );
 
   // REGISTERS
@@ -189,6 +190,7 @@ module pys_lpm_upd_engine
   );
 
   // PLAN APPLICATION
+  logic                         alloc_answer;  // an answer to a request that was taken
   logic                         move_start;  // the group's own bank refused the edited array
   logic                         move_give_up;  // no bank lies before the children of the group
   logic                         move_scan_left;
@@ -239,7 +241,7 @@ module pys_lpm_upd_engine
     .bottom_leaf_ptr_i  (bottom_leaf_ptr_q),
     .bottom_result_ptr_i(bottom_result_ptr_q),
     .log_i              (log_q),
-    .alloc_rsp_valid_i  (alloc_rsp_valid_i),
+    .alloc_rsp_valid_i  (alloc_answer),
     .alloc_rsp_i        (alloc_rsp_i),
     .copy_load_i        (copy_load),
     .rsp_read_i         (rsp_read),
@@ -266,6 +268,7 @@ module pys_lpm_upd_engine
   logic bus_load;
   logic commit_take;
   logic commit_done;
+  logic copy_stray;
 
   pys_lpm_upd_access u_access (
     .clk_i            (clk_i),
@@ -296,12 +299,14 @@ module pys_lpm_upd_engine
     .commit_take_o    (commit_take),
     .commit_o         (commit_done),
     .version_o        (version_o),
-    .stall_o          (stall_o)
+    .stall_o          (stall_o),
+    .copy_stray_o     (copy_stray)
   );
 
   // FREES AND COMPLETION
   logic start_frees;
   logic skip_frees;
+  logic walk_error;  // the walk met a node that no committed table holds
   logic fail_start;
   logic frees_done;
   logic fail_done;
@@ -341,13 +346,51 @@ module pys_lpm_upd_engine
   assign start_frees = (state_q == StCommitAnswer) && rsp_write;
   assign skip_frees  = (dec_capture && (dec_state == StFinish))
                     || ((state_q == StIdle) && cmd_valid_i && started_q && cmd_i.malformed)
-                    || ((state_q == StFailFree) && fail_done && !kind_refused && retried_q);
-  assign fail_start = ((state_q == StAlloc) && alloc_rsp_valid_i && !alloc_rsp_i.ok && !move_start)
+                    || ((state_q == StFailFree) && fail_done && !kind_refused && retried_q)
+                    || walk_error;
+  assign fail_start = ((state_q == StAlloc) && alloc_answer && !alloc_rsp_i.ok && !move_start)
                    || move_give_up;
 
   logic alloc_take;
 
   assign alloc_take = alloc_valid_q && alloc_ready_i;
+
+  // INTERNAL ERRORS
+  logic       alloc_stray;  // allocation answer with no request outstanding, ignored
+  logic       bad_pointer;  // the walk would follow a pointer to a stage that does not exist
+  logic       bad_node;  // a node with no prefix and no child
+  logic       bad_leaf;  // a leaf longer than its family allows
+  logic [7:0] stored_len;
+  logic       error_q;
+
+  assign alloc_stray  = alloc_rsp_valid_i && !alloc_wait_q && !alloc_take;
+  assign alloc_answer = alloc_rsp_valid_i && !alloc_stray;
+
+  always_comb begin
+    // verilator lint_off UNUSEDSIGNAL
+    leaf4_t stored4;  // only the length is checked here
+    leaf6_t stored6;
+    // verilator lint_on UNUSEDSIGNAL
+    stored4 = leaf4_t'(leaf_q[$bits(leaf4_t)-1:0]);
+    stored6 = leaf6_t'(leaf_q);
+    stored_len = (cmd_q.family == FAM_IPV6) ? stored6.len : LenW'(stored4.len);
+  end
+
+  assign bad_pointer = dec_capture
+                    && (((dec_state == StNodeRead) && (walk_d.node_ptr.stage > LastStage))
+                     || ((dec_state == StLeafRead) && (walk_d.leaf_ptr.stage > LastStage)));
+  assign bad_node = (state_q == StInfo) && (node_facts.entries == '0);
+  assign bad_leaf = (state_q == StLeafPrep)
+                 && (stored_len > ((cmd_q.family == FAM_IPV6) ? 8'd128 : 8'd32));
+  assign walk_error = bad_pointer || bad_node || bad_leaf;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      error_q <= 1'b0;
+    end else begin
+      error_q <= walk_error || alloc_stray || copy_stray;
+    end
+  end
 
   // COMMAND START
   // A new command and a retry both start from a plan that changes nothing
@@ -519,7 +562,7 @@ module pys_lpm_upd_engine
           if (alloc_take) begin
             alloc_wait_q <= 1'b1;
           end
-          if (alloc_rsp_valid_i) begin
+          if (alloc_answer) begin
             alloc_wait_q <= 1'b0;
             if (move_start) begin
               state_q <= StMoveRead;
@@ -647,6 +690,14 @@ module pys_lpm_upd_engine
         default: begin
         end
       endcase
+
+      // The walk has allocated and written nothing, so the command ends here
+      if (walk_error) begin
+        plan_q        <= empty_plan;
+        plan_q.status <= ST_MALFORMED;
+        cpl_done_q    <= 1'b0;
+        state_q       <= StFinish;
+      end
     end
   end
 
@@ -664,6 +715,7 @@ module pys_lpm_upd_engine
   assign busy_o        = (state_q != StIdle) || cpl_valid_o || free_valid_o;
   assign commit_o      = commit_done;
   assign cpl_event_o   = cpl_take;
+  assign error_o       = error_q;
 
   // Parts of the command used only by the units below
   logic unused_cmd;
@@ -672,8 +724,11 @@ module pys_lpm_upd_engine
   // ASSERTIONS
   `PYS_ASSERT(alloc_hold_a, (alloc_valid_o && !alloc_ready_i) |=> (alloc_valid_o && $stable
                             (alloc_req_o)), clk_i, rst_ni)
-  `PYS_ASSERT(alloc_answer_expected_a, alloc_rsp_valid_i |-> (alloc_wait_q || alloc_take), clk_i,
-              rst_ni)
+`ifndef SYNTHESIS
+  bit error_allowed;
+  initial error_allowed = $test$plusargs("internal_error_allowed");
+`endif
+  `PYS_ASSERT(error_unprovoked_a, !error_o || error_allowed, clk_i, rst_ni)
   `PYS_ASSERT(alloc_range_a, alloc_valid_o |-> (alloc_req_o.stage_lo <= alloc_req_o.stage_hi),
               clk_i, rst_ni)
   `PYS_ASSERT(alloc_log_bound_a, log_count_q <= LogIdxW'(AllocLogDepth), clk_i, rst_ni)

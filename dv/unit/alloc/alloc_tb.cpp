@@ -202,6 +202,7 @@ struct FreeReq {
   unsigned addr = 0;
   unsigned size = 0;
   bool deferred = false;
+  bool unchecked = false;  // a bad free that the allocator must drop, kept out of the model
 };
 
 struct AllocRsp {
@@ -245,6 +246,8 @@ class Bench {
   Vpys_lpm_alloc_tb* dut;
   std::mt19937_64 rng;
   uint64_t cycle = 0;
+  unsigned error_pulses = 0;
+  bool error_expected = false;
   double bus_ready_prob = 1.0;  // chance that the lookups leave a memory idle in a cycle
   int busy_memory = -1;         // a memory whose lookups never leave it idle
 
@@ -391,6 +394,13 @@ class Bench {
       port.answer = false;
     }
     dut->eval();
+
+    if (dut->rst_ni && dut->error_o) {
+      error_pulses++;
+      if (!error_expected) {
+        fail("error_o raised at cycle %" PRIu64 " with no fault provoked", cycle);
+      }
+    }
 
     // responses, then handshakes of this cycle
     if (dut->rst_ni && dut->alloc_rsp_valid_o) {
@@ -772,6 +782,9 @@ class Bench {
     FreeReq f = free_queue.front();
     free_queue.pop_front();
     last_free_accept = cycle;
+    if (f.unchecked) {
+      return;
+    }
     unsigned memory = f.mem == kMemResult ? kResult : f.stage;
     unsigned base = f.mem == kMemResult ? f.addr / 2 : f.addr;
     unsigned length = f.mem == kMemResult ? (f.size + 1) / 2 : f.size;
@@ -2009,6 +2022,8 @@ static void test_random_stream(Bench& tb, unsigned rounds, bool reset_midway) {
   tb.audit("stream cleanup");
 }
 
+#include "alloc_error_tests.h"
+
 int main(int argc, char** argv) {
   Verilated::commandArgs(argc, argv);
   uint64_t seed = 1;
@@ -2054,6 +2069,7 @@ int main(int argc, char** argv) {
   if (!g_errors) test_tail_returning(tb, kResult);
   if (!g_errors) test_free_alloc_same_cycle(tb);
   if (!g_errors) test_parallel_frees(tb);
+  if (!g_errors) test_internal_errors(tb);
   if (!g_errors) test_random_quiet(tb, operations);
   if (!g_errors) test_random_stream(tb, rounds, false);
   if (!g_errors) test_random_stream(tb, rounds / 4 + 1, true);

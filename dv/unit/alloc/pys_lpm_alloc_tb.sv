@@ -47,7 +47,8 @@ module pys_lpm_alloc_tb
   output logic                         idle_o,
   output logic [NumStages*16-1:0]      bank_free_units_o,
   output logic [ResultIdxW-1:0]        result_free_entries_o,
-  output logic [5:0]                   reclaim_level_o
+  output logic [5:0]                   reclaim_level_o,
+  output logic                         error_o
 );
 
   alloc_req_t                 alloc_req;
@@ -98,7 +99,8 @@ module pys_lpm_alloc_tb
     .idle_o                (idle_o),
     .bank_free_units_o     (bank_free_units),
     .result_free_entries_o (result_free_entries_o),
-    .reclaim_level_o       (reclaim_level_o)
+    .reclaim_level_o       (reclaim_level_o),
+    .error_o               (error_o)
   );
 
   // RESPONSE UNPACKING

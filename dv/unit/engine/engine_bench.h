@@ -9,6 +9,7 @@
 
 #include <cstdarg>
 #include <deque>
+#include <functional>
 #include <memory>
 #include <set>
 
@@ -152,6 +153,11 @@ class Bench {
   bool audit_each_command = true;
   bool trace = false;
   int lookups_per_table = 24;
+  // Fault injection: overrides the inputs after they are driven, and the status a command must get
+  std::function<void(Vpys_lpm_upd_engine&)> poke;
+  int expect_override = -1;
+  unsigned error_pulses = 0;
+  bool error_expected = false;
 
   Bench(VerilatedContext* context, uint64_t seed, const std::string& name)
       : rng_(seed), test_name(name), top_(new Vpys_lpm_upd_engine(context)) {
@@ -598,6 +604,7 @@ class Bench {
       int target = knobs.stall_targets[range(0, int(knobs.stall_targets.size()) - 1)];
       stall_until_[target] = cycle + range(knobs.stall_min, knobs.stall_max);
     }
+    if (poke) poke(*top_);
   }
 
   static int target_of(const uint32_t* request, bool& valid) {
@@ -646,6 +653,10 @@ class Bench {
     last_version_ = version;
     commit_seen_ = top_->commit_o;
     if (top_->stall_o) stall_cycles++;
+    if (top_->error_o) {
+      error_pulses++;
+      if (!error_expected) fail("error_o raised with no fault provoked");
+    }
 
     // command
     if (top_->cmd_valid_i && top_->cmd_ready_o) {
@@ -654,7 +665,7 @@ class Bench {
       next.command = offered_;
       next.index = int(records.size());
       next.taken = cycle;
-      next.expected = expected_status(offered_);
+      next.expected = expect_override >= 0 ? expect_override : expected_status(offered_);
       records.push_back(next);
       if (trace) std::printf("%llu command %d: %s\n", (unsigned long long)cycle, next.index, offered_.text().c_str());
       tables.insert(offered_.table());

@@ -1184,6 +1184,8 @@ static bool test_cost(Bench& bench) {
   return bench.settle();
 }
 
+#include "engine_error_tests.h"
+
 // MAIN
 int main(int argc, char** argv) {
   auto context = std::make_unique<VerilatedContext>();
@@ -1197,6 +1199,10 @@ int main(int argc, char** argv) {
     if (!std::strncmp(argv[k], "+commands=", 10)) commands = std::atoi(argv[k] + 10);
   }
   g_tag = uint32_t(seed * 7919);
+  if (test == "internal_errors") {
+    const char* allow[] = {"+internal_error_allowed"};
+    context->commandArgsAdd(1, allow);
+  }
 
   std::map<std::string, std::function<bool(Bench&)>> tests = {
       {"walkthrough", test_walkthrough},
@@ -1220,6 +1226,7 @@ int main(int argc, char** argv) {
       {"move_refused", test_move_refused},
       {"bitmap_shrink", test_bitmap_shrink},
       {"shrink_refused", test_shrink_refused},
+      {"internal_errors", test_internal_errors},
       {"churn", [](Bench& bench) { return test_churn(bench, 16384, 10000); }},
       {"churn_small", [](Bench& bench) { return test_churn(bench, 300, 400); }},
   };
