@@ -255,7 +255,7 @@ Each command produces exactly one completion beat, in command order, with ``m_ax
      - an insert that did not fit, nothing changed
    * - 5
      - malformed
-     - see Commands, nothing changed
+     - see Commands, nothing changed, or a command abandoned for an internal error of the engine (ERR_STATUS.ENGINE is then set too)
 
 Inserted, replaced and deleted each commit one new table version. Not-found, no-memory and malformed commit nothing and report the current version.
 
@@ -376,14 +376,14 @@ A transfer is decoded in its setup phase and completes in its first access cycle
      - 2
      - W1C
      - 0
-     - The update engine detected an internal error. Reads zero, see the note below.
+     - The update engine detected an internal error (update engine section, Internal errors).
    * - 
      - 
      - ALLOC
      - 3
      - W1C
      - 0
-     - The allocator detected an internal error. Reads zero, see the note below.
+     - The allocator detected an internal error (allocator section, Internal errors).
    * - 0x00C
      - IRQ_ENABLE
      - same as ERR_STATUS
@@ -553,10 +553,10 @@ An error sets its ERR_STATUS bit, which stays set until software writes one to i
 
 ERR_LAST takes every error. ERR_FIRST takes an error only while its VALID bit is clear, so it keeps the first error since reset or since software last cleared it. When a clear of a record meets a new error in the same cycle, the record takes the new error. When several errors arrive in one cycle, both records take the one with the lowest kind, and every ERR_STATUS bit of them is set.
 
-Fields that read zero
-~~~~~~~~~~~~~~~~~~~~~
+Internal errors
+~~~~~~~~~~~~~~~
 
-No unit reports an internal error yet, so ERR_STATUS.ENGINE and ERR_STATUS.ALLOC are never set and kinds 3 and 4 never appear in the records. STATUS.ALLOC_IDLE is clear whenever that queue holds a free.
+ERR_STATUS.ENGINE and ERR_STATUS.ALLOC are set only by inconsistencies that correct operation never produces, such as a corrupt node met by a walk or a second free of one block. Software should treat either as fatal for the tables and reset the block. STATUS.ALLOC_IDLE is clear whenever the reclamation queue holds a free.
 
 Reset
 -----

@@ -37,7 +37,7 @@ all: run
 
 build: $(BUILD)/V$(TOP)
 
-$(BUILD)/V$(TOP): $(RTL) $(CURDIR)/alloc_tb.cpp $(CURDIR)/Makefile
+$(BUILD)/V$(TOP): $(RTL) $(CURDIR)/alloc_tb.cpp $(wildcard $(CURDIR)/*.h) $(CURDIR)/Makefile
 	mkdir -p $(BUILD)
 	verilator $(VFLAGS) $(RTL) $(CURDIR)/alloc_tb.cpp
 
