@@ -536,7 +536,7 @@ Top-level test
 - waits for the last completion and for ``table_version_o`` to reach the model's version, then sends the next lookups in consecutive cycles
 - checks each result and that it appears exactly 46 cycles after its lookup, and fails on an unknown control output, a missing or extra completion or result, a missing or short vector file, or a time-out
 
-The default case loads the walk-through table, host and IPv6 routes in VRF 4095, then replaces a route, deletes present and absent prefixes, and checks 17 lookups across four table versions. It takes 2,857 cycles, most of them waiting for the allocator sweep after reset. The target fails if the simulation does not print ``PASS``, exits with an error or runs past ``GATE_TIMEOUT`` (1,200 s).
+The default case loads the walk-through table, host and IPv6 routes in VRF 4095, then replaces a route, deletes present and absent prefixes, and checks 17 lookups across four table versions. It takes about 2,900 cycles, most of them waiting for the allocator sweep after reset. The target fails if the simulation does not print ``PASS``, exits with an error or runs past ``GATE_TIMEOUT`` (1,200 s).
 
 Icarus needs about 10 s a cycle on the full netlist, which would be about 8 hours for this test, so ``gate-test`` runs in Verilator. With the cells as a library of small modules, Verilator had taken 3.4 GB before it stopped at a port list of the netlist, less than half way through the file. A flattening read in Yosys passed 9 GB while still parsing. ``syn/gate_netlist.py`` therefore rewrites the netlist as text:
 
@@ -578,7 +578,7 @@ The first netlist run was of run 2 (``NETLIST`` set to its ``1_2_yosys.v``), wit
 
 It passed, with 11 completions and 17 results matching the model in 2,857 cycles, and passed again with ``GATE_SEED=2``. The Verilator step needs 22 minutes of CPU on one core and the C++ build 19 minutes of CPU over two jobs. On the shared machine the steps took 68 minutes in all, and a run on an idle machine has not been timed. The peak memory is that of the Verilator step, because the C++ build starts after Verilator has exited.
 
-``make -C syn gate-rtl`` passed with the same counts in the same number of cycles, in 5 to 9 minutes depending on load, with a peak of 0.8 GB.
+``make -C syn gate-rtl`` passed with the same counts, in 2,857 cycles on the RTL of run 2 and in 2,884 cycles on the current RTL. It takes 5 to 9 minutes depending on load, with a peak of 0.8 GB.
 
 The netlist of the design with the split allocator sequencer and group moves was not yet written when these runs ended, so neither target has been run on it.
 
