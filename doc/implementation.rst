@@ -578,7 +578,7 @@ The first netlist run was of run 2 (``NETLIST`` set to its ``1_2_yosys.v``), wit
 
 It passed, with 11 completions and 17 results matching the model in 2,857 cycles, and passed again with ``GATE_SEED=2``. The Verilator step needs 22 minutes of CPU on one core and the C++ build 19 minutes of CPU over two jobs. On the shared machine the steps took 68 minutes in all, and a run on an idle machine has not been timed. The peak memory is that of the Verilator step, because the C++ build starts after Verilator has exited.
 
-``make -C syn gate-rtl`` passed with the same counts, in 2,857 cycles on the RTL of run 2 and in 2,884 cycles on the current RTL. It takes 5 to 9 minutes depending on load, with a peak of 0.8 GB.
+``make -C syn gate-rtl`` passed with the same counts, in 2,857 cycles as on the run 2 netlist, and in 2,884 cycles once the internal error sources of the engine and allocator were merged. It takes 5 to 9 minutes depending on load, with a peak of 0.8 GB.
 
 The netlist of the design with the split allocator sequencer and group moves was not yet written when these runs ended, so neither target has been run on it.
 
