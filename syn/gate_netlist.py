@@ -1,6 +1,4 @@
 #!/usr/bin/env python3
-"""Rewrite a synthesized netlist for Verilator, with each standard cell replaced by its Liberty function."""
-
 import argparse
 import gzip
 import re
@@ -221,7 +219,8 @@ class Rewriter:
 
 
 def main():
-    parser = argparse.ArgumentParser(description=__doc__)
+    parser = argparse.ArgumentParser(
+        description='Rewrite a synthesized netlist for Verilator, with each standard cell replaced by its Liberty function.')
     parser.add_argument('--netlist', required=True)
     parser.add_argument('--output', required=True)
     parser.add_argument('liberty', nargs='+')
@@ -230,7 +229,12 @@ def main():
     cells = {}
     for path in args.liberty:
         cells.update(read_cells(path))
-    compiled = {name: compile_cell(cell) for name, cell in cells.items()}
+    compiled = {}
+    for name, cell in cells.items():
+        try:
+            compiled[name] = compile_cell(cell)
+        except ValueError:
+            compiled[name] = None
 
     # Latches, clock gates and cells without a function have no model, so a
     # netlist that uses one stops here instead of running a wrong one.
