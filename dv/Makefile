@@ -18,7 +18,7 @@ ifeq ($(TRACE),1)
 VFLAGS += --trace-fst
 endif
 
-.PHONY: build run capacity clean
+.PHONY: build run capacity coverage clean
 
 build: $(SIM)
 
@@ -40,6 +40,45 @@ capacity: build
 	mkdir -p $(BUILD)/capacity_logs
 	TEST_TIMEOUT=$(CAPACITY_TIMEOUT) sh $(DV)/tests/run_list.sh $(SIM) $(DV)/tests/capacity_list.txt \
 	  $(DV)/tests/known_failures.txt $(DV)/tests/cases $(BUILD)/capacity_logs
+
+# COVERAGE
+# Line and branch coverage of the unit testbenches and the top-level test list, outside CI. Each
+# testbench is built again with --coverage-line and a bound module whose final block writes the counts.
+COVERAGE_DATA := $(BUILD)/coverage_data
+COVERAGE_SIM := $(BUILD)/coverage_top/Vpys_lpm_top
+COVERAGE_HOOK := $(DV)/coverage/pys_lpm_cov_save.sv $(DV)/coverage/cov_save.cpp
+UNIT_TESTS ?= lookup copy alloc cmd engine regs
+
+$(COVERAGE_SIM): $(SOURCES) $(HEADERS) $(COVERAGE_HOOK) $(wildcard $(dir $(FILELIST))*.sv $(dir $(FILELIST))*.svh) $(FILELIST)
+	mkdir -p $(BUILD)/coverage_top
+	$(VERILATOR) $(VFLAGS) --coverage-line -DPYS_LPM_COVERAGE_TOP=pys_lpm_top $(COVERAGE_HOOK) \
+	  --Mdir $(BUILD)/coverage_top/obj -o $(COVERAGE_SIM) $(SOURCES) > $(BUILD)/coverage_top/build.log 2>&1 || \
+	  { tail -n 40 $(BUILD)/coverage_top/build.log; exit 1; }
+
+# Every run goes ahead after a failure, and the target fails at the end. The copier testbench
+# writes its own coverage.dat into its folder, which is removed after its run.
+coverage: $(COVERAGE_SIM)
+	rm -rf $(COVERAGE_DATA) $(BUILD)/coverage_annotate
+	mkdir -p $(COVERAGE_DATA) $(BUILD)/coverage_logs
+	@status=0; \
+	export PYS_COVERAGE_DIR=$(COVERAGE_DATA); \
+	for unit in $(UNIT_TESTS); do \
+	  $(MAKE) -C $(DV)/unit/$$unit -f Makefile -f $(DV)/coverage/unit.mk \
+	    BUILD=$(BUILD)/coverage_unit_$$unit run > $(BUILD)/coverage_logs/unit_$$unit.log 2>&1 || \
+	    { status=1; echo "FAIL unit testbench $$unit, see $(BUILD)/coverage_logs/unit_$$unit.log"; }; \
+	done; \
+	rm -f $(DV)/unit/copy/coverage.dat; \
+	sh $(DV)/tests/run_list.sh $(COVERAGE_SIM) $(DV)/tests/test_list.txt $(DV)/tests/known_failures.txt \
+	  $(DV)/tests/cases $(BUILD)/coverage_logs || status=1; \
+	echo "$$(ls $(COVERAGE_DATA) | wc -l) coverage files"; \
+	verilator_coverage --write $(BUILD)/coverage.dat $(COVERAGE_DATA)/*.dat && \
+	verilator_coverage --write-info $(BUILD)/coverage.info $(BUILD)/coverage.dat && \
+	verilator_coverage --annotate $(BUILD)/coverage_annotate --annotate-min 1 $(BUILD)/coverage.dat \
+	  > $(BUILD)/coverage_annotate.log || { status=1; echo "FAIL merging the coverage files"; }; \
+	python3 $(DV)/coverage/summary.py $(FILELIST) $(BUILD)/coverage.info $(BUILD)/coverage_uncovered.txt \
+	  > $(BUILD)/coverage_summary.txt || status=1; \
+	cat $(BUILD)/coverage_summary.txt; \
+	exit $$status
 
 clean:
 	rm -rf $(BUILD)
