@@ -88,7 +88,10 @@ def main():
                   f"{branch_hit:13} {len(branches):9} {percent(branch_hit, len(branches))}")
             missed = [number for number, count in lines.items() if count == 0]
             if missed:
-                uncovered.write(f"{name} {ranges(missed)}\n")
+                uncovered.write(f"{name} lines {ranges(missed)}\n")
+            arms = sorted(f"{line}:{branch}" for (line, _, branch), count in branches.items() if count == 0)
+            if arms:
+                uncovered.write(f"{name} branches {' '.join(arms)}\n")
     print(f"{'total':34} {totals[0]:10} {totals[1]:6} {percent(totals[0], totals[1])} "
           f"{totals[2]:13} {totals[3]:9} {percent(totals[2], totals[3])}")
     if failed:
