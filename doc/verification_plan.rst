@@ -320,4 +320,56 @@ The table is drawn by ``dv/mutants/draw.py`` from a named seed, and rows are onl
 
 The unit testbenches of the register block, the command path and the copier take named seeds, hashed to numbers as in the top-level test list. The lookup unit test still takes numbered seeds, because two of three named seeds missed one coverage bin each (``list child rank 3+`` and ``read stage 1``). Its table builder reaches those only by chance.
 
-Line and branch coverage with a target of 90 percent is planned and not collected yet.
+Line and branch coverage
+------------------------
+
+``make coverage`` runs outside CI. It builds the top-level simulator and the six unit testbenches again with Verilator line coverage (``--coverage-line``), which counts every statement block and every arm of an ``if`` or ``case``. Toggle coverage is not collected. The testbenches keep their own Verilator contexts and never write their counts, so a module in ``dv/coverage`` is bound to the top of every coverage build and its final block writes the counts into the folder named by ``PYS_COVERAGE_DIR``, one file per model. The unit Makefiles are read together with ``dv/coverage/unit.mk``, which adds these files and the coverage flag and leaves the unit's own flags as they are. The target then runs the unit testbenches and ``dv/tests/test_list.txt``, merges the counts with ``verilator_coverage``, annotates the sources and writes a table per RTL file with ``dv/coverage/summary.py``, together with the lines and branch arms that were never reached. Every run goes ahead after a failure, and the target fails at the end when a run, the merge or the summary failed, or when an RTL module has no counts at all.
+
+The requirement is 90 percent of the lines and branches, with a reason for every exclusion. No exclusion is defined yet.
+
+So far only the unit part of the target has been run, with one build job per unit, and the allocator's coverage build did not finish. The top-level list has not been run with coverage. ``pys_lpm_top.sv`` and the eleven allocator and reclamation files therefore have no figure, and the summary fails for them. The table gives every file that the other five unit testbenches reach below 100 percent. A line counts once, however many instances and builds reach it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 14 14 42
+
+   * - File
+     - Lines hit
+     - Branch arms hit
+     - Never reached
+   * - ``pys_lpm_upd_engine.sv``
+     - 210 of 210
+     - 66 of 71
+     - The wait arm of the root, node, leaf, collapse and move read states. In the engine testbench every read request is taken in its first cycle.
+   * - ``pys_lpm_upd_plan.sv``
+     - 439 of 448
+     - 72 of 72
+     - A delete whose node holds its single entry as a leaf, which frees the leaf and empties the path.
+   * - ``pys_lpm_upd_steps.sv``
+     - 91 of 94
+     - 13 of 14
+     - A conversion block placed after the block taken before it, and a build that starts with the copies of a shrink.
+   * - ``pys_lpm_upd_move.sv``
+     - 135 of 137
+     - 61 of 63
+     - The child code of a leaf slot, and a bitmap child whose internal stage lowers the smallest child stage of a moved internal group.
+   * - ``pys_lpm_upd_shrink.sv``
+     - 124 of 124
+     - 28 of 29
+     - The guard for a scan past 16 entries, which a shrink of at most 12 entries cannot reach.
+   * - ``pys_lpm_upd_node_edit.sv``
+     - 62 of 66
+     - 40 of 40
+     - The default arms of the four child-code cases, which no legal code reaches.
+   * - ``pys_lpm_upd_arb.sv``
+     - 73 of 76
+     - 29 of 29
+     - The result memory and root table arms of the request target function.
+   * - ``pys_lpm_copy.sv``
+     - 228 of 231
+     - 121 of 121
+     - The arms of the element size shift for 16-unit and 4-unit elements.
+   * - Every file with counts
+     - 2,824 of 2,848 (99.2 percent)
+     - 1,040 of 1,049 (99.1 percent)
+     -
