@@ -205,9 +205,9 @@ We match only the top-level ports and the registers (names ending in ``_q``), so
      - Stopped after 11 min
    * - M21
      - ``cpl_done_q`` of ``pys_lpm_upd_engine``
-     - none
-     - Not written
-     -
+     - the whole flattened engine
+     - Not finished
+     - Stopped at 26,988 partitions, those of the command state failing induction
 
 The times are those of the proof step of ``dv/mutants/run.sh``, with eqy running one job, on a machine busy with other runs.
 
@@ -226,4 +226,4 @@ Not proved
 - The memory wrappers are not checked for read data, and the result memory has no proof. Its update port is checked by its concurrent assertions in the copier unit testbench and the top-level tests.
 - The allocator's range queue and sequencers have no proof. They are checked by the allocator unit testbench.
 - The handshake assumptions of ``pys_lpm_cmd_in`` are not used, because no property needs them.
-- The equivalence proofs cover one mutant each. The unfinished proof of M34 relies on the allocator raising ``sweep_done_i`` only after every sequencer's sweep, which is read from ``pys_lpm_alloc`` and ``pys_lpm_alloc_seq`` and not proved. M21, in the update engine, has no proof.
+- The equivalence proofs cover one mutant each. The unfinished proof of M34 relies on the allocator raising ``sweep_done_i`` only after every sequencer's sweep, which is read from ``pys_lpm_alloc`` and ``pys_lpm_alloc_seq`` and not proved. The flag of M21 is read only in the finish state, and every path into that state clears it, so no test can tell the mutant apart. Its proof over the flattened engine was stopped and is not in ``formal/eqy``.

@@ -85,6 +85,10 @@ Tests
      - Top
      - Random inserts, deletes and lookups over many VRFs in both families, with command gaps, completion backpressure, malformed commands and resets in mid-traffic. Tables are shaped random, evenly spread and in bursts. Each commit is followed by an audit, and a run with fewer audits than commits fails. The node-kind changes that the commands cause are counted by the shape model and logged.
      - Passes (``random_ipv4``, ``random_ipv6``, ``random_mixed``)
+   * - Random shrinks
+     - Top
+     - Ten regions in both families and four VRFs grown past the grow threshold into bitmap nodes and deleted back below the shrink threshold, many times, with lookups in 74 to 100 percent of cycles, an audit after every commit and node kinds compared with the shape model every 100 commands. The run fails below 20 shrinks per family.
+     - Passes (``random_shrink``), 29 IPv4 and 27 IPv6 shrinks
    * - Reset
      - Top
      - Reset in mid-traffic and during a commit, then a lookup, a command beat and an APB4 access in the first cycle after reset. Lookups return miss and TREADY rises within 4,096 cycles.
