@@ -109,7 +109,7 @@ A command goes through these phases. Only the walk and the commit touch live mem
 #. Read the root entry of {family, VRF}. A /0 command is decided here. Otherwise follow the root pointer chosen by key bit 0.
 #. Read each node on the key's path. A node arrives in one cycle, its facts are registered in the next and the decision is taken in the third. The path buffer keeps the pointer of the node at each level and whether it holds a single entry, and the engine keeps the current node and its parent in full.
 #. Register the plan: the case, the status, up to three array edits (an array that gains an element, an array of a converted node, an array that loses an element), the chain length of a split and the blocks to free after the commit.
-#. Take every block from the allocator, one request at a time. A stage range may start after the stage of the block taken just before, which is how a chain of new nodes is placed top down. When an insert's first request is refused in the bank of an existing group, the group moves (see Moving a copied array).
+#. Take every block from the allocator, one request at a time. A stage range may start after the stage of the block taken just before, which is how a chain of new nodes is placed top down. When an insert's request for a copied array is refused in the bank of its group, the group may move (see Moving a copied array).
 #. Build. Chain nodes, the leaf and result arrays of a split node and single elements are written directly on the bus, back to back. Arrays with existing elements go to the copier with one element inserted or removed.
 #. Fence. The commit waits until every build write has been answered and every copy has signalled done.
 #. Commit with one write to the anchor, taken no sooner than 46 cycles after the previous commit. The commit counts from the cycle in which the answer of that write arrives, and the version increments in the next cycle.
@@ -339,18 +339,50 @@ The arrays of a node form two groups that each share one stage: the leaf group (
 - a leaf group may move to any bank from the node's stage + 1 to 19, chosen with ``PLACE_EMPTY``;
 - an internal group may move to any bank from the node's stage + 1 to the lower of limit(child level) and the smallest child stage of the group's nodes minus 1, chosen with ``PLACE_EARLY``. The smallest child stage is the lowest leaf or internal stage among the group's nodes that have children of that kind.
 
-Two plans ask for an existing group's stage in their first request, and both move:
+A move starts from one of the refusals below. Each is the refusal of an array that holds elements and was asked for exactly in its group's stage.
 
-- a new leaf child (``PlanLeafAdd``) moves the node's leaf group;
-- a split (``PlanSplit``) moves the node's internal group, because the top of the chain enters the node's list array.
+.. list-table::
+   :header-rows: 1
+   :widths: 22 30 22 26
 
-When the allocator refuses that first request, ``pys_lpm_upd_move`` takes the node row and records, per array of the group, its base, its element count and whether it holds elements. A slot table of eight entries covers the list and bitmap arrays of four quarters, and a list node uses the first list and bitmap slots only. For an internal group the engine then reads every node of the group from the old bank, one at a time (states ``StMoveRead`` and ``StMoveWait``), and the unit keeps the smallest child stage. A list node has at most 16 such nodes and a bitmap node at most 256. When the range is empty or holds only the old bank, the engine frees what it took for the command and follows the no-memory rule.
+   * - Plan
+     - Refused request
+     - Group that moves
+     - Edited arrays of the group
+   * - ``PlanLeafAdd``
+     - First, the node's leaf array of the quarter
+     - Node's leaf group
+     - That leaf array
+   * - ``PlanSplit``
+     - First, the node's list array of the quarter, which gains the top of the chain
+     - Node's internal group
+     - That list array
+   * - ``PlanSplit``
+     - Removal copy, the node's leaf array of the quarter, which loses the old leaf
+     - Node's leaf group
+     - That leaf array
+   * - ``PlanConvert`` under a parent
+     - First, the parent's bitmap array of the quarter, which gains B
+     - Parent's internal group
+     - That bitmap array and the parent's list array of the same quarter, which loses the list
 
-The edited array is then requested again with the range and the move policy, and the plan's other requests follow as usual, so the chain of a split continues after the new stage. Every other array of the group that holds elements is then requested exactly in the new stage at its own size (``StepMove``). The build copies the edited array with its edit from the old bank to the new one, and after the plan's own build steps copies every other array of the group with no edit. The anchor's commit writes the new stage and every new base in its one write, and the old arrays of the group are freed after the commit, deferred. They use the extra free slots that a shrink uses, because a shrink belongs to a delete and a move to an insert. If any request is refused, the engine frees everything it took for the command and follows the no-memory rule. The walk after the retry plans the move afresh.
+When the allocator refuses such a request, ``pys_lpm_upd_move`` takes the row of the group's node and records, per array of the group, its base, its element count and whether it holds elements. For a conversion the group's node is the parent P, so the unit takes P's row, P's stage, the limit of the converted list's level and the quarter of P's key byte, all held since the walk. A slot table of eight entries covers the list and bitmap arrays of four quarters, and a list node uses the first list and bitmap slots only. For an internal group the engine then reads every node of the group from the old bank, one at a time (states ``StMoveRead`` and ``StMoveWait``), and the unit keeps the smallest child stage. A list node has at most 16 such nodes and a bitmap node at most 256. In a conversion the list being converted is one of them, and its children become B's children in the same stages. When the range is empty or holds only the old bank, the engine frees what it took for the command and follows the no-memory rule.
+
+The refused array is then requested again with the range and the move policy, and the plan's other requests follow as usual, so the chain of a split continues after the new stage. Every other array of the group that holds elements is then requested exactly in the new stage at its own size (``StepMove``). The build copies each edited array with its edit from the old bank to the new one, and after the plan's own build steps copies every other array of the group with no edit. The anchor's commit writes the new stage and every new base in its one write, and the old arrays of the group are freed after the commit, deferred. They use the extra free slots that a shrink uses, because a shrink belongs to a delete and a move to an insert. If any request is refused, the engine frees everything it took for the command and follows the no-memory rule. The walk after the retry plans the move afresh.
+
+At most one group moves per command. A refusal after a group has moved follows the no-memory rule, even when it comes from the other group of the node, as in a split whose internal group has moved and whose removal copy is then refused.
+
+A conversion that moves P's internal group differs from the other moves in three points:
+
+- P's list array loses the list in the new stage. It is requested exactly there, after B's bitmap array and the new array of B's quarter, and copied with the removal from the old bank. The end-slice rule does not hold for it, because a slice would stay in the old bank. When the move starts, the engine turns a planned slice back into a removal copy and the whole old list array is freed after the commit. A list array that held only the converted list is dropped as before.
+- When B gains its first leaf array (a new leaf child of a list without leaves), that array is placed after B's new stage, from the new stage + 1 to 19. The move's range therefore ends at stage 18 at most in that case.
+- The commit rewrites P with B's child code, the new internal stage, the new bitmap and list bases of the quarter and the new bases of every other moved array.
+
+A split whose removal copy moves the node's leaf group has already taken its chain and the arrays of the split node. The removal copy is requested again with the leaf group's range, and the commit rewrites the node with the top of the chain, the new leaf stage and every new leaf base.
 
 The old bank is not left out of the range. The allocator cannot leave one bank of a range out, and it has just refused the old bank for the edited array. If frees have since given that bank a large enough block, the group is copied into new blocks of the same bank, which is still correct.
 
-The allocation log holds 28 entries, because a split that moves the internal group of a bitmap node takes up to seven arrays besides its chain.
+The allocation log holds 28 entries. The largest command is a split below a bitmap node that moves the node's internal group, with up to 16 chain nodes, the leaf and result arrays of the split node, the removal copy and seven other arrays of the group, 26 blocks in all. A split that moves the leaf group takes at most 22 blocks and a conversion that moves at most nine.
 
 Only inserts move groups. A delete copies in its group's own bank and uses the reserve there, and the blocks of a collapse or a shrink fall back as described under Memory for a shrink. The restore below therefore always stays in one bank.
 
@@ -398,7 +430,7 @@ A commit unlinks up to four fixed blocks and, when nodes empty, part of the path
    * - Bitmap node shrunk at level 0
      - The bitmap node, each of its quarter arrays that held children, and its old result array only when the delete replaced it (or only the removed entry when the array shrank in place)
    * - Group moved by an insert
-     - Besides the frees of the insert itself, every old array of the group that held elements, at its old stage
+     - Besides the frees of the insert itself, every other old array of the group that held elements, at its old stage. The plan's own frees cover the edited arrays, and a conversion frees P's whole old list array.
    * - Next-hop change, /0 route
      - Nothing
 
@@ -438,8 +470,8 @@ Not built
 These parts of the plan are not in the engine yet:
 
 - A bitmap node is never collapsed into a leaf. A delete that leaves a bitmap node with one prefix or one leaf child performs the plain delete. Such a node exists only after a shrink was left out for lack of memory, so the bound under Churned tables is not affected.
-- A conversion never moves the parent's internal group. When the parent's bitmap or list array is refused in its bank, the insert completes with no-memory.
-- An insert whose removal copy is refused does not move that array's group. This is the node's leaf array in a split, which loses the old leaf.
+- Only one group moves per command. A split that needs both of its node's groups moved completes with no-memory.
+- A conversion moves P's internal group only when the bitmap array is refused. When the bitmap array is granted in the old bank and the list array's removal copy is then refused there, or when B's leaf array of the quarter is refused in its bank, the insert completes with no-memory.
 - The reserve is not restored after a delete that used it. This also needs ``from_reserve`` from the allocator.
 - The engine does not keep ready blocks of its own. Every block is requested from the allocator during the command.
 - Completion and freeing do not overlap the walk of the next command.
