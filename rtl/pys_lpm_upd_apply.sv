@@ -70,11 +70,21 @@ module pys_lpm_upd_apply
 );
 
   // GROUP MOVE
-  // Only the first request of a new leaf or a split asks for an existing group's stage exactly, and
-  // only an insert moves the group when that bank refuses.
+  // An insert moves a group when the first request of a new leaf, a split or a conversion, or the
+  // removal copy of a split, is refused in the group's own bank. A conversion moves its parent's
+  // internal group.
   logic                          move_ok;
+  logic                          move_first;
+  logic                          move_removal;
+  logic                          move_convert;
+  code_e                         move_owner_code;  // node that owns the group
+  logic        [     StageW-1:0] move_owner_stage;
+  logic        [     StageW-1:0] move_limit;
   logic                          move_range_ok;
   logic                          move_active;
+  logic                          move_internal;
+  logic                          move_on_removal;
+  logic        [     StageW-1:0] move_stage;
   logic        [     StageW-1:0] move_lo;
   logic        [     StageW-1:0] move_hi;
   place_e                        move_policy;
@@ -90,12 +100,38 @@ module pys_lpm_upd_apply
   logic        [ShrinkFrees-1:0] shrink_free_valid;
   free_req_t   [ShrinkFrees-1:0] shrink_free;
 
-  assign move_ok = (cmd_i.op == OP_INSERT) && !plan_i.anchor_root
-                && ((plan_i.plan == PlanLeafAdd) || (plan_i.plan == PlanSplit))
-                && (step_i == StepChain) && (chain_index_i == '0)
-                && (plan_i.ins.req.stage_lo == plan_i.ins.req.stage_hi)
-                && (walk_i.node_ptr.stage != LastStage) && !move_active;
-  assign move_start_o = (state_i == StAlloc) && alloc_rsp_valid_i && !alloc_rsp_i.ok && move_ok;
+  logic        [            1:0] parent_quarter;
+
+  always_comb begin
+    // Only the quarter of the parent's key byte is used
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [7:0] parent_byte;
+    /* verilator lint_on UNUSEDSIGNAL */
+    parent_byte    = key_byte(cmd_i.prefix, walk_i.level - 1'b1);
+    parent_quarter = parent_byte[7:6];
+  end
+
+  assign move_convert = plan_i.plan == PlanConvert;
+  assign move_owner_code = move_convert ? parent_ptr_i.code : walk_i.node_ptr.code;
+  assign move_owner_stage = move_convert ? parent_ptr_i.stage : walk_i.node_ptr.stage;
+  assign move_first = ((plan_i.plan == PlanLeafAdd) || (plan_i.plan == PlanSplit) || move_convert)
+                   && (step_i == StepChain) && (chain_index_i == '0)
+                   && (plan_i.ins.req.stage_lo == plan_i.ins.req.stage_hi);
+  assign move_removal = (plan_i.plan == PlanSplit) && (step_i == StepRem)
+                     && (plan_i.rem.req.stage_lo == plan_i.rem.req.stage_hi);
+  assign move_ok = (cmd_i.op == OP_INSERT) && !plan_i.anchor_root && (move_first || move_removal)
+                && (move_owner_stage != LastStage) && !move_active;
+
+  // B's first leaf array goes after B's new stage, so the range stops one bank short of the last
+  always_comb begin
+    move_limit = stage_limit(cmd_i.family, move_convert ? walk_i.level : walk_i.level + 1'b1);
+    if (move_convert && plan_i.conv_leaf && (plan_i.conv.req.stage_lo != plan_i.conv.req.stage_hi)
+        && (move_limit == LastStage)) begin
+      move_limit = LastStage - 1'b1;
+    end
+  end
+
+  assign move_start_o   = (state_i == StAlloc) && alloc_rsp_valid_i && !alloc_rsp_i.ok && move_ok;
   assign move_give_up_o = (state_i == StMoveRead) && !move_scan_left_o && !move_range_ok;
 
   pys_lpm_upd_move u_move (
@@ -105,20 +141,23 @@ module pys_lpm_upd_apply
     .step_i           (step_i),
     .clear_i          (capture_i || (state_i == StIdle)),
     .start_i          (move_start_o),
-    .node_i           (node_i),
-    .bitmap_i         (walk_i.node_ptr.code == CODE_BITMAP),
-    .node_stage_i     (walk_i.node_ptr.stage),
-    .internal_i       (plan_i.plan == PlanSplit),
-    .edit_quarter_i   (cur_byte_i[7:6]),
+    .node_i           (move_convert ? parent_i : node_i),
+    .bitmap_i         (move_owner_code == CODE_BITMAP),
+    .node_stage_i     (move_owner_stage),
+    .internal_i       (move_convert || ((plan_i.plan == PlanSplit) && !move_removal)),
+    .pair_edit_i      (move_convert),
+    .edit_quarter_i   (move_convert ? parent_quarter : cur_byte_i[7:6]),
     .leaf_units_i     (leaf_units_i),
-    .limit_i          (stage_limit(cmd_i.family, walk_i.level + 1'b1)),
+    .limit_i          (move_limit),
     .rsp_read_i       (rsp_read_i),
     .rsp_data_i       (rsp_data_i),
-    .new_stage_i      (ins_ptr_i.stage),
     .alloc_rsp_valid_i(alloc_rsp_valid_i),
     .alloc_rsp_i      (alloc_rsp_i),
     .copy_load_i      (copy_load_i),
     .active_o         (move_active),
+    .internal_o       (move_internal),
+    .on_removal_o     (move_on_removal),
+    .new_stage_o      (move_stage),
     .scan_left_o      (move_scan_left_o),
     .read_req_o       (move_read_req_o),
     .range_ok_o       (move_range_ok),
@@ -195,6 +234,8 @@ module pys_lpm_upd_apply
     .shrink_copy_any_i  (shrink_copy_any),
     .shrink_copy_more_i (shrink_copy_more),
     .move_i             (move_active),
+    .move_on_removal_i  (move_on_removal),
+    .move_stage_i       (move_stage),
     .move_lo_i          (move_lo),
     .move_hi_i          (move_hi),
     .move_policy_i      (move_policy),
@@ -239,6 +280,7 @@ module pys_lpm_upd_apply
     .shrink_list_i      (shrink_list),
     .shrink_copy_i      (shrink_copy_req),
     .move_copy_i        (move_copy_req),
+    .move_internal_i    (move_internal),
     .move_base_valid_i  (move_base_valid),
     .move_base_i        (move_base),
     .copy_o             (copy_o),

@@ -32,6 +32,7 @@ module pys_lpm_upd_build
   input  list_node_t                      shrink_list_i,
   input  copy_req_t                       shrink_copy_i,
   input  copy_req_t                       move_copy_i,
+  input  logic                            move_internal_i,      // the internal group moved
   input  logic        [    MoveSlots-1:0] move_base_valid_i,    // arrays of a moved group
   input  move_bases_t                     move_base_i,
   output logic                            copy_o,               // the step is a copy, else a write
@@ -141,6 +142,7 @@ module pys_lpm_upd_build
   logic                   edit_second_we;
   code_e                  edit_second_code;
   logic  [ UnitAddrW-1:0] edit_second_base;
+  logic                   edit_rem_stage_we;
   logic  [      RowW-1:0] edit_out;
   logic  [ UnitAddrW-1:0] rem_base;
   logic                   shrink;
@@ -169,6 +171,7 @@ module pys_lpm_upd_build
     edit_second_we      = 1'b0;
     edit_second_code    = CODE_LEAF;
     edit_second_base    = rem_base;
+    edit_rem_stage_we   = 1'b0;
     if (edit_build) begin
       edit_in     = conv_i;
       edit_bitmap = 1'b1;
@@ -217,6 +220,11 @@ module pys_lpm_upd_build
           edit_first_code  = shrink ? CODE_LIST : CODE_BITMAP;
           edit_second_we   = 1'b1;
           edit_second_code = shrink ? CODE_BITMAP : CODE_LIST;
+          // The bitmap array of a conversion is asked for in the parent's internal stage unless
+          // the group moved, so its stage is always written
+          if (!shrink) begin
+            edit_first_stage_we = 1'b1;
+          end
         end
         PlanCollapse: begin
           edit_set_child      = 1'b1;
@@ -226,6 +234,7 @@ module pys_lpm_upd_build
           edit_second_code    = facts_i.code;
         end
         PlanSplit: begin
+          // The removal copy lands in the leaf stage unless the leaf group moved
           edit_set_child      = 1'b1;
           edit_code           = CODE_LIST;
           edit_first_we       = 1'b1;
@@ -233,6 +242,7 @@ module pys_lpm_upd_build
           edit_first_stage_we = 1'b1;
           edit_second_we      = 1'b1;
           edit_second_code    = CODE_LEAF;
+          edit_rem_stage_we   = plan_i.rem.need;
         end
         default: begin
         end
@@ -241,28 +251,30 @@ module pys_lpm_upd_build
   end
 
   pys_lpm_upd_node_edit u_node_edit (
-    .clk_i           (clk_i),
-    .rst_ni          (rst_ni),
-    .node_i          (edit_in),
-    .bitmap_i        (edit_bitmap),
-    .set_prefix_i    (edit_set_prefix),
-    .clear_prefix_i  (edit_clear_prefix),
-    .set_child_i     (edit_set_child),
-    .clear_child_i   (edit_clear_child),
-    .pos_i           (cur_pos),
-    .index_i         (edit_index),
-    .code_i          (edit_code),
-    .result_we_i     (edit_result_we),
-    .result_base_i   (edit_result_base),
-    .first_we_i      (edit_first_we),
-    .first_code_i    (edit_first_code),
-    .first_base_i    (edit_first_base),
-    .first_stage_we_i(edit_first_stage_we),
-    .first_stage_i   (edit_first_stage),
-    .second_we_i     (edit_second_we),
-    .second_code_i   (edit_second_code),
-    .second_base_i   (edit_second_base),
-    .node_o          (edit_out)
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .node_i           (edit_in),
+    .bitmap_i         (edit_bitmap),
+    .set_prefix_i     (edit_set_prefix),
+    .clear_prefix_i   (edit_clear_prefix),
+    .set_child_i      (edit_set_child),
+    .clear_child_i    (edit_clear_child),
+    .pos_i            (cur_pos),
+    .index_i          (edit_index),
+    .code_i           (edit_code),
+    .result_we_i      (edit_result_we),
+    .result_base_i    (edit_result_base),
+    .first_we_i       (edit_first_we),
+    .first_code_i     (edit_first_code),
+    .first_base_i     (edit_first_base),
+    .first_stage_we_i (edit_first_stage_we),
+    .first_stage_i    (edit_first_stage),
+    .second_we_i      (edit_second_we),
+    .second_code_i    (edit_second_code),
+    .second_base_i    (edit_second_base),
+    .second_stage_we_i(edit_rem_stage_we),
+    .second_stage_i   (rem_ptr_i.stage),
+    .node_o           (edit_out)
   );
 
   // BUILD STEPS
@@ -354,14 +366,19 @@ module pys_lpm_upd_build
 
   // MOVED GROUP
   // The edit sets the base of the edited array, and every other array of a moved group takes its
-  // new base here. Slots 4 to 7 hold bitmap arrays, the others list or leaf arrays by quarter.
+  // new base here. Slots 4 to 7 hold bitmap arrays, the others list or leaf arrays by quarter. A
+  // conversion moves the parent's group.
   logic [RowW-1:0] moved_node;
+  logic            moved_bitmap;
+
+  assign moved_bitmap = (plan_i.plan == PlanConvert) ? (parent_ptr_i.code == CODE_BITMAP)
+                      : (walk_i.node_ptr.code == CODE_BITMAP);
 
   always_comb begin
     list_node_t   list_moved;
     bitmap_node_t bitmap_moved;
     logic         internal;
-    internal     = plan_i.plan == PlanSplit;
+    internal     = move_internal_i;
     list_moved   = list_node_t'(edit_out[$bits(list_node_t)-1:0]);
     bitmap_moved = bitmap_node_t'(edit_out[$bits(bitmap_node_t)-1:0]);
     for (int q = 0; q < 4; q++) begin
@@ -378,7 +395,7 @@ module pys_lpm_upd_build
         bitmap_moved.bitmap_base[q] = move_base_i[4+q][UnitAddrW-1:4];
       end
     end
-    moved_node = (walk_i.node_ptr.code == CODE_BITMAP) ? RowW'(bitmap_moved) : RowW'(list_moved);
+    moved_node = moved_bitmap ? RowW'(bitmap_moved) : RowW'(list_moved);
     if (move_base_valid_i == '0) begin
       moved_node = edit_out;
     end
@@ -430,7 +447,7 @@ module pys_lpm_upd_build
         code_units(
           parent_ptr_i.code, leaf_units
         ),
-        edit_out
+        moved_node
       );
     end else begin
       commit_o = write_req(

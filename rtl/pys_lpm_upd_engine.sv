@@ -523,6 +523,19 @@ module pys_lpm_upd_engine
             alloc_wait_q <= 1'b0;
             if (move_start) begin
               state_q <= StMoveRead;
+              // A slice of the parent's list array would stay in the old bank, so a conversion
+              // that moves copies the list array and frees it whole
+              if ((plan_q.plan == PlanConvert) && plan_q.rem_slice) begin
+                plan_q.rem.need <= 1'b1;
+                plan_q.rem_slice <= 1'b0;
+                plan_q.fix[0] <= block(
+                    MEM_BANK,
+                    plan_q.rem.req.stage_lo,
+                    plan_q.rem.src,
+                    scale(
+                        plan_q.rem.count, plan_q.rem.elem)
+                );
+              end
             end else if (!alloc_rsp_i.ok) begin
               state_q <= StFailFree;
             end else begin

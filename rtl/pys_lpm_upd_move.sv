@@ -13,16 +13,16 @@ module pys_lpm_upd_move
   input step_e                   step_i,
   input logic                    clear_i,            // a new plan is captured
   input logic                    start_i,            // the group's bank refused the edited array
-  input logic       [  RowW-1:0] node_i,
-  input logic                    bitmap_i,           // the node is a bitmap node
+  input logic       [  RowW-1:0] node_i,             // owner of the group
+  input logic                    bitmap_i,           // the owner is a bitmap node
   input logic       [StageW-1:0] node_stage_i,
   input logic                    internal_i,         // the internal group moves, else leaves
+  input logic                    pair_edit_i,        // the quarter's list array is edited too
   input logic       [       1:0] edit_quarter_i,
   input logic       [       4:0] leaf_units_i,
   input logic       [StageW-1:0] limit_i,            // stage limit of the child level
   input logic                    rsp_read_i,
   input logic       [  RowW-1:0] rsp_data_i,
-  input logic       [StageW-1:0] new_stage_i,        // bank granted to the edited array
   input logic                    alloc_rsp_valid_i,
   // Only the address and the answer of a grant are read
   /* verilator lint_off UNUSEDSIGNAL */
@@ -32,7 +32,10 @@ module pys_lpm_upd_move
 
   // CHILD SCAN
   output logic                  active_o,
-  output logic                  scan_left_o,  // a node of the group is still to be read
+  output logic                  internal_o,
+  output logic                  on_removal_o,  // started by the refused removal copy
+  output logic     [StageW-1:0] new_stage_o,
+  output logic                  scan_left_o,   // a node of the group is still to be read
   output upd_req_t              read_req_o,
   output logic                  range_ok_o,
   output logic     [StageW-1:0] stage_lo_o,
@@ -86,9 +89,12 @@ module pys_lpm_upd_move
   logic [Slots-1:0][UnitAddrW-1:0] start_base;
   logic [Slots-1:0]                start_used;
   logic [SlotW-1:0]                edit_slot;
+  logic [Slots-1:0]                edit_mask;
 
-  // The edited array is a leaf array or, for a split, a list array
-  assign edit_slot = {1'b0, bitmap_i ? edit_quarter_i : 2'd0};
+  // The edited array is a leaf array, a list array for a split, or for a conversion the bitmap
+  // array with the list array of the same quarter
+  assign edit_slot = {pair_edit_i, bitmap_i ? edit_quarter_i : 2'd0};
+  assign edit_mask = (Slots'(1) << edit_slot) | (pair_edit_i ? (Slots'(1) << edit_slot[1:0]) : '0);
 
   always_comb begin
     for (int s = 0; s < Slots; s++) begin
@@ -125,6 +131,9 @@ module pys_lpm_upd_move
   // REGISTERS
   logic                             active_q;
   logic                             internal_q;
+  logic                             on_removal_q;
+  logic                             stage_known_q;  // the edited array has been granted
+  logic [StageW-1:0]                new_stage_q;
   logic [StageW-1:0]                old_stage_q;
   logic [StageW-1:0]                lower_q;
   logic [StageW-1:0]                limit_q;
@@ -240,6 +249,9 @@ module pys_lpm_upd_move
   assign range_ok_o = (!internal_q || !child_bound[StageW]) && (lower_q <= stage_hi_o)
                    && !((lower_q == stage_hi_o) && (lower_q == old_stage_q));
   assign active_o = active_q;
+  assign internal_o = internal_q;
+  assign on_removal_o = on_removal_q;
+  assign new_stage_o = new_stage_q;
   assign scan_left_o = scan_q != '0;
 
   // SEQUENCE
@@ -250,32 +262,44 @@ module pys_lpm_upd_move
                    && alloc_rsp_i.ok;
   assign copy_step = (state_i == StBuild) && (step_i == StepMove) && copy_load_i;
 
+  // The first grant after the start is the edited array's, in the group's new bank
+  logic stage_grant;
+
+  assign stage_grant = active_q && !stage_known_q && (state_i == StAlloc) && alloc_rsp_valid_i
+                    && alloc_rsp_i.ok;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      active_q     <= 1'b0;
-      internal_q   <= 1'b0;
-      old_stage_q  <= '0;
-      lower_q      <= '0;
-      limit_q      <= '0;
-      child_min_q  <= '1;
-      count_q      <= '0;
-      base_q       <= '0;
-      other_q      <= '0;
-      scan_q       <= '0;
-      scan_index_q <= '0;
-      alloc_todo_q <= '0;
-      copy_todo_q  <= '0;
-      new_base_q   <= '0;
+      active_q      <= 1'b0;
+      internal_q    <= 1'b0;
+      on_removal_q  <= 1'b0;
+      stage_known_q <= 1'b0;
+      new_stage_q   <= '0;
+      old_stage_q   <= '0;
+      lower_q       <= '0;
+      limit_q       <= '0;
+      child_min_q   <= '1;
+      count_q       <= '0;
+      base_q        <= '0;
+      other_q       <= '0;
+      scan_q        <= '0;
+      scan_index_q  <= '0;
+      alloc_todo_q  <= '0;
+      copy_todo_q   <= '0;
+      new_base_q    <= '0;
     end else begin
       if (clear_i) begin
-        active_q     <= 1'b0;
-        other_q      <= '0;
-        scan_q       <= '0;
-        alloc_todo_q <= '0;
-        copy_todo_q  <= '0;
+        active_q      <= 1'b0;
+        stage_known_q <= 1'b0;
+        other_q       <= '0;
+        scan_q        <= '0;
+        alloc_todo_q  <= '0;
+        copy_todo_q   <= '0;
       end else if (start_i) begin
         active_q <= 1'b1;
         internal_q <= internal_i;
+        on_removal_q <= step_i == StepRem;
+        stage_known_q <= 1'b0;
         old_stage_q  <= internal_i ? (bitmap_i ? bitmap_in.int_stage : list_in.int_stage)
                       : (bitmap_i ? bitmap_in.leaf_stage : list_in.leaf_stage);
         lower_q <= node_stage_i + 1'b1;
@@ -283,12 +307,16 @@ module pys_lpm_upd_move
         child_min_q <= '1;
         count_q <= start_count;
         base_q <= start_base;
-        other_q <= start_used & ~(Slots'(1) << edit_slot);
-        alloc_todo_q <= start_used & ~(Slots'(1) << edit_slot);
-        copy_todo_q <= start_used & ~(Slots'(1) << edit_slot);
+        other_q <= start_used & ~edit_mask;
+        alloc_todo_q <= start_used & ~edit_mask;
+        copy_todo_q <= start_used & ~edit_mask;
         scan_q <= internal_i ? start_used : '0;
         scan_index_q <= '0;
       end else begin
+        if (stage_grant) begin
+          stage_known_q <= 1'b1;
+          new_stage_q   <= alloc_rsp_i.stage;
+        end
         if (scan_step) begin
           child_min_q <= child_min;
           if (scan_last) begin
@@ -318,14 +346,14 @@ module pys_lpm_upd_move
   assign alloc_any_o = active_q && (other_q != '0);
   assign alloc_more_o = (alloc_todo_q & (alloc_todo_q - 1'b1)) != '0;
   assign alloc_req_o = bank_req(
-      new_stage_i, new_stage_i, PLACE_EARLY, scale(count_q[alloc_slot], alloc_units), 1'b0
+      new_stage_q, new_stage_q, PLACE_EARLY, scale(count_q[alloc_slot], alloc_units), 1'b0
   );
   assign copy_more_o = (copy_todo_q & (copy_todo_q - 1'b1)) != '0;
 
   always_comb begin
     copy_req_o = '{
         mem: MEM_BANK,
-        stage: new_stage_i,
+        stage: new_stage_q,
         src_stage: old_stage_q,
         src_addr: AllocAddrW'(base_q[copy_slot]),
         dst_addr: AllocAddrW'(new_base_q[copy_slot]),
@@ -362,6 +390,7 @@ module pys_lpm_upd_move
       move_steps_a,
       ((state_i inside {StAlloc, StBuild}) && (step_i == StepMove)) |-> (active_q && (other_q != '0)),
       clk_i, rst_ni)
+  `PYS_ASSERT(stage_before_others_a, alloc_step |-> stage_known_q, clk_i, rst_ni)
   `PYS_ASSERT(alloc_in_order_a, alloc_step |-> alloc_todo_q[alloc_slot], clk_i, rst_ni)
   `PYS_ASSERT(copy_after_alloc_a, copy_step |-> ((alloc_todo_q == '0) && copy_todo_q[copy_slot]),
               clk_i, rst_ni)
@@ -370,5 +399,7 @@ module pys_lpm_upd_move
   `PYS_COVER(internal_move_c, start_i && internal_i, clk_i, rst_ni)
   `PYS_COVER(leaf_move_c, start_i && !internal_i, clk_i, rst_ni)
   `PYS_COVER(bitmap_move_c, start_i && bitmap_i && (start_used != '0), clk_i, rst_ni)
+  `PYS_COVER(pair_move_c, start_i && pair_edit_i, clk_i, rst_ni)
+  `PYS_COVER(removal_move_c, start_i && (step_i == StepRem), clk_i, rst_ni)
 
 endmodule

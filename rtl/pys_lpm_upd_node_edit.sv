@@ -26,12 +26,14 @@ module pys_lpm_upd_node_edit
   input logic  [ResultIdxW-1:0] result_base_i,
   input logic                   first_we_i,
   input code_e                  first_code_i,
-  input logic  [ UnitAddrW-1:0] first_base_i,      // in units
+  input logic  [ UnitAddrW-1:0] first_base_i,       // in units
   input logic                   first_stage_we_i,
   input logic  [    StageW-1:0] first_stage_i,
   input logic                   second_we_i,
   input code_e                  second_code_i,
-  input logic  [ UnitAddrW-1:0] second_base_i,     // in units
+  input logic  [ UnitAddrW-1:0] second_base_i,      // in units
+  input logic                   second_stage_we_i,
+  input logic  [    StageW-1:0] second_stage_i,
 
   output logic [RowW-1:0] node_o
 );
@@ -106,6 +108,13 @@ module pys_lpm_upd_node_edit
         default: ;
       endcase
     end
+    if (second_stage_we_i) begin
+      if (second_code_i == CODE_LEAF) begin
+        list_out.leaf_stage = second_stage_i;
+      end else begin
+        list_out.int_stage = second_stage_i;
+      end
+    end
   end
 
   // BITMAP REWRITE
@@ -156,6 +165,13 @@ module pys_lpm_upd_node_edit
         CODE_BITMAP: bitmap_out.bitmap_base[quarter] = second_base_i[UnitAddrW-1:4];
         default: ;
       endcase
+    end
+    if (second_stage_we_i) begin
+      if (second_code_i == CODE_LEAF) begin
+        bitmap_out.leaf_stage = second_stage_i;
+      end else begin
+        bitmap_out.int_stage = second_stage_i;
+      end
     end
   end
 

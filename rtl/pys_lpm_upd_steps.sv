@@ -26,6 +26,8 @@ module pys_lpm_upd_steps
   input  logic                     shrink_copy_any_i,    // a shrink copies quarter arrays
   input  logic                     shrink_copy_more_i,
   input  logic                     move_i,               // the edited array's group moves
+  input  logic                     move_on_removal_i,    // started by the removal copy
+  input  logic       [ StageW-1:0] move_stage_i,         // the group's new bank
   input  logic       [ StageW-1:0] move_lo_i,
   input  logic       [ StageW-1:0] move_hi_i,
   input  place_e                   move_policy_i,
@@ -75,7 +77,7 @@ module pys_lpm_upd_steps
     alloc_req_o = plan_i.ins.req;
     unique case (step_i)
       StepChain: begin
-        if ((chain_index_i == '0) && move_i) begin
+        if ((chain_index_i == '0) && move_i && !move_on_removal_i) begin
           alloc_req_o.stage_lo = move_lo_i;
           alloc_req_o.stage_hi = move_hi_i;
           alloc_req_o.policy   = move_policy_i;
@@ -101,12 +103,22 @@ module pys_lpm_upd_steps
       end
       StepConv: begin
         alloc_req_o = plan_i.conv.req;
-        if (plan_i.conv_from_prev) begin
+        if (plan_i.conv_from_prev
+            || (move_i && (plan_i.conv.req.stage_lo != plan_i.conv.req.stage_hi))) begin
           alloc_req_o.stage_lo = last_stage_i + 1'b1;
         end
       end
       StepRem: begin
         alloc_req_o = plan_i.rem.req;
+        if (move_i && move_on_removal_i) begin
+          alloc_req_o.stage_lo = move_lo_i;
+          alloc_req_o.stage_hi = move_hi_i;
+          alloc_req_o.policy   = move_policy_i;
+        end else if (move_i && (plan_i.plan == PlanConvert)) begin
+          // The parent's list array loses the list in the group's new bank
+          alloc_req_o.stage_lo = move_stage_i;
+          alloc_req_o.stage_hi = move_stage_i;
+        end
       end
       StepShrink: begin
         alloc_req_o = shrink_alloc_req_i;

@@ -1128,6 +1128,127 @@ static bool test_move_refused(Bench& bench) {
   return expect_lookup(bench, 0, 75, parse_v4("12.0.1.1"), 2, 16, 2);
 }
 
+// A level-0 list with two list children, one of them full, in bank 1. Bank 1 fills, so the full
+// list's conversion cannot place the bitmap node in its parent's bank and the parent's node arrays
+// move. The parent's list array loses the converted list at its first rank, which would otherwise
+// shrink in place. A level-0 bitmap node then does the same with list arrays in four quarters.
+static bool test_convert_move(Bench& bench) {
+  random_load(bench, 0.3);
+  char text[32];
+  if (!expect(bench, v4(1, 76, "10.1.0.0", 16, 1), kInserted)) return false;
+  if (!expect(bench, v4(1, 76, "10.2.0.0", 16, 2), kInserted)) return false;
+  if (!expect(bench, v4(1, 76, "11.1.0.0", 16, 101), kInserted)) return false;
+  if (!expect(bench, v4(1, 76, "11.2.0.0", 16, 102), kInserted)) return false;
+  for (int octet = 3; octet <= 16; octet++) {
+    std::snprintf(text, sizeof text, "10.%d.0.0", octet);
+    if (!expect(bench, v4(1, 76, text, 16, uint32_t(octet)), kInserted)) return false;
+  }
+  if (!bench.settle()) return false;
+  int internal = first_array_stage(bench, 0, 76, kCodeList);
+  std::printf("level-0 node arrays in bank %d\n", internal);
+  if (internal < 1) {
+    bench.fail("the set-up did not place the node arrays as intended");
+    return false;
+  }
+
+  // The 17th entry is a leaf child, so the bitmap node also takes its first leaf array, which must
+  // lie after the node's new bank
+  occupy(bench, internal);
+  if (!expect(bench, v4(1, 76, "10.1.200.0", 24, 1200), kInserted)) return false;
+  if (!expect_lookup(bench, 0, 76, parse_v4("10.1.200.9"), 2, 24, 1200)) return false;
+  if (!expect_lookup(bench, 0, 76, parse_v4("10.1.3.4"), 2, 16, 1)) return false;
+  if (!expect_lookup(bench, 0, 76, parse_v4("11.2.3.4"), 2, 16, 102)) return false;
+  int moved = first_array_stage(bench, 0, 76, kCodeList);
+  std::printf("node arrays moved from bank %d to bank %d\n", internal, moved);
+  if (moved == internal) {
+    bench.fail("the parent's internal group stayed in its full bank %d", internal);
+    return false;
+  }
+
+  if (!expect(bench, v4(1, 76, "10.17.0.0", 16, 17), kInserted)) return false;
+  if (!expect_lookup(bench, 0, 76, parse_v4("10.17.3.4"), 2, 16, 17)) return false;
+  if (!delete_all(bench, 0, 76)) return false;
+
+  // The same under a level-0 bitmap node, whose list arrays of three other quarters move unedited
+  if (!expect(bench, v4(1, 78, "100.0.0.0", 16, 100), kInserted)) return false;
+  for (int octet = 20; octet <= 36; octet++) {
+    std::snprintf(text, sizeof text, "%d.0.0.0", octet);
+    if (!expect(bench, v4(1, 78, text, 16, uint32_t(octet)), kInserted)) return false;
+  }
+  for (int octet : {20, 40, 70}) {
+    std::snprintf(text, sizeof text, "%d.1.0.0", octet);
+    if (octet != 20 && !expect(bench, v4(1, 78, text, 16, uint32_t(octet)), kInserted)) return false;
+    std::snprintf(text, sizeof text, "%d.2.0.0", octet);
+    if (!expect(bench, v4(1, 78, text, 16, uint32_t(2000 + octet)), kInserted)) return false;
+  }
+  for (int octet = 1; octet <= 15; octet++) {
+    std::snprintf(text, sizeof text, "100.%d.0.0", octet);
+    if (!expect(bench, v4(1, 78, text, 16, uint32_t(1000 + octet)), kInserted)) return false;
+  }
+  if (!bench.settle()) return false;
+  internal = first_array_stage(bench, 0, 78, kCodeList);
+  std::printf("level-0 bitmap node arrays in bank %d\n", internal);
+  if (internal < 1) {
+    bench.fail("the set-up did not place the bitmap node's arrays as intended");
+    return false;
+  }
+  occupy(bench, internal);
+  if (!expect(bench, v4(1, 78, "100.16.0.0", 16, 1016), kInserted)) return false;
+  if (!expect_lookup(bench, 0, 78, parse_v4("100.16.3.4"), 2, 16, 1016)) return false;
+  if (!expect_lookup(bench, 0, 78, parse_v4("40.2.3.4"), 2, 16, 2040)) return false;
+  if (!expect_lookup(bench, 0, 78, parse_v4("70.1.3.4"), 2, 16, 70)) return false;
+  if (!expect_lookup(bench, 0, 78, parse_v4("20.2.3.4"), 2, 16, 2020)) return false;
+  moved = first_array_stage(bench, 0, 78, kCodeList);
+  std::printf("bitmap node arrays moved from bank %d to bank %d\n", internal, moved);
+  if (moved == internal) {
+    bench.fail("the bitmap parent's internal group stayed in its full bank %d", internal);
+    return false;
+  }
+  return delete_all(bench, 0, 78);
+}
+
+// A level-0 list with three leaf children. The leaf bank fills, and a split of the middle leaf needs
+// a shorter leaf array there, so the leaf group moves. When both of the node's banks are full, a
+// second split would need both groups to move and completes with no-memory.
+static bool test_split_removal_move(Bench& bench) {
+  random_load(bench, 0.3);
+  if (!expect(bench, v4(1, 77, "10.1.0.0", 16, 1), kInserted)) return false;
+  if (!expect(bench, v4(1, 77, "10.2.0.0", 16, 2), kInserted)) return false;
+  if (!expect(bench, v4(1, 77, "11.1.0.0", 16, 11), kInserted)) return false;
+  if (!expect(bench, v4(1, 77, "12.1.0.0", 16, 12), kInserted)) return false;
+  if (!expect(bench, v4(1, 77, "13.1.0.0", 16, 13), kInserted)) return false;
+  if (!bench.settle()) return false;
+  int internal = first_array_stage(bench, 0, 77, kCodeList);
+  int leaf = first_array_stage(bench, 0, 77, kCodeLeaf);
+  std::printf("level-0 node arrays in bank %d, leaf array in bank %d\n", internal, leaf);
+  if (internal < 1 || leaf < 0 || leaf == internal) {
+    bench.fail("the set-up did not place the arrays as intended");
+    return false;
+  }
+
+  occupy(bench, leaf);
+  if (!expect(bench, v4(1, 77, "12.2.0.0", 16, 122), kInserted)) return false;
+  if (!expect_lookup(bench, 0, 77, parse_v4("12.2.3.4"), 2, 16, 122)) return false;
+  if (!expect_lookup(bench, 0, 77, parse_v4("12.1.3.4"), 2, 16, 12)) return false;
+  if (!expect_lookup(bench, 0, 77, parse_v4("13.1.3.4"), 2, 16, 13)) return false;
+  int moved = first_array_stage(bench, 0, 77, kCodeLeaf);
+  std::printf("leaf array moved from bank %d to bank %d\n", leaf, moved);
+  if (moved == leaf) {
+    bench.fail("the leaf group stayed in its full bank %d", leaf);
+    return false;
+  }
+
+  // Both groups would have to move, and only one moves per command
+  if (!expect(bench, v4(1, 77, "14.1.0.0", 16, 14), kInserted)) return false;
+  if (!expect(bench, v4(1, 77, "15.1.0.0", 16, 15), kInserted)) return false;
+  if (!bench.settle()) return false;
+  occupy(bench, first_array_stage(bench, 0, 77, kCodeLeaf));
+  occupy(bench, first_array_stage(bench, 0, 77, kCodeList));
+  if (!expect(bench, v4(1, 77, "14.2.0.0", 16, 142), kNoMemory)) return false;
+  if (!expect_lookup(bench, 0, 77, parse_v4("12.2.3.4"), 2, 16, 122)) return false;
+  return expect_lookup(bench, 0, 77, parse_v4("14.1.3.4"), 2, 16, 14);
+}
+
 // COST
 static bool measure(Bench& bench, const char* label, double busy, double* average_out) {
   for (int target = 0; target < kTargets; target++) bench.knobs.busy[target] = 0.0;
@@ -1218,6 +1339,8 @@ int main(int argc, char** argv) {
       {"copy_move", test_copy_move},
       {"bitmap_move", test_bitmap_move},
       {"move_refused", test_move_refused},
+      {"convert_move", test_convert_move},
+      {"split_removal_move", test_split_removal_move},
       {"bitmap_shrink", test_bitmap_shrink},
       {"shrink_refused", test_shrink_refused},
       {"churn", [](Bench& bench) { return test_churn(bench, 16384, 10000); }},
