@@ -1009,6 +1009,13 @@ static void occupy(Bench& bench, int stage) {
   bench.alloc.runs[stage].clear();
 }
 
+// Gives back the units that occupy took
+static void vacate(Bench& bench, int stage) {
+  for (uint32_t unit = 0; unit < AllocatorModel::capacity(stage); unit++) {
+    if (bench.alloc.owner[stage][unit] == AllocatorModel::kFilled) bench.alloc.release(stage, unit, 1);
+  }
+}
+
 // Stage of the first leaf or node array met in a table, which belongs to its top node
 static int first_array_stage(Bench& bench, int family, int vrf, int code) {
   TrieDecoder decoder(bench.memory);
@@ -1204,6 +1211,9 @@ static bool test_convert_move(Bench& bench) {
     bench.fail("the bitmap parent's internal group stayed in its full bank %d", internal);
     return false;
   }
+
+  // The node's leaf arrays may share the full bank, and deletes need room there to copy
+  vacate(bench, internal);
   return delete_all(bench, 0, 78);
 }
 
@@ -1242,11 +1252,16 @@ static bool test_split_removal_move(Bench& bench) {
   if (!expect(bench, v4(1, 77, "14.1.0.0", 16, 14), kInserted)) return false;
   if (!expect(bench, v4(1, 77, "15.1.0.0", 16, 15), kInserted)) return false;
   if (!bench.settle()) return false;
-  occupy(bench, first_array_stage(bench, 0, 77, kCodeLeaf));
-  occupy(bench, first_array_stage(bench, 0, 77, kCodeList));
+  int full_leaf = first_array_stage(bench, 0, 77, kCodeLeaf);
+  int full_internal = first_array_stage(bench, 0, 77, kCodeList);
+  occupy(bench, full_leaf);
+  occupy(bench, full_internal);
   if (!expect(bench, v4(1, 77, "14.2.0.0", 16, 142), kNoMemory)) return false;
   if (!expect_lookup(bench, 0, 77, parse_v4("12.2.3.4"), 2, 16, 122)) return false;
-  return expect_lookup(bench, 0, 77, parse_v4("14.1.3.4"), 2, 16, 14);
+  if (!expect_lookup(bench, 0, 77, parse_v4("14.1.3.4"), 2, 16, 14)) return false;
+  vacate(bench, full_leaf);
+  vacate(bench, full_internal);
+  return delete_all(bench, 0, 77);
 }
 
 // COST
