@@ -222,7 +222,7 @@ Conversion of a full list
 
 The bitmap node B takes the list's prefixes, child codes, stages and result base. The per-quarter bases of B point into the list's existing arrays, at the first element of the quarter, because each per-code array is sorted by index and so each quarter is a contiguous slice. No child is copied. The new prefix or leaf is then added to B like any other insert: a new result array, or a new leaf array for the quarter of the new child, copied from the slice with the leaf inserted. The replaced result array or leaf slice is freed deferred, and later replacements of other quarters free their own slices.
 
-Under a parent node, B is placed in the parent's bitmap array in the parent's internal stage. At level 0, B is a standalone block placed early in stages 0 to the level-0 limit, and never at or after a stage that holds the list's children.
+Under a parent node, B is placed in the parent's bitmap array in the parent's internal stage, or in the stage to which that group moves when the stage is full (see Moving a copied array). At level 0, B is a standalone block placed early in stages 0 to the level-0 limit, and never at or after a stage that holds the list's children.
 
 Split of a leaf
 ~~~~~~~~~~~~~~~
