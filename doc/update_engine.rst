@@ -339,7 +339,7 @@ The arrays of a node form two groups that each share one stage: the leaf group (
 - a leaf group may move to any bank from the node's stage + 1 to 19, chosen with ``PLACE_EMPTY``;
 - an internal group may move to any bank from the node's stage + 1 to the lower of limit(child level) and the smallest child stage of the group's nodes minus 1, chosen with ``PLACE_EARLY``. The smallest child stage is the lowest leaf or internal stage among the group's nodes that have children of that kind.
 
-A move starts from one of the refusals below. Each is the refusal of an array that holds elements and was asked for exactly in its group's stage.
+A move starts from one of the refusals below. Each is the refusal of a request asked for exactly in the stage of a group that already holds elements. The refused array itself may be empty (a parent without a bitmap array, a quarter without leaves or lists), and it is then built by a direct write in the new bank.
 
 .. list-table::
    :header-rows: 1
@@ -368,7 +368,7 @@ A move starts from one of the refusals below. Each is the refusal of an array th
 
 When the allocator refuses such a request, ``pys_lpm_upd_move`` takes the row of the group's node and records, per array of the group, its base, its element count and whether it holds elements. For a conversion the group's node is the parent P, so the unit takes P's row, P's stage, the limit of the converted list's level and the quarter of P's key byte, all held since the walk. A slot table of eight entries covers the list and bitmap arrays of four quarters, and a list node uses the first list and bitmap slots only. For an internal group the engine then reads every node of the group from the old bank, one at a time (states ``StMoveRead`` and ``StMoveWait``), and the unit keeps the smallest child stage. A list node has at most 16 such nodes and a bitmap node at most 256. In a conversion the list being converted is one of them, and its children become B's children in the same stages. When the range is empty or holds only the old bank, the engine frees what it took for the command and follows the no-memory rule.
 
-The refused array is then requested again with the range and the move policy, and the plan's other requests follow as usual, so the chain of a split continues after the new stage. Every other array of the group that holds elements is then requested exactly in the new stage at its own size (``StepMove``). The build copies each edited array with its edit from the old bank to the new one, and after the plan's own build steps copies every other array of the group with no edit. The anchor's commit writes the new stage and every new base in its one write, and the old arrays of the group are freed after the commit, deferred. They use the extra free slots that a shrink uses, because a shrink belongs to a delete and a move to an insert. If any request is refused, the engine frees everything it took for the command and follows the no-memory rule. The walk after the retry plans the move afresh.
+The refused array is then requested again with the range and the move policy, and the plan's other requests follow as usual, so the chain of a split continues after the new stage. Every other array of the group that holds elements is then requested exactly in the new stage at its own size (``StepMove``). The build copies each edited array with its edit from the old bank to the new one, and after the plan's own build steps copies every other array of the group with no edit. The anchor's commit writes the new stage and every new base in its one write, and the old arrays of the group are freed after the commit, deferred. They use the extra free slots that a shrink uses, because a shrink belongs to a delete and a move to an insert. The new bank is chosen for the refused array alone, so the group's other arrays may not fit there. When one of them (a ``StepMove`` request, or the parent's list array of a conversion) is refused in the new bank S, the engine frees everything it took for the command at once and starts the allocation again from the plan's first request, with the group's range now starting at S + 1. It does not wait for ``alloc_idle_i`` or walk again, because the table has not changed and the refusal concerned one bank only. This repeats until the range is empty, so a command tries at most 19 banks, and then follows the no-memory rule. Any other refusal follows the no-memory rule at once. The walk after the retry plans the move afresh from the group's own bank.
 
 At most one group moves per command. A refusal after a group has moved follows the no-memory rule, even when it comes from the other group of the node, as in a split whose internal group has moved and whose removal copy is then refused.
 

@@ -49,6 +49,7 @@ module pys_lpm_upd_apply
   // GROUP MOVE
   output logic     move_start_o,      // the edited array's own bank refused it
   output logic     move_give_up_o,    // no bank lies before the children of the group
+  output logic     move_again_o,      // the group's new bank refused it, start again after it
   output logic     move_scan_left_o,
   output upd_req_t move_read_req_o,
 
@@ -157,6 +158,7 @@ module pys_lpm_upd_apply
     .active_o         (move_active),
     .internal_o       (move_internal),
     .on_removal_o     (move_on_removal),
+    .again_o          (move_again_o),
     .new_stage_o      (move_stage),
     .scan_left_o      (move_scan_left_o),
     .read_req_o       (move_read_req_o),

@@ -60,6 +60,7 @@ module pys_lpm_upd_engine
   logic                            no_shrink_q;
   logic                            shrink_retried_q;
   logic                            shrink_wait_q;
+  logic                            move_again_q;
   cmd_t                            cmd_q;
   walk_t                           walk_q;
   node_ptr_t                       parent_ptr_q;
@@ -191,6 +192,7 @@ module pys_lpm_upd_engine
   // PLAN APPLICATION
   logic                         move_start;  // the group's own bank refused the edited array
   logic                         move_give_up;  // no bank lies before the children of the group
+  logic                         move_again;
   logic                         move_scan_left;
   upd_req_t                     move_read_req;
   logic                         shrink_busy;
@@ -246,6 +248,7 @@ module pys_lpm_upd_engine
     .rsp_data_i         (bus_rsp_i.rdata),
     .move_start_o       (move_start),
     .move_give_up_o     (move_give_up),
+    .move_again_o       (move_again),
     .move_scan_left_o   (move_scan_left),
     .move_read_req_o    (move_read_req),
     .alloc_first_o      (alloc_step_first),
@@ -341,7 +344,8 @@ module pys_lpm_upd_engine
   assign start_frees = (state_q == StCommitAnswer) && rsp_write;
   assign skip_frees  = (dec_capture && (dec_state == StFinish))
                     || ((state_q == StIdle) && cmd_valid_i && started_q && cmd_i.malformed)
-                    || ((state_q == StFailFree) && fail_done && !kind_refused && retried_q);
+                    || ((state_q == StFailFree) && fail_done && !kind_refused && retried_q
+                        && !move_again_q);
   assign fail_start = ((state_q == StAlloc) && alloc_rsp_valid_i && !alloc_rsp_i.ok && !move_start)
                    || move_give_up;
 
@@ -364,6 +368,7 @@ module pys_lpm_upd_engine
       no_shrink_q         <= 1'b0;
       shrink_retried_q    <= 1'b0;
       shrink_wait_q       <= 1'b0;
+      move_again_q        <= 1'b0;
       cmd_q               <= '0;
       walk_q              <= '0;
       parent_ptr_q        <= '0;
@@ -537,7 +542,8 @@ module pys_lpm_upd_engine
                 );
               end
             end else if (!alloc_rsp_i.ok) begin
-              state_q <= StFailFree;
+              move_again_q <= move_again;
+              state_q      <= StFailFree;
             end else begin
               log_q[log_count_q] <= '{
                   mem: alloc_req_q.mem,
@@ -622,8 +628,16 @@ module pys_lpm_upd_engine
 
         StFailFree: begin
           if (fail_done) begin
-            log_count_q <= '0;
-            if (kind_refused && !shrink_retried_q) begin
+            log_count_q  <= '0;
+            move_again_q <= 1'b0;
+            if (move_again_q) begin
+              // The moving group takes its blocks again from the first request, in a later bank
+              state_q             <= StAlloc;
+              step_q              <= StepChain;
+              chain_index_q       <= '0;
+              bottom_leaf_ptr_q   <= '0;
+              bottom_result_ptr_q <= '0;
+            end else if (kind_refused && !shrink_retried_q) begin
               shrink_wait_q <= 1'b1;
               state_q       <= StFailIdle;
             end else if (kind_refused) begin

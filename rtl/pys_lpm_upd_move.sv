@@ -34,6 +34,7 @@ module pys_lpm_upd_move
   output logic                  active_o,
   output logic                  internal_o,
   output logic                  on_removal_o,  // started by the refused removal copy
+  output logic                  again_o,       // the new bank refused the group, try a later one
   output logic     [StageW-1:0] new_stage_o,
   output logic                  scan_left_o,   // a node of the group is still to be read
   output upd_req_t              read_req_o,
@@ -132,6 +133,7 @@ module pys_lpm_upd_move
   logic                             active_q;
   logic                             internal_q;
   logic                             on_removal_q;
+  logic                             pair_q;
   logic                             stage_known_q;  // the edited array has been granted
   logic [StageW-1:0]                new_stage_q;
   logic [StageW-1:0]                old_stage_q;
@@ -262,17 +264,28 @@ module pys_lpm_upd_move
                    && alloc_rsp_i.ok;
   assign copy_step = (state_i == StBuild) && (step_i == StepMove) && copy_load_i;
 
-  // The first grant after the start is the edited array's, in the group's new bank
+  // The first grant after the start is the edited array's, in the group's new bank. After a
+  // restart a removal copy is again preceded by the chain.
   logic stage_grant;
 
   assign stage_grant = active_q && !stage_known_q && (state_i == StAlloc) && alloc_rsp_valid_i
-                    && alloc_rsp_i.ok;
+                    && alloc_rsp_i.ok && (!on_removal_q || (step_i == StepRem));
+
+  // A later array of the group refused in the new bank sends the command back to its first request
+  // with the range starting after that bank, because the bank was chosen for one array only
+  logic group_refused;
+
+  assign group_refused = active_q && stage_known_q && (state_i == StAlloc) && alloc_rsp_valid_i
+                      && !alloc_rsp_i.ok
+                      && ((step_i == StepMove) || (pair_q && (step_i == StepRem)));
+  assign again_o = group_refused && (new_stage_q < stage_hi_o);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       active_q      <= 1'b0;
       internal_q    <= 1'b0;
       on_removal_q  <= 1'b0;
+      pair_q        <= 1'b0;
       stage_known_q <= 1'b0;
       new_stage_q   <= '0;
       old_stage_q   <= '0;
@@ -299,6 +312,7 @@ module pys_lpm_upd_move
         active_q <= 1'b1;
         internal_q <= internal_i;
         on_removal_q <= step_i == StepRem;
+        pair_q <= pair_edit_i;
         stage_known_q <= 1'b0;
         old_stage_q  <= internal_i ? (bitmap_i ? bitmap_in.int_stage : list_in.int_stage)
                       : (bitmap_i ? bitmap_in.leaf_stage : list_in.leaf_stage);
@@ -312,6 +326,11 @@ module pys_lpm_upd_move
         copy_todo_q <= start_used & ~edit_mask;
         scan_q <= internal_i ? start_used : '0;
         scan_index_q <= '0;
+      end else if (again_o) begin
+        lower_q       <= new_stage_q + 1'b1;
+        stage_known_q <= 1'b0;
+        alloc_todo_q  <= other_q;
+        copy_todo_q   <= other_q;
       end else begin
         if (stage_grant) begin
           stage_known_q <= 1'b1;
@@ -401,5 +420,6 @@ module pys_lpm_upd_move
   `PYS_COVER(bitmap_move_c, start_i && bitmap_i && (start_used != '0), clk_i, rst_ni)
   `PYS_COVER(pair_move_c, start_i && pair_edit_i, clk_i, rst_ni)
   `PYS_COVER(removal_move_c, start_i && (step_i == StepRem), clk_i, rst_ni)
+  `PYS_COVER(move_again_c, again_o, clk_i, rst_ni)
 
 endmodule

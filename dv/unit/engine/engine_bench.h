@@ -100,6 +100,13 @@ struct CommandRecord {
   int move_stage = 0;
   uint32_t move_size = 0;
   bool move_persist_before = false;
+  // A later array of a moved group refused in the group's new bank may send the command back to its
+  // first request at once, with the blocks given back, and the group then lies after that bank
+  int moved_stage = -1;
+  uint32_t moved_size = 0;
+  bool again_pending = false;
+  bool again_persist_before = false;
+  int again_floor = -1;
   int64_t commit = -1;
   int commits = 0;
   bool completed = false;
@@ -880,6 +887,22 @@ class Bench {
       record->shrink_wait_pending = false;
       if (!record->idle_since_refusal) fail("collapse tried again before alloc_idle_i was seen high");
     }
+    bool again = false;
+    if (record && record->again_pending) {
+      record->again_pending = false;
+      again = !record->idle_since_refusal || !record->root_read_since_refusal;
+      if (!again) record->again_floor = -1;
+    }
+    if (again) {
+      record->retry_pending = false;
+      record->move_pending = false;
+      record->refusals--;
+      record->refuse_persist = record->again_persist_before;
+      for (int id : record->allocations) {
+        const Allocation& block = alloc.allocations[id];
+        if (alloc.owner[block.memory][block.addr] == id) fail("move started again while block at memory %d unit %u was still held", block.memory, block.addr);
+      }
+    }
     bool move = false;
     if (record && record->move_pending) {
       record->move_pending = false;
@@ -889,6 +912,7 @@ class Bench {
       record->retry_pending = false;
     } else if (record && record->retry_pending) {
       record->retry_pending = false;
+      record->moved_stage = -1;
       if (!record->idle_since_refusal) fail("allocation retried before alloc_idle_i was seen high");
       if (!record->root_read_since_refusal) fail("allocation after a refusal without walking again from the root entry");
       for (int id : record->allocations) {
@@ -972,6 +996,22 @@ class Bench {
       // The move took the place of the refusal before it
       record->refusals--;
       record->refuse_persist = record->move_persist_before;
+    }
+    if (ok && mem == kMemBank && low < high && record && record->again_floor >= 0 && size == record->moved_size) {
+      // The request that places the moving group after a restart
+      if (low < record->again_floor) fail("group moved again into stages %d to %d, its last bank was %d", low, high, record->again_floor - 1);
+      record->again_floor = -1;
+      record->moved_stage = int(get_bits(&answer, layout::kGrantStage, 5));
+    } else if (ok && move) {
+      record->moved_stage = int(get_bits(&answer, layout::kGrantStage, 5));
+      record->moved_size = size;
+    }
+    if (!ok && record && !shrink && record->moved_stage >= 0 && record->command.op == 1 && mem == kMemBank && low == high &&
+        low == record->moved_stage) {
+      record->again_pending = true;
+      record->again_persist_before = record->move_persist_before;
+      record->again_floor = low + 1;
+      record->move_pending = false;
     }
     if (trace) {
       std::printf("%llu alloc mem %d stages %d-%d policy %d size %u -> %s stage %u addr %u\n", (unsigned long long)cycle, mem, low, high, policy, size,

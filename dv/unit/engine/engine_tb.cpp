@@ -1016,6 +1016,30 @@ static void vacate(Bench& bench, int stage) {
   }
 }
 
+// Leaves free only every other 16-unit run of a bank's free units, so the bank keeps plenty of room
+// for early placement and no block above 16 units
+static void fragment(Bench& bench, int stage) {
+  AllocatorModel& alloc = bench.alloc;
+  for (const auto& run : alloc.runs[stage]) {
+    for (uint32_t unit = run.first; unit < run.first + run.second; unit++) {
+      if ((unit / 16) % 2 == 0) continue;
+      alloc.owner[stage][unit] = AllocatorModel::kFilled;
+      alloc.free_units[stage]--;
+    }
+  }
+  alloc.runs[stage].clear();
+  uint32_t capacity = AllocatorModel::capacity(stage);
+  for (uint32_t unit = 0; unit < capacity;) {
+    if (alloc.owner[stage][unit] != 0) {
+      unit++;
+      continue;
+    }
+    uint32_t start = unit;
+    while (unit < capacity && alloc.owner[stage][unit] == 0) unit++;
+    alloc.runs[stage][start] = unit - start;
+  }
+}
+
 // Stage of the first leaf or node array met in a table, which belongs to its top node
 static int first_array_stage(Bench& bench, int family, int vrf, int code) {
   TrieDecoder decoder(bench.memory);
@@ -1176,7 +1200,10 @@ static bool test_convert_move(Bench& bench) {
   if (!expect_lookup(bench, 0, 76, parse_v4("10.17.3.4"), 2, 16, 17)) return false;
   if (!delete_all(bench, 0, 76)) return false;
 
-  // The same under a level-0 bitmap node, whose list arrays of three other quarters move unedited
+  // The same under a level-0 bitmap node, whose list arrays of three other quarters move unedited.
+  // The first bank that early placement offers has room for the bitmap array only, because its
+  // free units are cut into 16-unit runs and quarter 1 holds a list array of 20 units, so the group
+  // goes on to a later bank.
   if (!expect(bench, v4(1, 78, "100.0.0.0", 16, 100), kInserted)) return false;
   for (int octet = 20; octet <= 36; octet++) {
     std::snprintf(text, sizeof text, "%d.0.0.0", octet);
@@ -1188,6 +1215,12 @@ static bool test_convert_move(Bench& bench) {
     std::snprintf(text, sizeof text, "%d.2.0.0", octet);
     if (!expect(bench, v4(1, 78, text, 16, uint32_t(2000 + octet)), kInserted)) return false;
   }
+  for (int octet : {42, 44, 46, 48}) {
+    std::snprintf(text, sizeof text, "%d.1.0.0", octet);
+    if (!expect(bench, v4(1, 78, text, 16, uint32_t(octet)), kInserted)) return false;
+    std::snprintf(text, sizeof text, "%d.2.0.0", octet);
+    if (!expect(bench, v4(1, 78, text, 16, uint32_t(2000 + octet)), kInserted)) return false;
+  }
   for (int octet = 1; octet <= 15; octet++) {
     std::snprintf(text, sizeof text, "100.%d.0.0", octet);
     if (!expect(bench, v4(1, 78, text, 16, uint32_t(1000 + octet)), kInserted)) return false;
@@ -1195,25 +1228,28 @@ static bool test_convert_move(Bench& bench) {
   if (!bench.settle()) return false;
   internal = first_array_stage(bench, 0, 78, kCodeList);
   std::printf("level-0 bitmap node arrays in bank %d\n", internal);
-  if (internal < 1) {
+  if (internal < 1 || internal + 2 >= kStages) {
     bench.fail("the set-up did not place the bitmap node's arrays as intended");
     return false;
   }
-  occupy(bench, internal);
+  for (int stage = 1; stage <= internal; stage++) occupy(bench, stage);
+  fragment(bench, internal + 1);
   if (!expect(bench, v4(1, 78, "100.16.0.0", 16, 1016), kInserted)) return false;
   if (!expect_lookup(bench, 0, 78, parse_v4("100.16.3.4"), 2, 16, 1016)) return false;
   if (!expect_lookup(bench, 0, 78, parse_v4("40.2.3.4"), 2, 16, 2040)) return false;
   if (!expect_lookup(bench, 0, 78, parse_v4("70.1.3.4"), 2, 16, 70)) return false;
   if (!expect_lookup(bench, 0, 78, parse_v4("20.2.3.4"), 2, 16, 2020)) return false;
+  if (!expect_lookup(bench, 0, 78, parse_v4("44.2.3.4"), 2, 16, 2044)) return false;
   moved = first_array_stage(bench, 0, 78, kCodeList);
   std::printf("bitmap node arrays moved from bank %d to bank %d\n", internal, moved);
-  if (moved == internal) {
-    bench.fail("the bitmap parent's internal group stayed in its full bank %d", internal);
+  if (moved <= internal + 1) {
+    bench.fail("the bitmap parent's internal group is in bank %d, expected after the full bank %d and the cut bank %d", moved, internal,
+               internal + 1);
     return false;
   }
 
-  // The node's leaf arrays may share the full bank, and deletes need room there to copy
-  vacate(bench, internal);
+  // The node's leaf arrays may share the filled banks, and deletes need room there to copy
+  for (int stage = 1; stage <= internal + 1; stage++) vacate(bench, stage);
   return delete_all(bench, 0, 78);
 }
 
