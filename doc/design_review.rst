@@ -187,3 +187,28 @@ The specification of shrink on delete, moving a copied array to another bank and
      - A refused shrink waits for the allocator to go idle and tries once more. A node left out waits for a delete of its own entries.
      - Engine unit test ``collapse_refused``
      - Passes
+
+Group moves for a conversion and a removal copy
+-----------------------------------------------
+
+Moving the parent's internal group in a conversion and the leaf group of a split's removal copy was specified before its RTL and reviewed in the same way.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 10 30 20 10
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+     - Status
+   * - Load 10.1.0.0/16 and 10.1.1.0/24, so the level-0 list holds one list child in bank 1, fill that child to 16 entries and fill bank 1. Inserting 10.17.0.0/16 converts the child, and the parent's bitmap array is refused in bank 1. The specification moved a group only when the refused array already held elements, so the insert ended in no-memory while later banks were nearly empty.
+     - False no-memory
+     - A move starts from any exact request refused in the stage of a group that holds elements. An empty refused array is written directly in the new bank.
+     - Engine unit test ``convert_move`` (a parent without a bitmap array)
+     - Passes
+   * - The new bank of a moving group is chosen for the refused array alone. A bank with enough free units for early placement but only small blocks takes the bitmap array of one quarter and refuses a larger list array of another quarter, and the retry after idle chose the same bank again, so the insert ended in no-memory while a later bank could hold the whole group.
+     - False no-memory
+     - A refusal of the group's other arrays in the new bank S gives back the command's blocks and starts its allocation again with the group's range from S + 1, until the range is empty.
+     - Engine unit test ``convert_move`` (a bank cut into 16-unit runs)
+     - Passes
