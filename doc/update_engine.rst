@@ -462,7 +462,7 @@ No allocation is needed for the restore, so it cannot fail. It costs one copy, o
 Cost
 ----
 
-Each node on the path costs a bus read, a cycle for its facts and a decode cycle, plus the bus wait when the lookups use that memory. Allocations take one request each, and the build issues one write or copy per cycle. A typical IPv4 insert walks four levels, takes one array and copies it, so it needs well under the 46 cycles of the commit spacing, and back-to-back commands are then bound by the spacing rather than by the engine. The 400-cycle budget per update leaves room for the bus to be granted in only a quarter of the cycles of the root table and the result memory. A move adds a bus read and a few cycles for every node of an internal group, so a move of the internal group of a full bitmap node takes well over 400 cycles. Moves happen only when a bank is full.
+Each node on the path costs a bus read, a cycle for its facts and a decode cycle, plus the bus wait when the lookups use that memory. Allocations take one request each, and the build issues one write or copy per cycle. A typical IPv4 insert walks four levels, takes one array and copies it, so it needs well under the 46 cycles of the commit spacing, and back-to-back commands are then bound by the spacing rather than by the engine. The 400-cycle budget per update leaves room for the bus to be granted in only a quarter of the cycles of the root table and the result memory. A move adds a bus read and a few cycles for every node of an internal group, so a move of the internal group of a full bitmap node takes well over 400 cycles. A move that tries a later bank repeats the command's allocations once more for each bank tried, without reading the group again. Moves happen only when a bank is full.
 
 Not built
 ---------
