@@ -1255,7 +1255,8 @@ static bool test_convert_move(Bench& bench) {
 
 // A level-0 list with three leaf children. The leaf bank fills, and a split of the middle leaf needs
 // a shorter leaf array there, so the leaf group moves. When both of the node's banks are full, a
-// second split would need both groups to move and completes with no-memory.
+// second split would need both groups to move and completes with no-memory. A level-0 bitmap node
+// then moves a leaf group of four quarter arrays the same way.
 static bool test_split_removal_move(Bench& bench) {
   random_load(bench, 0.3);
   if (!expect(bench, v4(1, 77, "10.1.0.0", 16, 1), kInserted)) return false;
@@ -1297,7 +1298,40 @@ static bool test_split_removal_move(Bench& bench) {
   if (!expect_lookup(bench, 0, 77, parse_v4("14.1.3.4"), 2, 16, 14)) return false;
   vacate(bench, full_leaf);
   vacate(bench, full_internal);
-  return delete_all(bench, 0, 77);
+  if (!delete_all(bench, 0, 77)) return false;
+
+  // A level-0 bitmap node with leaves in four quarters. Splitting a leaf in the middle of quarter
+  // 0 moves the whole leaf group, the other three quarter arrays unedited.
+  char text[32];
+  std::vector<int> octets;
+  for (int octet = 20; octet <= 36; octet++) octets.push_back(octet);
+  octets.push_back(40);
+  octets.push_back(70);
+  octets.push_back(100);
+  for (int octet : octets) {
+    std::snprintf(text, sizeof text, "%d.0.0.0", octet);
+    if (!expect(bench, v4(1, 79, text, 16, uint32_t(octet)), kInserted)) return false;
+  }
+  if (!bench.settle()) return false;
+  leaf = first_array_stage(bench, 0, 79, kCodeLeaf);
+  if (leaf < 0) {
+    bench.fail("the set-up did not place the bitmap node's leaf arrays");
+    return false;
+  }
+  occupy(bench, leaf);
+  if (!expect(bench, v4(1, 79, "25.1.0.0", 16, 251), kInserted)) return false;
+  if (!expect_lookup(bench, 0, 79, parse_v4("25.1.3.4"), 2, 16, 251)) return false;
+  if (!expect_lookup(bench, 0, 79, parse_v4("25.0.3.4"), 2, 16, 25)) return false;
+  if (!expect_lookup(bench, 0, 79, parse_v4("70.0.3.4"), 2, 16, 70)) return false;
+  if (!expect_lookup(bench, 0, 79, parse_v4("100.0.3.4"), 2, 16, 100)) return false;
+  moved = first_array_stage(bench, 0, 79, kCodeLeaf);
+  std::printf("bitmap node leaf arrays moved from bank %d to bank %d\n", leaf, moved);
+  if (moved == leaf) {
+    bench.fail("the bitmap node's leaf group stayed in its full bank %d", leaf);
+    return false;
+  }
+  vacate(bench, leaf);
+  return delete_all(bench, 0, 79);
 }
 
 // COST
