@@ -2,6 +2,7 @@
 #include <cstdio>
 
 #include "../../sw/pys_lpm_regs.h"
+#include "capacity_report.h"
 #include "occupancy.h"
 #include "route_tables.h"
 #include "test_util.h"
@@ -21,6 +22,7 @@ constexpr double kCyclesPerUpdate = 400.0;
 constexpr double kBytesPerPrefix = 16.0;
 constexpr uint32_t kCapacityWindow = 16;
 constexpr uint32_t kRefusalLimit = 1000;
+constexpr uint32_t kRefusalsReported = 3;  // refusals printed with their path and free blocks
 constexpr uint32_t kProgressRoutes = 16384;
 constexpr uint64_t kReclaimSample = 32;  // cycles between free-list walks of the reclamation watch
 
@@ -260,7 +262,7 @@ void run_capacity(Harness& harness, const std::vector<Route>& routes, const std:
 
   uint64_t completions = 0;
   uint64_t refusals = 0;
-  harness.on_completion = [&](const Command&, const Completion& completion) {
+  harness.on_completion = [&](const Command& command, const Completion& completion) {
     ++completions;
     if (completion.status != kNoMemory) return;
     if (refusals++ == 0)
@@ -268,6 +270,11 @@ void run_capacity(Harness& harness, const std::vector<Route>& routes, const std:
              static_cast<unsigned long long>(completions), static_cast<unsigned long long>(harness.cycle()),
              harness.model.route_count());
     if (refusals == 1) printf("INFO %s at the first no-memory: %s\n", name.c_str(), free_space(Backdoor::instance()).c_str());
+    if (refusals <= kRefusalsReported) {
+      printf("INFO %s no-memory %llu at route %llu\n", name.c_str(), static_cast<unsigned long long>(refusals),
+             static_cast<unsigned long long>(completions));
+      report_refusal(Backdoor::instance(), command, name);
+    }
   };
 
   uint64_t begin = harness.cycle();
