@@ -515,10 +515,10 @@ Single units were synthesized with ``make -C syn synth BUILD=<dir> DESIGN_NAME=<
      - 205,027
      - 23,078.6
    * - ``pys_lpm_alloc``
-     - +752.2, as synthesized
-     - not yet reported
-     - 234,350 with 23 macros
-     - 104,408.4 with the macros
+     - +752.2
+     - ``g_mem[17].u_seq/u_range/head_q[0]`` to ``g_mem[17].u_seq/u_range/end_q[18]``, 37
+     - 234,327 and 23 macros
+     - 27,269.7
    * - ``pys_lpm_copy``
      - +942.1
      - input ``copy_i[1039]`` to ``last_row_q[15]``, 23
@@ -530,7 +530,7 @@ Single units were synthesized with ``make -C syn synth BUILD=<dir> DESIGN_NAME=<
      - 106,373
      - 10,765.3
 
-The timing reports of the allocator and the arbiter were still running when these figures were recorded. The allocator's row gives the slack before resizing and the cells and area of the Yosys statistics (``synth_stat.txt``), macros included. The arbiter's row gives the Yosys statistics only. Of the finished reports none has a failing path. The engine, allocator and copier were taken from the design that run 2 does not yet cover (split allocator sequencer and group moves), the engine both before and after the change below.
+The timing report of the arbiter was still running when these figures were recorded, so its row gives the Yosys statistics (``synth_stat.txt``) only. None of the other units has a failing path. The engine, allocator and copier were taken from the design that run 2 does not yet cover (split allocator sequencer and group moves), the engine both before and after the change below.
 
 List-to-bitmap conversion
 ^^^^^^^^^^^^^^^^^^^^^^^^^
