@@ -93,6 +93,8 @@ Answers
      - The chosen bank, zero for the result memory
    * - ``addr``
      - First unit in the bank, or first entry in the result memory (always even)
+   * - ``from_reserve``
+     - Set when the block could be granted only because ``reserve_ok`` was set (see Reserve). Clear whenever ``ok`` is clear.
 
 Free-block format
 -----------------
@@ -170,7 +172,7 @@ Every memory holds one ready block of each of orders 0, 2 and 4. In a bank these
 
 - A ready block is allocated as far as the lists and the head bits are concerned. It counts as held, never as free.
 - An allocation takes the smallest ready block of its order or more in the chosen memory. The part beyond the request goes to the range queue as a tail.
-- An empty slot is refilled by its sequencer when nothing else is waiting there and no allocation is in progress, through the same pop and unlink as an allocation. A slot is refilled only while its memory has at least 64 free units or pairs, and only when the refill keeps the reserve (below).
+- An empty slot is refilled by its sequencer when nothing else is waiting there and no allocation is in progress, through the same pop and unlink as an allocation. A slot is refilled only while its memory has at least 64 free units or pairs, only when the refill keeps the reserve, and never while the reserve of its memory is out (both below).
 - The ready blocks of the candidates go back to the lists in a drain, as described under No memory.
 
 Reserve
@@ -187,6 +189,23 @@ A request with ``reserve_ok`` clear is not served by a memory when all of these 
 To decide this in the bank choice, each memory counts the free units that sit in blocks of its reserve order or more. A request is allowed when that count is at least the reserve block plus its own size rounded up to the reserve order. A refill needs twice the reserve block for the same reason. Requests with ``reserve_ok`` set ignore the reserve.
 
 When a memory has no free block of the reserve order left, normal requests are not limited, because there is nothing left to keep. The reserve holds one block per memory, so it covers one large allocation of a delete in each memory, not several.
+
+The bank choice decides on counts and list heads that can be a few cycles old, so the sequencer applies the same rule again to the block it actually takes. A block cuts into the reserve when it is popped from a free list of the reserve order or more while the memory's free units in blocks of the reserve order or more are fewer than the reserve block plus the request size rounded up to the reserve order. A ready block, or a block from a list below the reserve order, never cuts into the reserve. For a request with ``reserve_ok`` clear, a block that would cut into the reserve is a miss, handled as described under No memory. A refill is treated as a request with ``reserve_ok`` clear.
+
+Blocks granted from the reserve
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+An answer has ``from_reserve`` set exactly when its block cut into the reserve, which is only possible for a request with ``reserve_ok`` set. For each path that can serve a request:
+
+- A ready block never sets it, because a ready block is never cut from the reserve (refill rule below).
+- A free list sets it by the rule above, checked when the sequencer pops the list head.
+- A tail that has not reached its lists serves nothing until it has, and then counts as a free list.
+- After a drain, the second choice pops from the lists as they then are, and the rule above decides.
+- The engine's retry after ``alloc_idle_i`` is a new request, with the same rule.
+
+The bank choice does not prefer a bank that can serve a request without its reserve. This does not matter for the engine, whose requests with ``reserve_ok`` set all name one bank or the result memory.
+
+When a memory answers with ``from_reserve`` set, its reserve is out. The tail of that block goes back to the lists as blocks below the reserve order, and those blocks must stay free so that the reserve can merge again once the engine frees the copy it placed there. While the reserve of a memory is out, that memory refills no ready block. The reserve is back when the memory's free units in blocks of the reserve order or more reach one reserve block (1,024 units in a bank, 128 pairs in the result memory). Only a free can bring that about, because the pop leaves fewer than one reserve block in such blocks. A normal allocation may still take the tail blocks through the rule above. The engine makes no allocation between its grant from the reserve and the return of the reserve (update engine section, Restoring the reserve).
 
 Free
 ----
@@ -379,6 +398,9 @@ After every operation, the testbench audits every free list through the memory m
 - every ready block held once idle, requests answered from them, and each used slot refilled;
 - a bank and the result memory filled by requests without ``reserve_ok`` until they are refused, with one block of the reserve order left, followed by a 63-node bitmap array and a 254-entry result array with ``reserve_ok``;
 - one free in every memory at once while the port of bank 3 is never idle, where the other 20 memories must put their blocks back within 2,000 cycles;
+- ``from_reserve`` on every path that serves a request with ``reserve_ok`` set: a ready block, a list below the reserve order, the last block of the reserve order, a block of the reserve order while a second one is free, and a second choice after a drain, each predicted by the model;
+- a request without ``reserve_ok`` whose only fitting block would cut into the reserve, which must be refused and change nothing;
+- no refill in a memory while its reserve is out, with ready slots emptied by requests, and the refills resuming once the reserve block is freed and merged;
 - random allocations, with and without ``reserve_ok``, and frees of whole blocks and slices, in sequence and overlapping, with random port stalls.
 
 ``make -C dv/unit/alloc run`` builds it with assertions on and random initial state and runs seeds 1 to 3.

@@ -39,6 +39,8 @@ The engine is ``pys_lpm_upd_engine``. It holds the command state machine and the
      - Bus and copy requests, the write fence, commit spacing and the table version
    * - ``pys_lpm_upd_finish``
      - The completion, the frees after a commit and the return of blocks after a refusal
+   * - ``pys_lpm_upd_restore``
+     - The copy back, anchor rewrite, frees and wait for idle after a delete that used the reserve
    * - ``pys_lpm_upd_pkg``
      - The plan, walk and fact records and the request helpers shared by these modules
 
@@ -412,20 +414,20 @@ Allocation happens before the first build write, so nothing has been written whe
 Restoring the reserve
 ---------------------
 
-A delete that removes an element from the middle of an array in a full memory gets its new array from the reserve, and the old, larger array is then freed elsewhere. Without a repair, the next large delete would find no block of the reserve's size. The allocator therefore marks every block that it could grant only because ``reserve_ok`` was set (``from_reserve`` in ``alloc_rsp_t``). A delete takes at most one such block, because only its array removal uses the reserve.
+A delete that removes an element from the middle of an array in a full memory gets its new array from the reserve, and the old, larger array is then freed elsewhere. Without a repair, the next large delete would find no block of the reserve's size. The allocator therefore sets ``from_reserve`` in its answer for every block that it could grant only because ``reserve_ok`` was set (allocator section, Reserve). A delete takes at most one such block, because its array removal is its only request with ``reserve_ok`` set. The blocks of a collapse or a shrink are asked for without it.
 
-The allocator must also never take a block cut from the reserve for a ready block. ``from_reserve`` and the refill rule belong to the allocator's specification and are not in it yet.
-
-When the block of a delete came from the reserve, the engine puts the array back after the commit:
+When the removal copy of a delete came from the reserve, the engine puts the array back after the commit (``pys_lpm_upd_restore``). The engine stays in ``StFinish`` and holds the completion until the restore ends:
 
 #. The old array that the copy replaced is kept, not freed. The other frees of the command go out as usual.
-#. The engine waits until the commit spacing has run out, so no lookup still reads the old array.
-#. It copies the new array from the reserve block to the start of the old block, with no edit, and fences.
-#. It rewrites the anchor with the base of the old block. This restore write is spaced and fenced like a commit, but the table's routes do not change, so it publishes no new version and does not pulse ``commit_o``.
+#. The engine waits until 46 cycles (``LookupLatency``) have passed since the answer of the commit write, so no lookup still reads the old array.
+#. It copies the new array from the reserve block to the start of the old block, with no edit, and waits for the copy's done pulse.
+#. It rewrites the anchor with the base of the old block. This is the commit write of the command with the one base changed, built from the same plan. The table's routes do not change, so the write publishes no new version, does not pulse ``commit_o`` and does not restart the commit spacing.
 #. It frees the reserve block and the part of the old block beyond the new array, deferred. For a result array the tail is the last pair, present when the old array held an odd number of entries.
 #. It waits for ``alloc_idle_i``, so that the freed reserve block has left the reclamation queue and merged, and then pushes the completion. The next command is taken only after this, so the reserve is whole again before any later command allocates.
 
-No allocation is needed for the restore, so it cannot fail. It costs one copy, one write and at least 46 cycles on the deletes that used the reserve.
+The restore write comes at least 46 cycles after the commit, because the copy starts only then. The next commit comes at least 47 cycles after the restore write, because the reserve block is held that long in the reclamation queue before ``alloc_idle_i`` can rise. A lookup therefore overlaps at most one of the two writes, and both show it the same routes.
+
+The restore needs no allocation, so it cannot fail. It costs one copy, one write and at least 46 cycles on the deletes that used the reserve. While the restore runs, its copy and its write use the engine's copier and bus ports, and their answers are kept from the write fence of ``pys_lpm_upd_access``.
 
 Cost
 ----
@@ -440,6 +442,5 @@ These parts of the plan are not in the engine yet:
 - A bitmap node is never collapsed into a leaf. A delete that leaves a bitmap node with one prefix or one leaf child performs the plain delete. Such a node exists only after a shrink was left out for lack of memory, so the bound under Churned tables is not affected.
 - A conversion never moves the parent's internal group. When the parent's bitmap or list array is refused in its bank, the insert completes with no-memory.
 - An insert whose removal copy is refused does not move that array's group. This is the node's leaf array in a split, which loses the old leaf.
-- The reserve is not restored after a delete that used it. This also needs ``from_reserve`` from the allocator.
 - The engine does not keep ready blocks of its own. Every block is requested from the allocator during the command.
 - Completion and freeing do not overlap the walk of the next command.
