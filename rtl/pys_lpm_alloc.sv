@@ -59,6 +59,8 @@ module pys_lpm_alloc
   logic      [AllocSizeW-1:0]                 seq_need;
   logic      [   NumMems-1:0]                 seq_answer_valid;
   logic      [   NumMems-1:0]                 seq_answer_ok;
+  logic      [   NumMems-1:0]                 seq_answer_cut;
+  logic                                       seq_reserve_ok;
   logic      [   NumMems-1:0][BlockAddrW-1:0] seq_answer_addr;
   logic      [   NumMems-1:0]                 seq_free_valid;
   logic      [   NumMems-1:0]                 seq_free_ready;
@@ -106,8 +108,10 @@ module pys_lpm_alloc
     .seq_alloc_ready_i (seq_alloc_ready),
     .seq_order_o       (seq_order),
     .seq_need_o        (seq_need),
+    .seq_reserve_ok_o  (seq_reserve_ok),
     .seq_answer_valid_i(seq_answer_valid),
     .seq_answer_ok_i   (seq_answer_ok),
+    .seq_answer_cut_i  (seq_answer_cut),
     .seq_answer_addr_i (seq_answer_addr),
     .seq_free_valid_o  (seq_free_valid),
     .seq_free_ready_i  (seq_free_ready),
@@ -135,8 +139,10 @@ module pys_lpm_alloc
       .alloc_ready_o (seq_alloc_ready[m]),
       .alloc_order_i (seq_order),
       .alloc_need_i  (seq_need),
+      .reserve_ok_i  (seq_reserve_ok),
       .answer_valid_o(seq_answer_valid[m]),
       .answer_ok_o   (seq_answer_ok[m]),
+      .answer_cut_o  (seq_answer_cut[m]),
       .answer_addr_o (seq_answer_addr[m]),
       .free_valid_i  (seq_free_valid[m]),
       .free_ready_o  (seq_free_ready[m]),

@@ -33,8 +33,10 @@ module pys_lpm_alloc_front
   input  logic [   NumMems-1:0]                 seq_alloc_ready_i,
   output logic [    OrderW-1:0]                 seq_order_o,
   output logic [AllocSizeW-1:0]                 seq_need_o,
+  output logic                                  seq_reserve_ok_o,
   input  logic [   NumMems-1:0]                 seq_answer_valid_i,
   input  logic [   NumMems-1:0]                 seq_answer_ok_i,
+  input  logic [   NumMems-1:0]                 seq_answer_cut_i,
   input  logic [   NumMems-1:0][BlockAddrW-1:0] seq_answer_addr_i,
   output logic [   NumMems-1:0]                 seq_free_valid_o,
   input  logic [   NumMems-1:0]                 seq_free_ready_i,
@@ -203,10 +205,11 @@ module pys_lpm_alloc_front
     endcase
   end
 
-  assign seq_order_o   = (state_q == FrPlace) ? place_order : order_q;
-  assign seq_need_o    = (state_q == FrPlace) ? place_need : need_q;
-  assign hold_refill_o = (state_q != FrIdle);
-  assign busy_o        = (state_q != FrIdle) || rsp_valid_q;
+  assign seq_order_o      = (state_q == FrPlace) ? place_order : order_q;
+  assign seq_need_o       = (state_q == FrPlace) ? place_need : need_q;
+  assign seq_reserve_ok_o = req_q.reserve_ok;
+  assign hold_refill_o    = (state_q != FrIdle);
+  assign busy_o           = (state_q != FrIdle) || rsp_valid_q;
 
   // FREE ROUTING
   // After a drain nothing reaches the lists of a candidate until the answer,
@@ -282,12 +285,14 @@ module pys_lpm_alloc_front
     if (answer) begin
       rsp_q <= '0;
       if (answer_ok && mem_q == ResultMem) begin
-        rsp_q.ok   <= 1'b1;
-        rsp_q.addr <= AllocAddrW'({seq_answer_addr_i[mem_q], 1'b0});
+        rsp_q.ok           <= 1'b1;
+        rsp_q.from_reserve <= seq_answer_cut_i[mem_q];
+        rsp_q.addr         <= AllocAddrW'({seq_answer_addr_i[mem_q], 1'b0});
       end else if (answer_ok) begin
-        rsp_q.ok    <= 1'b1;
-        rsp_q.stage <= StageW'(mem_q);
-        rsp_q.addr  <= AllocAddrW'(seq_answer_addr_i[mem_q]);
+        rsp_q.ok           <= 1'b1;
+        rsp_q.from_reserve <= seq_answer_cut_i[mem_q];
+        rsp_q.stage        <= StageW'(mem_q);
+        rsp_q.addr         <= AllocAddrW'(seq_answer_addr_i[mem_q]);
       end
     end
   end

@@ -14,6 +14,10 @@ module pys_lpm_alloc_ready
   input logic clk_i,
   input logic rst_ni,
 
+  // RESERVE
+  input logic cut_i,     // an answer cut into the reserve
+  input logic pending_i,
+
   // LOOKUP
   input  logic [    OrderW-1:0] order_i,
   output logic                  hit_o,
@@ -60,8 +64,25 @@ module pys_lpm_alloc_ready
   // A refill must not take the last block of the reserve order apart
   localparam logic [CountW-1:0] RefillBig = CountW'(2) << ReserveOrder;
 
+  localparam logic [CountW-1:0] ReserveBlock = CountW'(1) << ReserveOrder;
+
   logic [ReadySlots-1:0]                 valid_q;
   logic [ReadySlots-1:0][BlockAddrW-1:0] addr_q;
+  logic                                  reserve_out_q;
+
+  // RESERVE OUT
+  // The tail of a block cut from the reserve must stay free until the engine frees the copy in it,
+  // so nothing is refilled until a free brings a block of the reserve order back. The count lags a
+  // pop by two cycles, and the pop leaves less than one reserve block, so the flag cannot clear early.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reserve_out_q <= 1'b0;
+    end else if (cut_i) begin
+      reserve_out_q <= 1'b1;
+    end else if (!pending_i && big_count_i >= ReserveBlock) begin
+      reserve_out_q <= 1'b0;
+    end
+  end
 
   // LOOKUP
   // Smallest held order at or above the request
@@ -93,6 +114,7 @@ module pys_lpm_alloc_ready
   always_comb begin
     for (int unsigned s = 0; s < ReadySlots; s++) begin
       want[s] = !valid_q[s]
+             && !reserve_out_q
              && (free_count_i >= RefillFloor)
              && ((head_valid_i & ({NumOrders{1'b1}} << SlotOrder[s])) != '0)
              && (((head_valid_i & ({NumOrders{1'b1}} << SlotOrder[s])

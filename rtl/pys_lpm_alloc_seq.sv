@@ -18,8 +18,10 @@ module pys_lpm_alloc_seq
   output logic                  alloc_ready_o,
   input  logic [    OrderW-1:0] alloc_order_i,
   input  logic [AllocSizeW-1:0] alloc_need_i,    // units or pairs
+  input  logic                  reserve_ok_i,
   output logic                  answer_valid_o,
   output logic                  answer_ok_o,     // clear for a miss
+  output logic                  answer_cut_o,
   output logic [BlockAddrW-1:0] answer_addr_o,
 
   // FREES
@@ -149,6 +151,10 @@ module pys_lpm_alloc_seq
   logic [BlockAddrW-1:0] alloc_base_q, alloc_base_d;
   logic refill_q, refill_d;
   logic [SlotW-1:0] refill_slot_q, refill_slot_d;
+  logic reserve_ok_q, reserve_ok_d;
+  logic [CountW-1:0] keep_big_q, keep_big_d;  // big count that a pop must leave room for
+  logic cut_q, cut_d;  // the popped block cuts into the reserve
+  logic                  pick_cut;
 
   // READY BLOCKS
   logic                  ready_hit;
@@ -188,6 +194,8 @@ module pys_lpm_alloc_seq
   ) u_ready (
     .clk_i        (clk_i),
     .rst_ni       (rst_ni),
+    .cut_i        (answer_valid_o && answer_cut_o),
+    .pending_i    (count_pending),
     .order_i      (need_order_q),
     .hit_o        (ready_hit),
     .hit_slot_o   (ready_hit_slot),
@@ -313,6 +321,10 @@ module pys_lpm_alloc_seq
   assign order_size = CursorW'(1) << block_order_q;
   assign buddy_addr = block_addr_q ^ (BlockAddrW'(1) << block_order_q);
 
+  // A pop from the reserve order or above must leave one reserve block
+  assign pick_cut = ((pick_mask & ~({NumOrders{1'b1}} << ReserveOrder)) == '0)
+                 && (big_q < keep_big_q);
+
   always_comb begin
     state_d          = state_q;
     resume_d         = resume_q;
@@ -330,6 +342,8 @@ module pys_lpm_alloc_seq
     refill_slot_d    = refill_slot_q;
     need_order_d     = need_order_q;
     need_d           = need_q;
+    reserve_ok_d     = reserve_ok_q;
+    cut_d            = cut_q;
     alloc_base_d     = alloc_base_q;
     ready_take       = 1'b0;
     ready_take_slot  = ready_hit_slot;
@@ -351,6 +365,7 @@ module pys_lpm_alloc_seq
     alloc_ready_o    = 1'b0;
     answer_valid_o   = 1'b0;
     answer_ok_o      = 1'b0;
+    answer_cut_o     = 1'b0;
     answer_addr_o    = alloc_base_q;
     head_write       = 1'b0;
     head_write_valid = 1'b1;
@@ -390,6 +405,7 @@ module pys_lpm_alloc_seq
         if (alloc_valid_i && range_room) begin
           need_order_d = alloc_order_i;
           need_d       = alloc_need_i;
+          reserve_ok_d = reserve_ok_i;
           op_alloc_d   = 1'b1;
           refill_d     = 1'b0;
           state_d      = StAllocPick;
@@ -426,6 +442,7 @@ module pys_lpm_alloc_seq
         if (want_still && range_room && !hold_refill_i && !drain_i) begin
           need_order_d  = want_order;
           need_d        = AllocSizeW'(1) << want_order;
+          reserve_ok_d  = 1'b0;
           refill_d      = 1'b1;
           refill_slot_d = want_slot;
           op_alloc_d    = 1'b1;
@@ -446,15 +463,17 @@ module pys_lpm_alloc_seq
           range_push_end  = CursorW'(ready_hit_addr) + (CursorW'(1) << ready_hit_order);
           range_push_left = (CursorW'(1) << ready_hit_order) - CursorW'(need_q);
           state_d         = StIdle;
-        end else if (pick_mask != '0) begin
+        end else if (pick_mask != '0 && (reserve_ok_q || !pick_cut)) begin
           alloc_base_d  = head_addr[pick_order];
           block_order_d = pick_order;
+          cut_d         = pick_cut;
           link_read     = 1'b1;
           link_addr     = head_addr[pick_order];
           resume_d      = StAllocPop;
           state_d       = StWait;
         end else begin
-          // Stale choice: the front end drains and places again
+          // Stale choice, or a block that only the reserve could give: the front end drains and
+          // places again
           answer_valid_o = !refill_q;
           state_d        = StIdle;
         end
@@ -464,6 +483,7 @@ module pys_lpm_alloc_seq
       StAllocPop: begin
         answer_valid_o   = !refill_q;
         answer_ok_o      = 1'b1;
+        answer_cut_o     = cut_q;
         ready_fill       = refill_q;
         range_push       = (CursorW'(need_q) != order_size);
         range_push_end   = CursorW'(alloc_base_q) + order_size;
@@ -576,11 +596,17 @@ module pys_lpm_alloc_seq
       park_order_d = block_order_q;
       need_order_d = alloc_order_i;
       need_d       = alloc_need_i;
+      reserve_ok_d = reserve_ok_i;
       op_alloc_d   = 1'b1;
       refill_d     = 1'b0;
       state_d      = StAllocPick;
     end
   end
+
+  // One reserve block plus the request rounded up to the reserve order
+  assign keep_big_d = CountW'({
+    (need_d >> ReserveOrder) + AllocSizeW'(|need_d[ReserveOrder-1:0]) + 1'b1, ReserveOrder'(0)
+  });
 
   // CONTROL STATE
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -613,6 +639,9 @@ module pys_lpm_alloc_seq
     refill_slot_q <= refill_slot_d;
     need_order_q  <= need_order_d;
     need_q        <= need_d;
+    reserve_ok_q  <= reserve_ok_d;
+    keep_big_q    <= keep_big_d;
+    cut_q         <= cut_d;
     alloc_base_q  <= alloc_base_d;
   end
 
@@ -662,8 +691,14 @@ module pys_lpm_alloc_seq
   `PYS_ASSERT(park_once_a, preempt |-> !park_valid_q, clk_i, rst_ni)
   `PYS_ASSERT(refill_room_a, ready_fill |-> range_room, clk_i, rst_ni)
   `PYS_ASSERT(alloc_held_a, alloc_valid_i && !alloc_ready_o |=> alloc_valid_i, clk_i, rst_ni)
+  `PYS_ASSERT(reserve_only_if_allowed_a, answer_cut_o |-> answer_ok_o && reserve_ok_q && !refill_q,
+              clk_i, rst_ni)
   `PYS_COVER(ready_hit_c, state_q == StAllocPick && ready_hit && !refill_q, clk_i, rst_ni)
   `PYS_COVER(miss_c, answer_valid_o && !answer_ok_o, clk_i, rst_ni)
+  `PYS_COVER(reserve_answer_c, answer_valid_o && answer_cut_o, clk_i, rst_ni)
+  `PYS_COVER(reserve_miss_c,
+             state_q == StAllocPick && !ready_hit && pick_mask != '0 && pick_cut && !reserve_ok_q,
+             clk_i, rst_ni)
   `PYS_COVER(absorb_c, state_q == StMerge && range_take, clk_i, rst_ni)
   `PYS_COVER(preempt_merge_c, preempt && state_q == StMerge, clk_i, rst_ni)
   `PYS_COVER(preempt_push_c, preempt && state_q == StPush, clk_i, rst_ni)

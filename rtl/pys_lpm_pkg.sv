@@ -265,6 +265,7 @@ package pys_lpm_pkg;
   } alloc_req_t;
 
   typedef struct packed {
+    logic                  from_reserve;  // granted only because reserve_ok was set
     logic                  ok;
     logic [StageW-1:0]     stage;
     logic [AllocAddrW-1:0] addr;

@@ -206,6 +206,7 @@ struct FreeReq {
 
 struct AllocRsp {
   bool ok = false;
+  bool from_reserve = false;
   unsigned stage = 0;
   unsigned addr = 0;
 };
@@ -270,10 +271,12 @@ class Bench {
     bool expect_ready;  // answered from a ready block at expect_addr
     unsigned expect_addr;
     bool giveback;      // refused at first, placed again after the ready blocks went back
+    bool expect_reserve;  // granted only because reserve_ok was set
     std::vector<ReadyBlock> view;  // ready blocks hidden from the model for the order check
   };
   std::deque<Pending> outstanding;
   std::vector<std::pair<AllocReq, AllocRsp>> answers;
+  int last_expect_reserve = -1;  // model's from_reserve for the last answer, -1 when not predicted
   uint64_t last_free_accept = 0;
   uint64_t sweep_end = 0;  // waits are counted from here at the latest
 
@@ -551,6 +554,29 @@ class Bench {
   }
 
   // ALLOCATION CHANNEL
+  // A request without reserve_ok must leave a free block of the reserve order or more, when there
+  // is one. A request that cannot is served only with reserve_ok, and then from the reserve.
+  bool keeps_reserve(const AllocReq& r, unsigned k, unsigned memory, const std::vector<ReadyBlock>& blocks) {
+    for (auto& b : blocks) {
+      if (b.memory == memory && b.order >= k) {
+        return true;
+      }
+    }
+    unsigned reserve = memory == kResult ? kResultReserveOrder : kBankReserveOrder;
+    int taken = space[memory].smallest_order(k);
+    if (taken < (int)reserve) {
+      return true;
+    }
+    unsigned big = 0;
+    for (auto& block : space[memory].blocks()) {
+      big += block.second >= reserve;
+    }
+    unsigned need = r.mem == kMemResult ? (r.size + 1) / 2 : r.size;
+    unsigned used = (need + (1u << reserve) - 1) >> reserve << reserve;
+    bool tail_keeps = (1u << taken) > used;
+    return big - 1 + tail_keeps >= 1;
+  }
+
   // Bank choice by the placement rules. A memory is a candidate when it has a
   // free block of order k or more, or a ready block of order k or more.
   int choose(const AllocReq& r, unsigned k, const std::vector<ReadyBlock>& blocks) {
@@ -562,25 +588,7 @@ class Bench {
       }
       return false;
     };
-    // A request without reserve_ok must leave a free block of the reserve order or more, when there is one
-    auto spares = [&](unsigned memory) {
-      if (r.reserve_ok || ready_fits(memory)) {
-        return true;
-      }
-      unsigned reserve = memory == kResult ? kResultReserveOrder : kBankReserveOrder;
-      int taken = space[memory].smallest_order(k);
-      if (taken < (int)reserve) {
-        return true;
-      }
-      unsigned big = 0;
-      for (auto& block : space[memory].blocks()) {
-        big += block.second >= reserve;
-      }
-      unsigned need = r.mem == kMemResult ? (r.size + 1) / 2 : r.size;
-      unsigned used = (need + (1u << reserve) - 1) >> reserve << reserve;
-      bool tail_keeps = (1u << taken) > used;
-      return big - 1 + tail_keeps >= 1;
-    };
+    auto spares = [&](unsigned memory) { return r.reserve_ok || keeps_reserve(r, k, memory, blocks); };
     auto available = [&](unsigned memory) {
       return (space[memory].full[k] > 0 || ready_fits(memory)) && spares(memory);
     };
@@ -610,6 +618,7 @@ class Bench {
     p.expect_order = -1;
     p.expect_ready = false;
     p.giveback = false;
+    p.expect_reserve = false;
     p.view.clear();
     unsigned need = r.mem == kMemResult ? (r.size + 1) / 2 : r.size;
     if (need == 0 || need > (1u << kTopOrder) || r.mem == kMemRoot || r.mem > kMemResult) {
@@ -633,6 +642,7 @@ class Bench {
       } else {
         p.expect_order = space[memory].smallest_order(k);
         p.view = blocks;
+        p.expect_reserve = r.reserve_ok && !keeps_reserve(r, k, memory, blocks);
       }
     }
     show_ready(blocks);
@@ -647,6 +657,7 @@ class Bench {
         memory = choose(r, k, {});
         if (memory >= 0) {
           p.expect_order = space[memory].smallest_order(k);
+          p.expect_reserve = r.reserve_ok && !keeps_reserve(r, k, memory, {});
         }
       }
     }
@@ -684,6 +695,7 @@ class Bench {
     outstanding.pop_front();
     AllocRsp rsp;
     rsp.ok = dut->alloc_rsp_ok_o;
+    rsp.from_reserve = dut->alloc_rsp_from_reserve_o;
     rsp.stage = dut->alloc_rsp_stage_o;
     rsp.addr = dut->alloc_rsp_addr_o;
     answers.push_back({p.req, rsp});
@@ -700,6 +712,14 @@ class Bench {
       stream_alloc_wait.add(cycle - std::max(p.presented, sweep_end));
     }
 
+    last_expect_reserve = p.predict ? (int)p.expect_reserve : -1;
+    if (rsp.from_reserve && (!rsp.ok || !p.req.reserve_ok)) {
+      fail("from_reserve set on an answer with ok %u to a request with reserve_ok %u", rsp.ok, p.req.reserve_ok);
+    }
+    if (p.predict && rsp.ok && rsp.from_reserve != p.expect_reserve) {
+      fail("alloc mem %u stages %u..%u size %u reserve_ok %u: from_reserve %u, model expects %u", p.req.mem, p.req.lo,
+           p.req.hi, p.req.size, p.req.reserve_ok, rsp.from_reserve, p.expect_reserve);
+    }
     if (p.predict) {
       if (rsp.ok != (p.expect_memory >= 0)) {
         fail("alloc mem %u stages %u..%u policy %u size %u: ok %u, model expects %u", p.req.mem, p.req.lo, p.req.hi,
@@ -1734,6 +1754,182 @@ static void test_reserve(Bench& tb) {
   tb.audit("after reserve cleanup");
 }
 
+// Free blocks of the reserve order or more, with the ready blocks left out
+static unsigned big_blocks(Bench& tb, unsigned memory) {
+  unsigned reserve = memory == kResult ? kResultReserveOrder : kBankReserveOrder;
+  std::vector<ReadyBlock> held = tb.ready_blocks();
+  tb.hide_ready(held, "big blocks");
+  unsigned big = 0;
+  for (auto& block : tb.space[memory].blocks()) {
+    big += block.second >= reserve;
+  }
+  tb.show_ready(held);
+  return big;
+}
+
+static void expect_grant(Bench& tb, const AllocRsp& r, bool reserve, const char* what) {
+  if (!r.ok) {
+    fail("%s refused", what);
+  } else if (tb.last_expect_reserve != (int)reserve) {
+    fail("%s: the model gives from_reserve %d, the case needs %u", what, tb.last_expect_reserve, reserve);
+  } else if (r.from_reserve != reserve) {
+    fail("%s answered with from_reserve %u", what, r.from_reserve);
+  }
+}
+
+// Every path that can serve a request with reserve_ok, in a bank filled by
+// normal requests, and the refills held back while the reserve is out
+static void test_from_reserve(Bench& tb) {
+  g_test = "from_reserve_bank";
+  const unsigned bank = 6;
+  expect_grant(tb, tb.alloc(kMemBank, bank, bank, 0, 1, true), false, "ready block in an empty bank");
+
+  fill_normal(tb, kMemBank, bank, 8192);
+  long visible = tb.space[bank].free_total - (long)tb.ready_units(bank);
+  if (big_blocks(tb, bank) != 1 || visible != 1024 || tb.ready_units(bank) != 0) {
+    fail("filled bank keeps %u large blocks, %ld free units and %u ready, expected 1, 1024 and 0",
+         big_blocks(tb, bank), visible, tb.ready_units(bank));
+    return;
+  }
+  tb.audit("bank down to its reserve");
+
+  // Last block of the reserve order
+  AllocRsp cut = tb.alloc(kMemBank, bank, bank, 0, 8, true);
+  expect_grant(tb, cut, true, "8 units from the last block of order 10");
+  tb.drain();
+  if (tb.ready_units(bank) != 0) {
+    fail("bank %u refilled %u ready units from the tail of its reserve", bank, tb.ready_units(bank));
+  }
+  tb.audit("reserve out");
+
+  // The copy is freed and the reserve merges again
+  tb.free_range(bank, cut.addr, 8, true);
+  if (big_blocks(tb, bank) != 1) {
+    fail("the reserve of bank %u did not merge again", bank);
+  }
+  if (tb.alloc(kMemBank, bank, bank, 0, 8).ok) {
+    fail("a normal request was served from the reserve");
+  }
+
+  // Refills resume once a small block is free
+  for (auto& l : tb.live) {
+    if (l.memory == bank && l.length >= 64 && l.base % 64 == 0) {
+      tb.free_range(bank, l.base, 4, false);
+      break;
+    }
+  }
+  if (tb.ready_units(bank) == 0) {
+    fail("bank %u refilled nothing after its reserve came back", bank);
+  }
+  expect_grant(tb, tb.alloc(kMemBank, bank, bank, 0, 1, true), false, "ready block in a full bank");
+
+  // A list below the reserve order
+  unsigned region = ~0u;
+  for (auto& l : tb.live) {
+    if (l.memory == bank && l.length >= 128 && l.base % 64 == 0) {
+      region = l.base;
+      break;
+    }
+  }
+  if (region == ~0u) {
+    fail("no live block of bank %u holds an aligned 64-unit slice", bank);
+    return;
+  }
+  tb.free_range(bank, region, 64, false);
+  AllocRsp small = tb.alloc(kMemBank, bank, bank, 0, 32, true);
+  expect_grant(tb, small, false, "32 units from a list of order 6");
+  if (small.ok && (small.addr < region || small.addr >= region + 64)) {
+    fail("32 units at %u, expected the freed slice at %u", small.addr, region);
+  }
+
+  // Two blocks of the reserve order: the first one is not the reserve
+  region = ~0u;
+  for (auto& l : tb.live) {
+    if (l.memory == bank && l.length >= 1024 && l.base % 1024 == 0) {
+      region = l.base;
+      break;
+    }
+  }
+  if (region == ~0u) {
+    fail("no live block of bank %u holds an aligned 1,024-unit slice", bank);
+    return;
+  }
+  tb.free_range(bank, region, 1024, false);
+  expect_grant(tb, tb.alloc(kMemBank, bank, bank, 0, 1000, true), false, "1000 units with a second large block");
+  AllocRsp last = tb.alloc(kMemBank, bank, bank, 0, 1000, true);
+  expect_grant(tb, last, true, "1000 units from the last large block");
+  tb.free_range(bank, last.addr, 1000, true);
+  tb.audit("second reserve grant freed");
+  free_everything(tb);
+  tb.audit("from_reserve bank cleanup");
+
+  g_test = "from_reserve_result";
+  fill_normal(tb, kMemResult, 0, 65535);
+  if (big_blocks(tb, kResult) != 1 || tb.ready_units(kResult) != 0) {
+    fail("filled result memory keeps %u large blocks and %u ready entries, expected 1 and 0",
+         big_blocks(tb, kResult), tb.ready_units(kResult));
+    return;
+  }
+  AllocRsp results = tb.alloc(kMemResult, 0, 0, 0, 15, true);
+  expect_grant(tb, results, true, "15 entries from the last block of order 7");
+  tb.drain();
+  if (tb.ready_units(kResult) != 0) {
+    fail("the result memory refilled %u ready entries from the tail of its reserve", tb.ready_units(kResult));
+  }
+  tb.free_range(kResult, results.addr / 2, 8, true);
+  if (big_blocks(tb, kResult) != 1) {
+    fail("the reserve of the result memory did not merge again");
+  }
+  tb.audit("result reserve back");
+  free_everything(tb);
+  tb.audit("from_reserve result cleanup");
+}
+
+// A fresh bank keeps its three ready blocks in the aligned 1,024 units at its
+// start. Everything else is taken, so a request for 1,024 units fits only
+// after the drain gives the ready blocks back, and then only from the reserve.
+static void test_from_reserve_drain(Bench& tb) {
+  g_test = "from_reserve_drain";
+  const unsigned bank = 13;
+  tb.reset(3, false);
+  tb.drain();
+  for (auto& b : tb.ready_blocks()) {
+    if (b.memory == bank && b.addr >= 1024) {
+      fail("ready block of bank %u at %u, outside the first 1,024 units", bank, b.addr);
+      return;
+    }
+  }
+  std::vector<ReadyBlock> held = tb.ready_blocks();
+  tb.hide_ready(held, "drain fill");
+  std::set<std::pair<unsigned, unsigned>> listed = tb.space[bank].blocks();
+  tb.show_ready(held);
+  for (auto& block : listed) {
+    if (block.first >= 1024) {
+      if (!tb.alloc(kMemBank, bank, bank, 1, 1u << block.second, true).ok) {
+        fail("fill allocation of %u refused", 1u << block.second);
+        return;
+      }
+    }
+  }
+  if (tb.space[bank].free_total != 1024 || tb.ready_units(bank) != 21) {
+    fail("bank %u has %ld free with %u held ready, expected 1024 and 21", bank, tb.space[bank].free_total,
+         tb.ready_units(bank));
+    return;
+  }
+  tb.audit("reserve region fragmented by ready blocks");
+  size_t drains = tb.giveback_latency.samples.size();
+  AllocRsp whole = tb.alloc(kMemBank, bank, bank, 0, 1024, true);
+  expect_grant(tb, whole, true, "1024 units after the drain");
+  if (whole.ok && whole.addr != 0) {
+    fail("1024 units at %u, expected 0", whole.addr);
+  }
+  if (tb.giveback_latency.samples.size() != drains + 1) {
+    fail("the request did not go through the drain");
+  }
+  free_everything(tb);
+  tb.audit("from_reserve drain cleanup");
+}
+
 // Allocates whole free blocks until the memory holds one free block of order
 // 12 and otherwise only blocks below order 5. Blocks of 32 units or more never
 // come from the ready blocks, and the ready blocks given back can then form
@@ -2050,6 +2246,8 @@ int main(int argc, char** argv) {
   if (!g_errors) test_ready(tb);
   if (!g_errors) test_giveback(tb);
   if (!g_errors) test_reserve(tb);
+  if (!g_errors) test_from_reserve(tb);
+  if (!g_errors) test_from_reserve_drain(tb);
   if (!g_errors) test_tail_returning(tb, 5);
   if (!g_errors) test_tail_returning(tb, kResult);
   if (!g_errors) test_free_alloc_same_cycle(tb);

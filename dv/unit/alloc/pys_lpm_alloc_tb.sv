@@ -16,6 +16,7 @@ module pys_lpm_alloc_tb
   input  logic                         alloc_reserve_ok_i,
   output logic                         alloc_rsp_valid_o,
   output logic                         alloc_rsp_ok_o,
+  output logic                         alloc_rsp_from_reserve_o,
   output logic [StageW-1:0]            alloc_rsp_stage_o,
   output logic [AllocAddrW-1:0]        alloc_rsp_addr_o,
 
@@ -103,6 +104,7 @@ module pys_lpm_alloc_tb
 
   // RESPONSE UNPACKING
   assign alloc_rsp_ok_o = alloc_rsp.ok;
+  assign alloc_rsp_from_reserve_o = alloc_rsp.from_reserve;
   assign alloc_rsp_stage_o = alloc_rsp.stage;
   assign alloc_rsp_addr_o = alloc_rsp.addr;
   for (genvar m = 0; m < AllocMems; m++) begin : g_port
