@@ -147,7 +147,7 @@ The bank choice takes five cycles. The candidates meet in a tree of pairwise com
 
 In the chosen memory, the block is the smallest ready block of order k or more. When there is none, it is the head of the smallest non-empty list of order k or more. The sequencer reads that head and answers, and in the cycle of the answer it moves the list head to the next block and puts the tail into its range queue. The tail runs from the block start plus the size to the end of the block, so it ends up as one aligned block for every set bit of 2^j minus the size, where j is the block order. The unlink of the popped block from its successor follows.
 
-The choice is made on list heads and counts that can be a few cycles old. A block can leave the lists in that time, when a merge takes it off its list, when a refill that started before the request pops it, or when an earlier pop is still unlinking. When the chosen memory holds no fitting block at the time the request reaches its sequencer, the sequencer reports a miss, and the front end handles the request as if the bank choice had found no candidate (below).
+The choice is made on list heads and counts that can be a few cycles old. A block can leave the lists in that time, when a merge takes it off its list, when a refill that started before the request pops it, or when an earlier pop is still unlinking. When the chosen memory holds no fitting block at the time the request reaches its sequencer, or only one that would cut into the reserve of a request with ``reserve_ok`` clear, the sequencer reports a miss, and the front end handles the request as if the bank choice had found no candidate (below).
 
 A sequencer takes an allocation only while its range queue (four slots) has a free slot for the tail. Frees leave one slot free for this reason.
 
@@ -357,15 +357,15 @@ We measured these with ``make -C dv/unit/alloc run`` (seeds 1 to 3), counting fr
    * - Allocation from the free lists, request to answer
      - 11 or 12, or 6 for a request refused at once
    * - Allocation answered after a drain and a second bank choice
-     - 113 to 413, 220 on average
+     - 29 to 413, 170 on average
    * - Second, third and fourth of four back-to-back allocations, valid to answer
      - 14, 21 and 28
    * - Allocation in the memory of a merge chain of at least twelve steps, offered at any point of it, valid to answer
      - 7 to 27, 10 on average, checked against 32
    * - Immediate free, request to idle
-     - 15 to 338, 86 on average
+     - 15 to 666, 94 on average
    * - Deferred free, request to idle
-     - 61 to 566, 106 on average
+     - 61 to 690, 129 on average
    * - Allocation with each port idle in 60 percent of cycles and overlapping frees, request to answer
      - 7 to 377, 15 on average
 

@@ -42,6 +42,7 @@ pys_lpm_upd_steps.sv
 pys_lpm_upd_apply.sv
 pys_lpm_upd_access.sv
 pys_lpm_upd_finish.sv
+pys_lpm_upd_restore.sv
 pys_lpm_upd_engine.sv
 pys_lpm_regs_counter.sv
 pys_lpm_regs.sv

@@ -207,10 +207,14 @@ module pys_lpm_upd_engine
   upd_req_t                     commit_write;
   logic                         copy_load;
 
+  // A restore shows the build its commit again, with the old base of the removal
+  logic                         restore_rebase;
+  alloc_rsp_t                   restore_ptr;
+
   pys_lpm_upd_apply u_apply (
     .clk_i              (clk_i),
     .rst_ni             (rst_ni),
-    .state_i            (state_q),
+    .state_i            (restore_rebase ? StCommit : state_q),
     .state_d_i          (dec_state),
     .capture_i          (dec_capture),
     .step_i             (step_q),
@@ -235,7 +239,7 @@ module pys_lpm_upd_engine
     .bottom_i           (bottom_q),
     .ins_ptr_i          (ins_ptr_q),
     .conv_ptr_i         (conv_ptr_q),
-    .rem_ptr_i          (rem_ptr_q),
+    .rem_ptr_i          (restore_rebase ? restore_ptr : rem_ptr_q),
     .bottom_leaf_ptr_i  (bottom_leaf_ptr_q),
     .bottom_result_ptr_i(bottom_result_ptr_q),
     .log_i              (log_q),
@@ -263,9 +267,16 @@ module pys_lpm_upd_engine
   );
 
   // BUS AND COPY REQUESTS
-  logic bus_load;
-  logic commit_take;
-  logic commit_done;
+  logic      bus_load;
+  logic      commit_take;
+  logic      commit_done;
+
+  // Ports of the access unit, shared with a restore
+  logic      restore_busy;
+  logic      access_bus_valid;
+  upd_req_t  access_bus_req;
+  logic      access_copy_valid;
+  copy_req_t access_copy_req;
 
   pys_lpm_upd_access u_access (
     .clk_i            (clk_i),
@@ -280,15 +291,15 @@ module pys_lpm_upd_engine
     .commit_write_i   (commit_write),
     .move_read_valid_i(move_scan_left),
     .move_read_i      (move_read_req),
-    .bus_req_valid_o  (bus_req_valid_o),
+    .bus_req_valid_o  (access_bus_valid),
     .bus_req_ready_i  (bus_req_ready_i),
-    .bus_req_o        (bus_req_o),
-    .bus_rsp_valid_i  (bus_rsp_valid_i),
+    .bus_req_o        (access_bus_req),
+    .bus_rsp_valid_i  (bus_rsp_valid_i && !restore_busy),
     .bus_rsp_i        (bus_rsp_i),
-    .copy_valid_o     (copy_valid_o),
+    .copy_valid_o     (access_copy_valid),
     .copy_ready_i     (copy_ready_i),
-    .copy_req_o       (copy_req_o),
-    .copy_done_i      (copy_done_i),
+    .copy_req_o       (access_copy_req),
+    .copy_done_i      (copy_done_i && !restore_busy),
     .bus_load_o       (bus_load),
     .copy_load_o      (copy_load),
     .rsp_read_o       (rsp_read),
@@ -300,12 +311,16 @@ module pys_lpm_upd_engine
   );
 
   // FREES AND COMPLETION
-  logic start_frees;
-  logic skip_frees;
-  logic fail_start;
-  logic frees_done;
-  logic fail_done;
-  logic cpl_take;
+  logic      start_frees;
+  logic      skip_frees;
+  logic      fail_start;
+  logic      frees_done;
+  logic      fail_done;
+  logic      cpl_take;
+
+  logic      restore_free_valid;
+  logic      restore_free_take;
+  free_req_t restore_free;
 
   pys_lpm_upd_finish u_finish (
     .clk_i              (clk_i),
@@ -321,6 +336,10 @@ module pys_lpm_upd_engine
     .cpl_done_i         (cpl_done_q),
     .shrink_free_valid_i(shrink_free_valid),
     .shrink_free_i      (shrink_free),
+    .keep_old_i         (restore_busy),
+    .extra_valid_i      (restore_free_valid),
+    .extra_i            (restore_free),
+    .extra_take_o       (restore_free_take),
     .start_frees_i      (start_frees),
     .skip_frees_i       (skip_frees),
     .fail_start_i       (fail_start),
@@ -334,6 +353,43 @@ module pys_lpm_upd_engine
     .cpl_ready_i        (cpl_ready_i),
     .cpl_o              (cpl_o)
   );
+
+  // RESERVE RESTORE
+  logic      restore_bus_valid;
+  upd_req_t  restore_bus_req;
+  logic      restore_copy_valid;
+  copy_req_t restore_copy_req;
+
+  pys_lpm_upd_restore u_restore (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .start_i        (start_frees && plan_q.rem.need && rem_ptr_q.from_reserve),
+    .rem_i          (plan_q.rem),
+    .rem_ptr_i      (rem_ptr_q),
+    .anchor_i       (commit_write),
+    .alloc_idle_i   (alloc_idle_i),
+    .free_busy_i    (free_valid_o),
+    .busy_o         (restore_busy),
+    .rebase_o       (restore_rebase),
+    .old_ptr_o      (restore_ptr),
+    .bus_req_valid_o(restore_bus_valid),
+    .bus_req_ready_i(bus_req_ready_i),
+    .bus_req_o      (restore_bus_req),
+    .bus_rsp_valid_i(bus_rsp_valid_i),
+    .bus_rsp_i      (bus_rsp_i),
+    .copy_valid_o   (restore_copy_valid),
+    .copy_ready_i   (copy_ready_i),
+    .copy_req_o     (restore_copy_req),
+    .copy_done_i    (copy_done_i),
+    .free_valid_o   (restore_free_valid),
+    .free_take_i    (restore_free_take),
+    .free_req_o     (restore_free)
+  );
+
+  assign bus_req_valid_o = access_bus_valid || restore_bus_valid;
+  assign bus_req_o       = restore_busy ? restore_bus_req : access_bus_req;
+  assign copy_valid_o    = access_copy_valid || restore_copy_valid;
+  assign copy_req_o      = restore_busy ? restore_copy_req : access_copy_req;
 
   logic kind_refused;  // the refused command was a collapse or a shrink
 
@@ -678,6 +734,9 @@ module pys_lpm_upd_engine
               clk_i, rst_ni)
   `PYS_ASSERT(alloc_log_bound_a, log_count_q <= LogIdxW'(AllocLogDepth), clk_i, rst_ni)
   `PYS_ASSERT_KNOWN(state_known_a, state_q, clk_i, rst_ni)
+  `PYS_ASSERT(restore_in_finish_a, restore_busy |-> (state_q == StFinish), clk_i, rst_ni)
+  `PYS_ASSERT(restore_ports_alone_a, restore_busy |-> !access_bus_valid && !access_copy_valid,
+              clk_i, rst_ni)
   `PYS_COVER(retry_c, (state_q == StFailIdle) && alloc_idle_i, clk_i, rst_ni)
   `PYS_COVER(convert_c, commit_o && (plan_q.plan == PlanConvert), clk_i, rst_ni)
   `PYS_COVER(split_c, commit_o && (plan_q.plan == PlanSplit), clk_i, rst_ni)

@@ -26,6 +26,9 @@ module pys_lpm_upd_finish
   input logic                           cpl_done_i,           // completion already taken
   input logic       [  ShrinkFrees-1:0] shrink_free_valid_i,  // arrays of a shrink or a move
   input free_req_t  [  ShrinkFrees-1:0] shrink_free_i,
+  input logic                           keep_old_i,           // a restore reuses the old array
+  input logic                           extra_valid_i,        // frees of a restore
+  input free_req_t                      extra_i,
 
   // SEQUENCING
   input  logic start_frees_i,  // free what the commit unlinked
@@ -33,6 +36,7 @@ module pys_lpm_upd_finish
   input  logic fail_start_i,   // give back the blocks taken so far
   output logic frees_done_o,
   output logic fail_done_o,
+  output logic extra_take_o,
   output logic cpl_take_o,
 
   // ALLOCATOR
@@ -68,13 +72,21 @@ module pys_lpm_upd_finish
 
   assign path_left = plan_i.path_free && (free_level_q <= {1'b0, plan_i.path_hi});
 
+  // The array that a restore copies back into is freed only in part, by the restore
+  logic old_array;
+
+  assign old_array = keep_old_i && (free_slot_q < FreeSlotW'(FixedFrees))
+                  && (plan_i.fix[free_slot_q[1:0]].mem == plan_i.rem.req.mem)
+                  && (plan_i.fix[free_slot_q[1:0]].stage == plan_i.rem.req.stage_lo)
+                  && (plan_i.fix[free_slot_q[1:0]].addr == plan_i.rem.src);
+
   always_comb begin
     node_ptr_t ptr;
     ptr               = path_ptr_i[free_level_q[LevelW-1:0]];
     finish_free_valid = 1'b0;
     finish_free       = plan_i.fix[0];
     if (free_slot_q < FreeSlotW'(FixedFrees)) begin
-      finish_free_valid = plan_i.fix_valid[free_slot_q[1:0]];
+      finish_free_valid = plan_i.fix_valid[free_slot_q[1:0]] && !old_array;
       finish_free       = plan_i.fix[free_slot_q[1:0]];
     end else if (free_slot_q < SlotsDone) begin
       finish_free_valid = shrink_free_valid_i[shrink_slot];
@@ -90,6 +102,7 @@ module pys_lpm_upd_finish
   logic      free_free;
   logic      free_take;
   logic      free_load;
+  logic      extra_load;
   free_req_t free_next;
   logic      cpl_take;
 
@@ -100,7 +113,10 @@ module pys_lpm_upd_finish
   always_comb begin
     free_load = 1'b0;
     free_next = finish_free;
-    if (state_i == StFinish) begin
+    if (extra_load) begin
+      free_load = 1'b1;
+      free_next = extra_i;
+    end else if (state_i == StFinish) begin
       free_load = finish_free_valid && free_free;
     end else if (state_i == StFailFree) begin
       free_load          = (free_index_q < log_count_i) && free_free;
@@ -108,6 +124,10 @@ module pys_lpm_upd_finish
       free_next.deferred = 1'b0;
     end
   end
+
+  // Frees of a restore follow every free of the commit
+  assign extra_load = (state_i == StFinish) && !finish_free_valid && (free_slot_q == SlotsDone)
+                   && extra_valid_i && free_free;
 
   // SEQUENCE
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -143,7 +163,7 @@ module pys_lpm_upd_finish
           end else if (!finish_free_valid || free_load) begin
             free_slot_q <= free_slot_q + 1'b1;
           end
-        end else if (free_load) begin
+        end else if (free_load && !extra_load) begin
           free_level_q <= free_level_q + 1'b1;
         end
       end
@@ -154,7 +174,7 @@ module pys_lpm_upd_finish
         free_index_q <= free_index_q + 1'b1;
       end
 
-      if ((state_i == StFinish) && !cpl_valid_q && !cpl_done_i) begin
+      if ((state_i == StFinish) && !cpl_valid_q && !cpl_done_i && !keep_old_i) begin
         cpl_valid_q <= 1'b1;
         cpl_q       <= '{version: version_i, spare: '0, status: plan_i.status, tag: tag_i};
       end
@@ -165,6 +185,7 @@ module pys_lpm_upd_finish
   assign frees_done_o = (free_slot_q == SlotsDone) && !path_left && free_free;
   assign fail_done_o  = (free_index_q >= log_count_i) && free_free && !free_load;
   assign cpl_take_o   = cpl_take;
+  assign extra_take_o = extra_load;
   assign free_valid_o = free_valid_q;
   assign free_req_o   = free_req_q;
   assign cpl_valid_o  = cpl_valid_q;

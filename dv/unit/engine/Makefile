@@ -20,7 +20,7 @@ VFLAGS := --cc --exe --build --build-jobs $(JOBS) --verilate-jobs $(JOBS) \
 TESTS := walkthrough:11 default_route:12 host_routes:13 stride_edges:14 replace_absent:15 \
          malformed:16 node_kinds:17 alloc_refused:18 bus_stall:19 big_node:20 reset:22 late_placement:23 \
          random:101 random:102 random:103 random:104 cost:21 collapse:24 collapse_refused:25 churn_small:28 \
-         bitmap_shrink:29 shrink_refused:30 copy_move:26 bitmap_move:31 move_refused:32
+         bitmap_shrink:29 shrink_refused:30 copy_move:26 bitmap_move:31 move_refused:32 reserve_restore:33
 
 # Tests that fail on the design as it stands, each with its reason. They run and are reported, and
 # the run fails if one of them passes, so that it is moved to the list above.

@@ -28,7 +28,7 @@ const int kRspData = 0, kRspWrite = 1024, kRspSrc = 1025, kRspWords = 33;
 // alloc_req_t
 const int kAllocReserve = 0, kAllocSize = 1, kAllocPolicy = 17, kAllocHigh = 18, kAllocLow = 23, kAllocMem = 28;
 // alloc_rsp_t
-const int kGrantAddr = 0, kGrantStage = 19, kGrantOk = 24;
+const int kGrantAddr = 0, kGrantStage = 19, kGrantOk = 24, kGrantReserve = 25;
 // free_req_t
 const int kFreeDeferred = 0, kFreeSize = 1, kFreeAddr = 17, kFreeStage = 36, kFreeMem = 41;
 // copy_req_t
@@ -102,6 +102,14 @@ struct CommandRecord {
   bool move_persist_before = false;
   int64_t commit = -1;
   int commits = 0;
+  int anchor_target = -1;
+  uint32_t anchor_row = 0;
+  // A delete whose removal copy came from the reserve copies it back into the old block after the
+  // commit, rewrites the anchor and frees the reserve block before it completes
+  int reserve_allocation = -1;
+  int restore_copy = -1;
+  int restore_write = -1;
+  bool reserve_freed = false;
   bool completed = false;
   uint64_t completed_cycle = 0;
 };
@@ -130,6 +138,7 @@ struct Knobs {
   int refuse_at = 0;
   bool refuse_persist = true;
   double refuse_random = 0.0;     // chance to refuse an allocation of any command, once or for good
+  bool reserve_grants = false;    // a delete's grant with reserve_ok set comes from the reserve
 };
 
 class Bench {
@@ -145,6 +154,7 @@ class Bench {
   uint64_t cycle = 0;
   uint32_t expected_version = 0;
   uint64_t stall_cycles = 0;
+  uint64_t restores = 0;  // deletes that copied their array back out of the reserve
   int most_nodes[4] = {};  // largest count of each node kind seen in one audit
   int deepest = 0;
   uint64_t watchdog = 200000;
@@ -730,6 +740,8 @@ class Bench {
     last_commit_ = commit_cycle;
     record->commits++;
     record->commit = commit_cycle;
+    record->anchor_target = record->writes.back().target;
+    record->anchor_row = record->writes.back().row;
     if (record->commits > 1) fail("second commit in one command");
     for (size_t k = 0; k + 1 < record->writes.size(); k++) {
       const WriteRecord& write = record->writes[k];
@@ -805,7 +817,17 @@ class Bench {
     if (write) {
       last_write_cycle_ = int64_t(cycle);
       if (record) {
-        if (record->commit >= 0) fail("bus write to target %d row %u after the commit", target, row);
+        if (record->commit >= 0 && restore_step(*record)) {
+          const CopyRecord& copy = record->copies[record->restore_copy];
+          if (record->restore_write >= 0) fail("second bus write after the commit of a delete that used the reserve");
+          if (target != record->anchor_target || row != record->anchor_row) {
+            fail("restore write to target %d row %u, the anchor is target %d row %u", target, row, record->anchor_target, record->anchor_row);
+          }
+          if (copy.done < 0) fail("restore write before the copy back was done");
+          record->restore_write = int(record->writes.size());
+        } else if (record->commit >= 0) {
+          fail("bus write to target %d row %u after the commit", target, row);
+        }
         access.write_index = int(record->writes.size());
         record->writes.push_back({cycle, target, row, fresh});
       }
@@ -942,6 +964,10 @@ class Bench {
         int id = alloc.take(memory_index, addr, units, record ? record->index : -1);
         if (record) record->allocations.push_back(id);
         set_bits(&answer, layout::kGrantOk, 1, 1);
+        if (knobs.reserve_grants && reserve_ok && record && record->command.op == 2) {
+          set_bits(&answer, layout::kGrantReserve, 1, 1);
+          record->reserve_allocation = id;
+        }
         set_bits(&answer, layout::kGrantStage, 5, mem == kMemResult ? 0 : stage);
         set_bits(&answer, layout::kGrantAddr, 19, addr);
       }
@@ -1017,9 +1043,14 @@ class Bench {
         return;
       }
       const Allocation& block = alloc.allocations[owner];
-      if (deferred && block.command == current_index) {
+      if (deferred && block.command == current_index && !(record && owner == record->reserve_allocation)) {
         fail("deferred free of memory %d unit %u taken by this command", memory_index, unit);
         return;
+      }
+      if (deferred && record && owner == record->reserve_allocation) {
+        bool written = record->restore_write >= 0 && record->writes[record->restore_write].answered >= 0;
+        if (!written) fail("reserve block at memory %d unit %u freed before the anchor was restored", memory_index, unit);
+        record->reserve_freed = true;
       }
       if (!deferred && block.command != current_index) {
         fail("immediate free of memory %d unit %u, a block published by command %d", memory_index, unit, block.command);
@@ -1032,6 +1063,9 @@ class Bench {
     uint64_t due = deferred ? cycle + kLookupLatency + 1 + range(0, 30) : cycle + range(1, 10);
     frees_.push_back({memory_index, addr, size, due});
   }
+
+  // The restore of a delete that used the reserve starts with its copy back
+  static bool restore_step(const CommandRecord& record) { return record.reserve_allocation >= 0 && record.restore_copy >= 0; }
 
   void take_copy(const uint32_t* request, CommandRecord* record) {
     std::copy(request, request + layout::kCopyWords, copy_req_);
@@ -1052,8 +1086,19 @@ class Bench {
     copy_busy_ = true;
     copy_due_ = cycle + (uniform() < knobs.copy_slow ? range(100, 400) : range(1, knobs.copy_delay_max));
     if (!record || record->completed) fail("copy request with no command in progress");
+    bool restore = false;
     if (record) {
-      if (record->commit >= 0) fail("copy request after the commit");
+      restore = record->commit >= 0 && record->reserve_allocation >= 0 && record->restore_copy < 0;
+      if (restore) {
+        const Allocation& block = alloc.allocations[record->reserve_allocation];
+        if (source != block.addr || edit != kEditNone) fail("copy back from %u with edit %d, the reserve block is at %u", source, edit, block.addr);
+        if (int64_t(cycle) - record->commit < kLookupLatency) {
+          fail("copy back %lld cycles after the commit, before every lookup left the old array", (long long)(int64_t(cycle) - record->commit));
+        }
+        record->restore_copy = int(record->copies.size());
+      } else if (record->commit >= 0) {
+        fail("copy request after the commit");
+      }
       record->copies.push_back({cycle});
     }
     bad_copy_ = true;
@@ -1098,7 +1143,11 @@ class Bench {
     }
     for (uint32_t unit = destination; unit < destination + out * element; unit++) {
       int32_t owner = alloc.owner[memory_index][unit];
-      if (owner <= 0 || alloc.allocations[owner].command != current_index) {
+      if (restore && (owner <= 0 || alloc.allocations[owner].command == current_index)) {
+        fail("copy back into memory %d unit %u, which is not a live block of an earlier command", memory_index, unit);
+        return;
+      }
+      if (!restore && (owner <= 0 || alloc.allocations[owner].command != current_index)) {
         fail("copy destination at memory %d unit %u is not a block taken for this command", memory_index, unit);
         return;
       }
@@ -1177,6 +1226,15 @@ class Bench {
     if (reported != expected_version) fail("completion version %u, expected %u", reported, expected_version);
     if (version != expected_version) fail("version_o %u at completion, expected %u", version, expected_version);
     if (commits && record->commits != 1) fail("%d commits for a command that changes the table", record->commits);
+    if (record->reserve_allocation >= 0 && record->commit >= 0) {
+      const Allocation& block = alloc.allocations[record->reserve_allocation];
+      if (record->restore_write < 0 || !record->reserve_freed) {
+        fail("delete that used the reserve completed with restore write %d and reserve block freed %d", record->restore_write >= 0, record->reserve_freed);
+      } else if (alloc.owner[block.memory][block.addr] != 0) {
+        fail("delete that used the reserve completed before its reserve block was back on the free lists");
+      }
+      restores++;
+    }
     if (!commits) {
       if (record->commits) fail("%s command committed", status_name(expected));
       if (!record->writes.empty()) fail("%s command made %zu bus writes", status_name(expected), record->writes.size());

@@ -1185,6 +1185,8 @@ static bool test_cost(Bench& bench) {
 }
 
 // MAIN
+#include "restore_test.h"
+
 int main(int argc, char** argv) {
   auto context = std::make_unique<VerilatedContext>();
   context->commandArgs(argc, argv);
@@ -1220,6 +1222,7 @@ int main(int argc, char** argv) {
       {"move_refused", test_move_refused},
       {"bitmap_shrink", test_bitmap_shrink},
       {"shrink_refused", test_shrink_refused},
+      {"reserve_restore", test_reserve_restore},
       {"churn", [](Bench& bench) { return test_churn(bench, 16384, 10000); }},
       {"churn_small", [](Bench& bench) { return test_churn(bench, 300, 400); }},
   };
