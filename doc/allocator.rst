@@ -205,7 +205,7 @@ An answer has ``from_reserve`` set exactly when its block cut into the reserve, 
 
 The bank choice does not prefer a bank that can serve a request without its reserve. This does not matter for the engine, whose requests with ``reserve_ok`` set all name one bank or the result memory.
 
-When a memory answers with ``from_reserve`` set, its reserve is out. The tail of that block goes back to the lists as blocks below the reserve order, and those blocks must stay free so that the reserve can merge again once the engine frees the copy it placed there. While the reserve of a memory is out, that memory refills no ready block. The reserve is back when the memory's free units in blocks of the reserve order or more reach one reserve block (1,024 units in a bank, 128 pairs in the result memory). Only a free can bring that about, because the pop leaves fewer than one reserve block in such blocks. A normal allocation may still take the tail blocks through the rule above. The engine makes no allocation between its grant from the reserve and the return of the reserve (update engine section, Restoring the reserve).
+When a memory answers with ``from_reserve`` set, its reserve is out. The tail of that block goes back to the lists as blocks below the reserve order, and those blocks must stay free so that the reserve can merge again once the engine has copied the array back into its old place and freed the block it had been granted. While the reserve of a memory is out, that memory refills no ready block. The reserve is back when the memory's free units in blocks of the reserve order or more reach one reserve block (1,024 units in a bank, 128 pairs in the result memory). Only a free can bring that about, because the pop leaves fewer than one reserve block in such blocks. A normal allocation may still take the tail blocks through the rule above. The engine makes no allocation between its grant from the reserve and the return of the reserve (update engine section, Restoring the reserve).
 
 Free
 ----
@@ -299,6 +299,8 @@ The counts below are the update-port accesses of one sequencer for one command, 
      - 18
      - 23
      - 41, at most 66
+
+A delete that used the reserve frees the reserve block and the last element of its old array after its restore. Each merges at most up to the reserve order, so the restore adds at most 2 x (10 x 5 + 3) = 106 accesses in that memory, and only when the memory is full.
 
 A command on arrays of up to 16 elements therefore needs at most 45 allocator accesses in its busiest memory, including a refill, and the copier four to eight more, against 102.4 idle cycles. For result arrays of up to 255 entries the allocator, the copier and the engine together need at most 101 of the 102.4, at 225 entries. A command mix whose result arrays are mostly small, as in a BGP-like table, leaves about 40 idle cycles of margin per update in the result memory. The worst single insert needs 144 allocator accesses and 160 copier accesses in one bank, about three update periods of that bank when every lookup reads it, and is absorbed by the range queue and the reclamation queue as long as such commands are rare. The update-rate run in ``make test`` (``measure_updates``) gives the measured figure for its command mix.
 

@@ -172,6 +172,16 @@ The specification of shrink on delete, moving a copied array to another bank and
      - The engine waits for the allocator to go idle after a restoration before it completes the command.
      - Top-level ``review_reserve_restore``
      - Not built, listed as a known failure
+   * - The reserve block was freed as soon as the restore write was taken. When lookups hold the anchor's bank, that write is performed later, and the freed block could be linked into a free list while lookups still read the array in it.
+     - Data corruption
+     - The reserve block is queued only after the answer of the restore write, so its hold counts from a cycle in which lookups see the old array again.
+     - Engine unit test ``reserve_restore``, whose bench fails a free of the reserve block before that answer
+     - Passes
+   * - The restore copied the array back to the start of the old block. Where the old array is a slice of a larger block, such as one quarter's leaves in a bitmap node's leaf array, this overwrote other quarters and freed live leaves.
+     - Data corruption
+     - The copy back, the rewritten base and the freed element follow the old array's own base and element count.
+     - Engine unit test ``reserve_restore`` with a table audit after every command. Its random traffic does not single out a quarter slice.
+     - Passes
    * - A group move during a list-to-bitmap conversion copied the parent's list array unchanged, so a lookup for the next list child walked the wrong subtree.
      - Data corruption
      - Every array of a moving group is copied with its own edit. Only inserts move groups.

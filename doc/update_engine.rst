@@ -420,12 +420,12 @@ When the removal copy of a delete came from the reserve, the engine puts the arr
 
 #. The old array that the copy replaced is kept, not freed. The other frees of the command go out as usual.
 #. The engine waits until 46 cycles (``LookupLatency``) have passed since the answer of the commit write, so no lookup still reads the old array.
-#. It copies the new array from the reserve block to the start of the old block, with no edit, and waits for the copy's done pulse.
-#. It rewrites the anchor with the base of the old block. This is the commit write of the command with the one base changed, built from the same plan. The table's routes do not change, so the write publishes no new version, does not pulse ``commit_o`` and does not restart the commit spacing.
-#. It frees the reserve block and the part of the old block beyond the new array, deferred. For a result array the tail is the last pair, present when the old array held an odd number of entries.
+#. It copies the new array from the reserve block to the base of the old array, with no edit, and waits for the copy's done pulse. The old array is the one the plan removed the element from (its base and element count), which can be a slice of a larger block, for example one quarter's leaves inside a bitmap node's leaf array.
+#. It rewrites the anchor with the base of the old array. This is the commit write of the command with the one base changed, built from the same plan. The table's routes do not change, so the write publishes no new version, does not pulse ``commit_o`` and does not restart the commit spacing.
+#. Once the answer of that write has arrived, it frees the reserve block and the last element of the old array, deferred. For a result array that element is freed only when it holds a pair of its own, which is when the old array held an odd number of entries.
 #. It waits for ``alloc_idle_i``, so that the freed reserve block has left the reclamation queue and merged, and then pushes the completion. The next command is taken only after this, so the reserve is whole again before any later command allocates.
 
-The restore write comes at least 46 cycles after the commit, because the copy starts only then. The next commit comes at least 47 cycles after the restore write, because the reserve block is held that long in the reclamation queue before ``alloc_idle_i`` can rise. A lookup therefore overlaps at most one of the two writes, and both show it the same routes.
+The restore write comes at least 46 cycles after the commit, because the copy starts only then. The reserve block is queued only after the answer of the restore write, so the write has been performed and the hold of the reclamation queue counts from a cycle in which lookups already see the old array again. The next commit comes at least 47 cycles after that answer, because the reserve block is held that long in the reclamation queue before ``alloc_idle_i`` can rise. A lookup therefore overlaps at most one of the two writes, and both show it the same routes.
 
 The restore needs no allocation, so it cannot fail. It costs one copy, one write and at least 46 cycles on the deletes that used the reserve. While the restore runs, its copy and its write use the engine's copier and bus ports, and their answers are kept from the write fence of ``pys_lpm_upd_access``.
 
