@@ -93,6 +93,8 @@ Answers
      - The chosen bank, zero for the result memory
    * - ``addr``
      - First unit in the bank, or first entry in the result memory (always even)
+   * - ``from_reserve``
+     - Set when the block could be granted only because ``reserve_ok`` was set (see Reserve). Clear whenever ``ok`` is clear.
 
 Free-block format
 -----------------
@@ -145,7 +147,7 @@ The bank choice takes five cycles. The candidates meet in a tree of pairwise com
 
 In the chosen memory, the block is the smallest ready block of order k or more. When there is none, it is the head of the smallest non-empty list of order k or more. The sequencer reads that head and answers, and in the cycle of the answer it moves the list head to the next block and puts the tail into its range queue. The tail runs from the block start plus the size to the end of the block, so it ends up as one aligned block for every set bit of 2^j minus the size, where j is the block order. The unlink of the popped block from its successor follows.
 
-The choice is made on list heads and counts that can be a few cycles old. A block can leave the lists in that time, when a merge takes it off its list, when a refill that started before the request pops it, or when an earlier pop is still unlinking. When the chosen memory holds no fitting block at the time the request reaches its sequencer, the sequencer reports a miss, and the front end handles the request as if the bank choice had found no candidate (below).
+The choice is made on list heads and counts that can be a few cycles old. A block can leave the lists in that time, when a merge takes it off its list, when a refill that started before the request pops it, or when an earlier pop is still unlinking. When the chosen memory holds no fitting block at the time the request reaches its sequencer, or only one that would cut into the reserve of a request with ``reserve_ok`` clear, the sequencer reports a miss, and the front end handles the request as if the bank choice had found no candidate (below).
 
 A sequencer takes an allocation only while its range queue (four slots) has a free slot for the tail. Frees leave one slot free for this reason.
 
@@ -170,7 +172,7 @@ Every memory holds one ready block of each of orders 0, 2 and 4. In a bank these
 
 - A ready block is allocated as far as the lists and the head bits are concerned. It counts as held, never as free.
 - An allocation takes the smallest ready block of its order or more in the chosen memory. The part beyond the request goes to the range queue as a tail.
-- An empty slot is refilled by its sequencer when nothing else is waiting there and no allocation is in progress, through the same pop and unlink as an allocation. A slot is refilled only while its memory has at least 64 free units or pairs, and only when the refill keeps the reserve (below).
+- An empty slot is refilled by its sequencer when nothing else is waiting there and no allocation is in progress, through the same pop and unlink as an allocation. A slot is refilled only while its memory has at least 64 free units or pairs, only when the refill keeps the reserve, and never while the reserve of its memory is out (both below).
 - The ready blocks of the candidates go back to the lists in a drain, as described under No memory.
 
 Reserve
@@ -187,6 +189,23 @@ A request with ``reserve_ok`` clear is not served by a memory when all of these 
 To decide this in the bank choice, each memory counts the free units that sit in blocks of its reserve order or more. A request is allowed when that count is at least the reserve block plus its own size rounded up to the reserve order. A refill needs twice the reserve block for the same reason. Requests with ``reserve_ok`` set ignore the reserve.
 
 When a memory has no free block of the reserve order left, normal requests are not limited, because there is nothing left to keep. The reserve holds one block per memory, so it covers one large allocation of a delete in each memory, not several.
+
+The bank choice decides on counts and list heads that can be a few cycles old, so the sequencer applies the same rule again to the block it actually takes. A block cuts into the reserve when it is popped from a free list of the reserve order or more while the memory's free units in blocks of the reserve order or more are fewer than the reserve block plus the request size rounded up to the reserve order. A ready block, or a block from a list below the reserve order, never cuts into the reserve. For a request with ``reserve_ok`` clear, a block that would cut into the reserve is a miss, handled as described under No memory. A refill is treated as a request with ``reserve_ok`` clear.
+
+Blocks granted from the reserve
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+An answer has ``from_reserve`` set exactly when its block cut into the reserve, which is only possible for a request with ``reserve_ok`` set. For each path that can serve a request:
+
+- A ready block never sets it, because a ready block is never cut from the reserve (refill rule below).
+- A free list sets it by the rule above, checked when the sequencer pops the list head.
+- A tail that has not reached its lists serves nothing until it has, and then counts as a free list.
+- After a drain, the second choice pops from the lists as they then are, and the rule above decides.
+- The engine's retry after ``alloc_idle_i`` is a new request, with the same rule.
+
+The bank choice does not prefer a bank that can serve a request without its reserve. This does not matter for the engine, whose requests with ``reserve_ok`` set all name one bank or the result memory.
+
+When a memory answers with ``from_reserve`` set, its reserve is out. The tail of that block goes back to the lists as blocks below the reserve order, and those blocks must stay free so that the reserve can merge again once the engine has copied the array back into its old place and freed the block it had been granted. While the reserve of a memory is out, that memory refills no ready block. The reserve is back when the memory's free units in blocks of the reserve order or more reach one reserve block (1,024 units in a bank, 128 pairs in the result memory). Only a free can bring that about, because the pop leaves fewer than one reserve block in such blocks. A normal allocation may still take the tail blocks through the rule above. The engine makes no allocation between its grant from the reserve and the return of the reserve (update engine section, Restoring the reserve).
 
 Free
 ----
@@ -281,6 +300,8 @@ The counts below are the update-port accesses of one sequencer for one command, 
      - 23
      - 41, at most 66
 
+A delete that used the reserve frees the reserve block and the last element of its old array after its restore. Each merges at most up to the reserve order, so the restore adds at most 2 x (10 x 5 + 3) = 106 accesses in that memory, and only when the memory is full.
+
 A command on arrays of up to 16 elements therefore needs at most 45 allocator accesses in its busiest memory, including a refill, and the copier four to eight more, against 102.4 idle cycles. For result arrays of up to 255 entries the allocator, the copier and the engine together need at most 101 of the 102.4, at 225 entries. A command mix whose result arrays are mostly small, as in a BGP-like table, leaves about 40 idle cycles of margin per update in the result memory. The worst single insert needs 144 allocator accesses and 160 copier accesses in one bank, about three update periods of that bank when every lookup reads it, and is absorbed by the range queue and the reclamation queue as long as such commands are rare. The update-rate run in ``make test`` (``measure_updates``) gives the measured figure for its command mix.
 
 Reads wait for their data, so a sequencer also needs time. With lookups spread evenly at 74.4 percent an idle cycle comes at least once every four cycles, and round-robin among the engine, the copier and the allocator performs an allocator access within three idle cycles. An access then takes at most 14 cycles from its offer to the next offer, and about 6 on average. 45 accesses take about 270 cycles on average, within the 400 of one update period.
@@ -368,15 +389,15 @@ We measured these with ``make -C dv/unit/alloc run`` (seeds 1 to 3), counting fr
    * - Allocation from the free lists, request to answer
      - 11 or 12, or 6 for a request refused at once
    * - Allocation answered after a drain and a second bank choice
-     - 113 to 413, 220 on average
+     - 29 to 413, 170 on average
    * - Second, third and fourth of four back-to-back allocations, valid to answer
      - 14, 21 and 28
    * - Allocation in the memory of a merge chain of at least twelve steps, offered at any point of it, valid to answer
      - 7 to 27, 10 on average, checked against 32
    * - Immediate free, request to idle
-     - 15 to 338, 86 on average
+     - 15 to 666, 94 on average
    * - Deferred free, request to idle
-     - 61 to 566, 106 on average
+     - 61 to 690, 129 on average
    * - Allocation with each port idle in 60 percent of cycles and overlapping frees, request to answer
      - 7 to 377, 15 on average
 
@@ -409,6 +430,9 @@ After every operation, the testbench audits every free list through the memory m
 - every ready block held once idle, requests answered from them, and each used slot refilled;
 - a bank and the result memory filled by requests without ``reserve_ok`` until they are refused, with one block of the reserve order left, followed by a 63-node bitmap array and a 254-entry result array with ``reserve_ok``;
 - one free in every memory at once while the port of bank 3 is never idle, where the other 20 memories must put their blocks back within 2,000 cycles;
+- ``from_reserve`` on every path that serves a request with ``reserve_ok`` set: a ready block, a list below the reserve order, the last block of the reserve order, a block of the reserve order while a second one is free, and a second choice after a drain, each predicted by the model;
+- a request without ``reserve_ok`` whose only fitting block would cut into the reserve, which must be refused and change nothing;
+- no refill in a memory while its reserve is out, with ready slots emptied by requests, and the refills resuming once the reserve block is freed and merged;
 - random allocations, with and without ``reserve_ok``, and frees of whole blocks and slices, in sequence and overlapping, with random port stalls.
 
 ``make -C dv/unit/alloc run`` builds it with assertions on and random initial state and runs seeds 1 to 3.

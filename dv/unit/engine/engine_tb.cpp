@@ -1391,6 +1391,7 @@ static bool test_cost(Bench& bench) {
 }
 
 #include "engine_error_tests.h"
+#include "restore_test.h"
 
 // MAIN
 int main(int argc, char** argv) {
@@ -1435,6 +1436,7 @@ int main(int argc, char** argv) {
       {"bitmap_shrink", test_bitmap_shrink},
       {"shrink_refused", test_shrink_refused},
       {"internal_errors", test_internal_errors},
+      {"reserve_restore", test_reserve_restore},
       {"churn", [](Bench& bench) { return test_churn(bench, 16384, 10000); }},
       {"churn_small", [](Bench& bench) { return test_churn(bench, 300, 400); }},
   };
