@@ -185,13 +185,13 @@ The specification of shrink on delete, moving a copied array to another bank and
    * - A group move during a list-to-bitmap conversion copied the parent's list array unchanged, so a lookup for the next list child walked the wrong subtree.
      - Data corruption
      - Every array of a moving group is copied with its own edit. Only inserts move groups.
-     - Engine unit test ``copy_move``
-     - Not built, listed as a known failure
+     - Engine unit tests ``copy_move`` and ``convert_move``
+     - Passes
    * - An internal group placed in the stage right after its node could never move, so an IPv6 split got no-memory while later stages were nearly empty.
      - Capacity missed
      - An internal group may also move to a later bank, up to the limit of its level and before the smallest child stage of its nodes.
      - Engine unit test ``copy_move``, top-level ``review_early_bank``
-     - Not built, listed as known failures
+     - ``copy_move`` passes. ``review_early_bank`` is a known failure, because its projection per bank ignores moves.
    * - The rules for a shrink that was left out were unclear, and a refusal while the allocator was busy could leave it out at random.
      - Unclear specification
      - A refused shrink waits for the allocator to go idle and tries once more. A node left out waits for a delete of its own entries.
