@@ -77,6 +77,9 @@ Ports
    * - ``reclaim_level_o``
      - out
      - Deferred frees waiting in the reclamation queue, 0 to 32. A free that is not deferred is not counted.
+   * - ``error_o``
+     - out
+     - Pulse for each internal error (see Internal errors)
 
 Answers
 -------
@@ -337,7 +340,7 @@ Ordering
 - In one memory, the oldest range is worked off first, an allocation goes ahead of ranges between merge steps, and a parked block resumes before any other range.
 - Frees reach a memory in the order they leave the reclamation queue. Different memories work in parallel and in no fixed order relative to each other.
 - An allocation made within 46 cycles of a deferred free never gets the freed range.
-- Freeing a range that is not allocated, or freeing it twice, is not allowed. An assertion fires when a head bit that is already set would be set again.
+- Freeing a range that is not allocated, or freeing it twice, is not allowed. A second free is reported as an internal error where the allocator can see it (Internal errors).
 
 Internal errors
 ---------------

@@ -101,6 +101,9 @@ Every channel is a valid and ready handshake in which a request holds its value 
    * - ``stall_o``
      - out
      - A bus request waits because the lookups use its memory
+   * - ``error_o``
+     - out
+     - Pulse for each internal error (see Internal errors)
 
 Command flow
 ------------
