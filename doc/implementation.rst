@@ -490,6 +490,100 @@ ABC took 58 of the 107 minutes of Yosys. The peak memory of Yosys rose from 4.9 
 
 Run 2 was made on the design with bitmap shrink and the split update engine, before the allocator sequencer was split. Yosys took 1 h 40 min with a peak of 16.3 GB and gave 1,039,762 cells, macros included. As synthesized, the worst setup slack was +209.1 ps at WC and +1,384.0 ps at BC, and the worst hold slack with an ideal clock 31.1 ps (WC) and -1.9 ps (BC). After resizing the worst setup slack stayed +209.1 ps at WC with no failing endpoint, on the same list-to-bitmap conversion path, now from ``u_engine/u_walk/node_o`` to ``u_engine/u_walk/conv_o``. The standard cells took 123,286.5 um\ :sup:`2`, with 191,324 cells in the engine, 215,201 in the allocator, 197,451 in the update arbiters and 241,433 in the lookup pipeline, and the 863 macros were unchanged.
 
+Run 3 was made on the design with the allocator sequencer split, group moves and the copier's source stage, which is the design as it stood before the internal error sources, the reserve restore, the conversion moves, the registered conversion counts and the AND-OR arbiters were added (see Unit runs for the last two). Yosys took 2 h 36 min on a machine shared with six other builds, with a peak of 15.1 GB.
+
+.. list-table:: Run 3, timing summary (ps)
+   :header-rows: 1
+   :widths: 50 25 25
+
+   * - Check
+     - WC
+     - BC
+   * - Worst setup slack, as synthesized and after resizing
+     - +204.3
+     - +1,382.1
+   * - Total negative setup slack
+     - 0
+     -
+   * - Failing setup endpoints
+     - 0
+     -
+   * - Worst hold slack, ideal clock
+     - 31.1
+     - -1.9
+
+Resizing changed 104 drivers and did not move the worst slack. The worst path is again the list-to-bitmap conversion, 47 cells from ``u_engine/u_walk/node_o[87]`` to ``conv_o[154]``. The worst path into each other unit has at least 638 ps of slack: the allocator's range queue (``u_alloc.g_mem[9].u_seq/u_range/head_q`` to ``count_q``, +638.6 ps), the copier (+684.6 ps), the lookup pipeline from a macro's read data (+852.7 ps), the node bank and result memory update registers from the copier (+855.6 and +855.8 ps), the arbiters (+1,095.4 ps), the register block (+1,116.1 ps) and the root table (+1,154.4 ps).
+
+.. list-table:: Run 3, cells and area by unit
+   :header-rows: 1
+   :widths: 34 16 18 10 22
+
+   * - Unit (instance)
+     - Standard cells
+     - Standard-cell area (um\ :sup:`2`)
+     - Macros
+     - Macro area (um\ :sup:`2`)
+   * - Lookup pipeline (``u_lookup``)
+     - 237,186
+     - 28,676.1
+     - 0
+     - 0
+   * - Allocator (``u_alloc``)
+     - 233,680
+     - 27,303.0
+     - 23
+     - 77,900.5
+   * - Update engine (``u_engine``)
+     - 207,531
+     - 23,245.8
+     - 0
+     - 0
+   * - Update bus arbiter (``u_arb``)
+     - 197,451
+     - 17,448.4
+     - 0
+     - 0
+   * - Array copier (``u_copy``)
+     - 42,973
+     - 5,646.3
+     - 0
+     - 0
+   * - Root table (``u_root``)
+     - 34,223
+     - 5,848.7
+     - 8
+     - 27,095.8
+   * - Register block (``u_regs``)
+     - 8,554
+     - 1,318.0
+     - 0
+     - 0
+   * - Result memory (``u_result``)
+     - 7,864
+     - 708.4
+     - 192
+     - 650,299.8
+   * - Command intake (``u_cmd``)
+     - 4,844
+     - 673.3
+     - 0
+     - 0
+   * - Node banks (``g_bank``, 320 wrappers)
+     - 320
+     - 14.0
+     - 640
+     - 2,167,665.9
+   * - Top level
+     - 94,411
+     - 15,491.5
+     - 0
+     - 0
+   * - Total
+     - 1,069,037
+     - 126,373.6
+     - 863
+     - 2,922,962.0
+
 Unit runs
 ~~~~~~~~~
 
@@ -652,7 +746,7 @@ What was not run
 ----------------
 
 - Floorplan, placement, clock tree and routing. Recovery and removal of ``rst_ni``, hold with a real clock tree and wire delay are checked only there.
-- Synthesis of the design with the split allocator sequencer and group moves. Run 2 predates both.
+- Synthesis of the full design with the internal error sources, the reserve restore, the conversion and removal moves, the registered conversion counts and the AND-OR arbiters. Run 3 predates all five, and only the last two were synthesized, as units (Unit runs).
 - ``make -C syn gate-test`` on a full netlist, for the run time given above.
 - Unit synthesis of the units not listed under unit runs, and of the old update arbiter (stopped, see above). ``make synth`` does not split the design, although Yosys peaks at 16.3 GB.
 - A list of the setup paths at the fast corner. Only its worst slack is reported.
