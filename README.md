@@ -35,8 +35,10 @@ Paysandu-LPM is a longest-prefix-match route lookup block for IPv4 and IPv6 unic
 - One update arbiter per memory, so accesses to different memories proceed in the same cycle.
 - Update engine with walk, plan, copy-on-write build, write fence, a commit counted from the answer of its anchor write, commit spacing of one pipeline latency, deferred reclamation, and completions in command order with the table version.
 - Deletes collapse a list left with a single route, and the chain of single-entry lists above it, into one leaf, and rebuild a bitmap node left with 12 entries or fewer as a list. Growing and shrinking thresholds leave a gap, so one route inserted and deleted at the boundary never rebuilds a node.
-- A copied array whose bank refuses it on an insert moves with its whole group to another legal bank, with one commit for the new stage and every new base. The copier reads the source bank and writes the destination bank.
+- A copied array whose bank refuses it on an insert moves with its whole group to another legal bank, with one commit for the new stage and every new base, and tries later banks when the first one cannot hold the rest of the group. This covers new leaf children, splits, the removal copy of a split and the parent's arrays in a list-to-bitmap conversion. The copier reads the source bank and writes the destination bank.
+- A delete whose array had to be cut from the reserve block of a full memory copies it back into the old array after the commit and frees the reserve block again before the next command, so the reserve is whole for the next large delete.
 - A buddy allocator sequencer per bank and for the result memory, each with its own free lists, range queue, ready blocks and head-bit RAM, exact-size arrays, order-checked merges, a sweep after reset and a no-memory answer given only after every pending tail and free of the memory has reached its lists.
+- The allocator reports frees outside a memory and second frees that it can see, and the engine reports corrupt nodes met by a walk and answers it never asked for, each to its own ERR_STATUS bit.
 - APB4 register block with status, free units and low-water marks per memory, the table version, 48-bit counters of lookups and commands read atomically, sticky errors with the first and last failing command tag, an interrupt with its mask, and a C header generated from the same register table as the RTL package (`sw/pys_lpm_regs.h`, by `sw/gen_regs.py`).
 
 ## Documents
@@ -66,7 +68,9 @@ make lint elab test formal mutants
 | `make capacity` | the long loads of `dv/tests/capacity_list.txt` (outside CI, several hours) |
 | `make model` | Murphi models with rumur (outside CI, needs the Debian package `rumur`) |
 | `make synth` | ASAP7 synthesis and timing through the OpenROAD flow (outside CI, needs `FLOW_HOME`, about 2 hours and 17 GB) |
-| `make -C syn gate-reset`, `make -C syn gate-test` | the synthesized netlist in Icarus from unknown values: control outputs through reset, and a top-level test with vectors and expected values from the reference model (outside CI, after `make synth`) |
+| `make -C syn gate-reset` | the synthesized netlist in Icarus with the platform's cell models from unknown values, control outputs through reset (outside CI, after `make synth`) |
+| `make -C syn gate-test`, `make -C syn gate-rtl` | a top-level test with vectors and expected values from the reference model, on the netlist in Verilator with every cell replaced by its Liberty function, and the same test on the RTL (outside CI, after `make synth`) |
+| `make coverage` | line and branch coverage of the unit testbenches and the top-level list with Verilator, summed per RTL file (outside CI) |
 
 Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys, eqy, g++ and Python 3 are needed. `.ci/run` checks for them and runs the test command.
 
@@ -99,29 +103,34 @@ The capacity figures were measured before the allocator was rebuilt with a seque
 Each line is a missing feature, a missed or unmeasured target, a failing test or a weakness found by a probe or by reasoning. Failing top-level tests are also in `dv/tests/known_failures.txt` and do not fail CI.
 
 - CNT_UPD_STALL counts every cycle in which the engine's update request waits, including waits caused by the copier and the allocator, not only by lookups.
-- No unit reports an internal error yet, so the engine and allocator error bits of ERR_STATUS never set.
-- Every capacity load that has been run misses its target. The first no-memory comes at route 50,301 of 262,144 BGP-like IPv4 routes and between routes 17,040 and 18,077 of 65,536 in the three IPv6 profiles, when one bank has no free block above the reserve order while other legal banks are nearly empty. These loads were measured before the allocator was rebuilt with a sequencer per memory and before group moves were built, and have not been run since. Of the other entries of `dv/tests/capacity_list.txt`, only the two churned-table runs have been run (before group moves), and both pass. A probe loading `bgp-ipv4-16k` into a second VRF after 10,000 churn commands in the first got no-memory at its 13,928th route with about 30,300 routes in memory, which was not diagnosed.
-- A conversion never moves the parent's internal group, and a refused removal copy within an insert (the node's leaf array in a split) does not move its group. Both complete with no-memory while other banks have room.
+- A command that the engine abandons for an internal error completes with status malformed, because the interface has no internal-error status. ERR_STATUS.ENGINE tells the two apart.
+- The allocator catches a second free only when a free block starts at the freed block or its buddy heads a larger free block. The check before each push adds three cycles to every free.
+- No internal error can be provoked through the ports, so the ENGINE and ALLOC sources are tested only by the allocator and engine unit tests.
+- Two of the four capacity loads miss their target (`make capacity`, measured on the design with the allocator sequencer split and group moves, before the conversion moves and the reserve restore). `capacity_ipv4` gets its first no-memory at route 42,124 of 262,144, with 66 refusals in the first 65,536 routes (the run was stopped there). `capacity_hosts` gets its first at route 18,023 of 65,536 and holds 21,096 routes at 1,000 refusals. Each refusal is a split whose level-1 list array in bank 2 must grow past a power of two while bank 2 holds only split tails and its reserve block, and the group cannot move, because its node is in bank 1 and its list nodes have children in bank 3. `PLACE_EARLY` counts tails as headroom, which is what leaves these groups a window of one bank. Meeting the target needs a change to that placement or move rule.
+- Loading `bgp-ipv4-16k` into a second VRF after 10,000 churn commands in the first (`capacity_second_vrf`, in `make capacity`) refused 3 routes, the first at its 16,009th route with 32,392 routes in memory, each a conversion whose parent's group in bank 2 could not move. It was measured before conversions could move that group and has not been run since.
+- `capacity_early_bank`, `capacity_ipv6_pairs` and `capacity_pair_density` have not been run.
+- Only one group moves per command, so a split that needs both of its node's groups moved completes with no-memory. A conversion moves its parent's internal group only when the bitmap array is refused, not when the parent's list array or the new bitmap node's leaf array is refused after it. An internal move of a split keeps no room after its new bank for the rest of the chain (found by reasoning).
+- Conversion moves, removal moves and the restart of a move in a later bank are covered only by the engine unit tests `convert_move` and `split_removal_move`. No random or top-level test causes them, and no IPv6 move is tested.
 - A move of a bitmap node's internal group reads up to 256 nodes one at a time, so that insert can take well over the 400-cycle share of one update at one million updates per second. No test measures it.
 - A copy between two banks waits at each switch between them, because the update paths give the copier one memory at a time: 160 cycles against 130 for a 64-element bitmap array (`make -C dv/unit/copy run`).
 - `review_early_bank` still projects the level-2 bank of a 131,072-route /24 table to overflow at about 32,700 routes. Its projection is linear per bank and ignores moves, so it cannot show whether moves carry the load. The full-size load (`capacity_early_bank`) has not been run.
 - A bank whose list arrays grow by copying refuses their growth while about a third of it is free, because the tail of a split block only serves smaller arrays (`churn_bank_full` had 10,096 free units in blocks of 4 to 32 at its first refusal before group moves were built). The allocator follows its specification here. With group moves built the load is no longer refused, but bank 2 reaches 69.3 percent, short of the test's 85 percent, and after the churn 952 free units have moved between banks 2 and 3 while the total is unchanged. The test's per-bank checks assume that arrays keep their bank.
-- A delete that used the reserve does not restore it, so a later large delete in a full memory can complete with no-memory (`review_reserve_restore`). The restoration is specified and needs a flag from the allocator that is not built.
+- `review_reserve_restore` stops before its deletes, because its fill is no longer refused once group moves carry the growth to another bank, so the reserve restore is shown only by the engine unit test `reserve_restore` and the allocator unit tests of `from_reserve`. The Murphi publication models leave out the restore's second anchor write.
 - IPv6 internal nodes have no path compression. A /128 pair below its own /64 costs 32 units on levels 8 to 15, so stages 8 to 19 hold 12,288 such pairs instead of 32,768 (`review_ipv6_pairs`).
 - A /17 region holding two prefixes costs a 32-byte list and two results, 18.76 bytes per prefix against the 16-byte density target (`review_pair_density`). A 2-unit list for up to four entries is not built. The BGP-like table of the density target meets it.
 - A bitmap node left with one prefix or one leaf child is not collapsed into a leaf. This arises only after a shrink was left out for lack of memory.
-- The random differential tests cause no bitmap-to-list change, so a shrink under lookup traffic is checked only by `node_transitions` and the churned-table tests.
 - Completion and freeing do not overlap the walk of the next command.
 - The returning-block test of the result memory (`alloc_returning_tail_result`) needs the memory filled by about 390,000 inserts. It is in the `make capacity` list and has not been run. Its bank counterpart and the free-and-allocation test run in CI.
 - No port or register shows whether an allocation was served by the allocator's drain or by the engine's retry after idle, so `alloc_returning_tail_bank` shows only that the command is served.
 - A list group that empties opens again wherever `PLACE_EARLY` then points, so after churn in a full bank its array can sit in another bank (40 units moved from bank 2 to bank 3 in a probe). `alloc_churn_group` keeps one region of every node to keep free units comparable.
-- The design as it stands, with the allocator sequencer split and group moves, has not been synthesized. The last `make synth` is of the design with bitmap shrink and the split engine.
-- The worst path before placement, the engine's list-to-bitmap conversion (48 cells), has 209.1 ps of slack before any wire delay. Hold slack with an ideal clock is -1.9 ps at the fast corner, from a node bank write-data flop straight into a macro, to be fixed after clock tree synthesis.
-- The update arbiters hold 197,451 cells, because every memory selects a whole request with its 1,024-bit write data from every source, each allocator sequencer included.
-- The synthesized netlist has not been run in a top-level test. `make -C syn gate-test` drives it with vectors and expected values from the reference model, but Icarus needs about 28 minutes and 10 GB to compile the netlist and would take hours for the test's 2,900 cycles, most of them the allocator sweep. The gate-level reset check from unknown values (`make -C syn gate-reset`) passes on the netlist of the design before bitmap shrink.
-- Two drawn mutants survive and are listed in `dv/mutants/known_survivors.txt`, which is the limit of two. M21 (reset value of the engine's completion-sent flag) has no equivalence proof, and the eqy proof of M34 (reset value of a placement valid flop) in `formal/eqy` does not finish. M05 and M06 are proved equivalent by eqy in `make mutants`.
+- The last full `make synth` (run 3) is of the design before the internal error sources, the reserve restore, the conversion and removal moves, the registered conversion counts and the AND-OR arbiters. The last two were synthesized only as units (`make -C syn synth DESIGN_NAME=...`), and the others not at all.
+- The worst path before placement in run 3, the engine's list-to-bitmap conversion (47 cells), has 204.3 ps of slack before any wire delay. With the conversion counts registered, the engine unit's worst path is `bus_rsp_valid_i` to the shrink unit's `left_q` load enable at +159.4 ps, 15 of its 41 cells buffers, with the input at its 500 ps budget. Hold slack with an ideal clock is -1.9 ps at the fast corner, from a node bank write-data flop straight into a macro, to be fixed after clock tree synthesis.
+- The update arbiters hold 106,373 cells in a unit synthesis (197,451 in run 3, before the AND-OR select), 40,058 of them buffers. Removing the per-memory copies of the write data would need a change to the update bus and the bank wrapper ports. The new arbiter's unit timing was not reported.
+- GATE_RESULT_LINE
+- Two drawn mutants survive and are listed in `dv/mutants/known_survivors.txt`, which is the limit of two. M21 (reset value of the engine's completion-sent flag) is equivalent by inspection, since every path into the only state that reads the flag clears it, and its eqy proof over the flattened engine (26,988 partitions) was stopped. The eqy proof of M34 (reset value of a placement valid flop) in `formal/eqy` does not finish. M05 and M06 are proved equivalent by eqy in `make mutants`.
 - The reclamation queue proof is bounded to depth 64. The allocator's range queue and sequencers and the result memory have no proof.
 - The full-size engine churn test runs only from `make -C dv/unit/engine run-long`, about 7 minutes, outside CI.
 - The lookup unit testbench still takes numbered seeds, because the named seeds tried miss two of its coverage bins (`list child rank 3+`, `read stage 1`).
-- Line and branch coverage is not collected.
+- `make coverage` has been run only for five unit testbenches (lookup, copy, cmd, regs, engine), at 99.2 percent of lines and 99.1 percent of branch arms. The top-level list and the allocator unit have not run with coverage, and no exclusions are defined. The engine bench takes every read request at once, so the wait arms of the engine's read states are never reached there.
+- The update engine module has about 730 lines of logic and the allocator sequencer about 610, above the 600-line split point of the house style.
 - Placement and routing (`make pnr`) is not run.
