@@ -279,12 +279,16 @@ void test_capacity_pair_density(Harness& harness, TestContext&) {
 }
 
 // CASE 3, THE DELETE RESERVE IN A FULL BANK
-// The bank that holds the level-3 arrays of one IPv4 table is filled until only its reserve (one block of
-// order 10) is left. A delete that empties a bitmap child in the middle of an 18-node array needs 272 units,
-// which only the reserve holds. A later delete in the same way from a 34-node array needs 528 units, a block of
-// the reserve order, so it succeeds only if the first delete gave the reserve back.
+// The bank that holds the level-3 arrays of one IPv4 table is filled until its only free block of order 9 or
+// more is the reserve (one block of order 10). A delete that empties a bitmap child in the middle of an 18-node
+// array needs 272 units, which only the reserve holds. A later delete in the same way from a 34-node array
+// needs 528 units, a block of the reserve order, so it succeeds only if the first delete gave the reserve back.
 constexpr uint32_t kReserveOrder = 10;
 constexpr uint32_t kBitmapChildEntries = 17;
+constexpr uint32_t kBitmapNodeUnits = 16;
+constexpr uint32_t kGrowthSlice = 256;     // routes sent between two looks at the bank
+constexpr uint32_t kFullHeadroom = 4096;   // free units above the reserve at which the bank is checked
+constexpr double kRestoreLoad = 0.744;
 
 u128 reserve_host(uint32_t region, uint32_t index, uint32_t host) {
   uint32_t word = (30u << 24) | (region << 15) | (index << 7) | host;
@@ -321,14 +325,66 @@ uint32_t blocks_from(const std::vector<uint32_t>& count, uint32_t order) {
   return total;
 }
 
-void delete_bitmap_child(Harness& harness, uint32_t vrf, uint32_t region, uint32_t index, uint32_t bank,
-                         uint32_t& lost) {
+// True when a request of the given order can be served only by the reserve block
+bool reserve_only(const std::vector<uint32_t>& count, uint32_t order) {
+  return blocks_from(count, order) == 1 && count[kReserveOrder] == 1 && blocks_from(count, kReserveOrder + 1) == 0;
+}
+
+uint32_t removal_order(uint32_t nodes) {
+  uint32_t units = (nodes - 1) * kBitmapNodeUnits;
+  uint32_t order = 0;
+  while ((1u << order) < units) ++order;
+  return order;
+}
+
+// Grows the list arrays in slices and stops once the removal of the small array can be served only by the
+// reserve. Group moves take the growth of a refused group to another bank and free its old arrays, so the
+// bank is looked at after each slice instead of waiting for a refusal.
+FillResult grow_until_full(Harness& harness, const std::vector<Route>& growth, uint32_t bank, uint32_t order,
+                           bool& full) {
+  FillResult total;
+  full = false;
+  for (size_t begin = 0; begin < growth.size() && !full; begin += kGrowthSlice) {
+    size_t end = std::min(growth.size(), begin + kGrowthSlice);
+    FillResult part = fill(harness, std::vector<Route>(growth.begin() + begin, growth.begin() + end));
+    if (part.refused && !total.refused) total.first_refused = total.sent + part.first_refused;
+    total.sent += part.sent;
+    total.refused += part.refused;
+    if (Backdoor::instance().free_units(bank) > (1u << kReserveOrder) + kFullHeadroom) continue;
+
+    harness.wait_allocator_quiet(50000);
+    std::vector<uint32_t> count = free_orders(harness, bank);
+    full = reserve_only(count, order);
+    printf("INFO cycle %llu: %zu growth routes sent, %zu refused, bank %u has %u free units, by order:%s\n",
+           static_cast<unsigned long long>(harness.cycle()), total.sent, total.refused, bank,
+           Backdoor::instance().free_units(bank), orders_text(count).c_str());
+  }
+  return total;
+}
+
+// Deletes every prefix of one bitmap child. The last delete empties the child and copies the array without it,
+// which needs a block that only the reserve holds. Lookups run through that delete and the restore after it.
+void delete_bitmap_child(Harness& harness, uint32_t vrf, uint32_t region, uint32_t index, uint32_t nodes,
+                         uint32_t bank, const KeyPool& pool, uint32_t& lost) {
+  uint32_t order = removal_order(nodes);
   for (uint32_t host = 0; host < kBitmapChildEntries; ++host) {
     u128 prefix = reserve_host(region, index, 3 * host);
+    bool emptying = host + 1 == kBitmapChildEntries;
+    if (emptying) {
+      std::vector<uint32_t> count = free_orders(harness, bank);
+      cover(harness, reserve_only(count, order),
+            "bank " + std::to_string(bank) + " serves the removal from the " + std::to_string(nodes) +
+                "-node array only from the reserve, free blocks by order:" + orders_text(count));
+      harness.set_load(kRestoreLoad, LoadShape::kEven, [&pool](std::mt19937_64& rng) { return pool.pick(rng); });
+    }
+
     harness.remove(kIpv4, vrf, prefix, 32);
     drain(harness);
+    harness.stop_load();
+    flush_lookups(harness);
     probe(harness, kIpv4, vrf, prefix, 32);
     flush_lookups(harness);
+
     harness.wait_allocator_quiet(50000);
     std::vector<uint32_t> count = free_orders(harness, bank);
     if (blocks_from(count, kReserveOrder) == 0) {
@@ -345,13 +401,16 @@ void test_review_reserve_restore(Harness& harness, TestContext&) {
   quiet_commands(harness);
   const uint32_t vrf = 160;
   const uint32_t small = 0, large = 1;
-  add_bitmap_children(harness, vrf, small, 18);
-  add_bitmap_children(harness, vrf, large, 34);
+  const uint32_t small_nodes = 18, large_nodes = 34;
+  add_bitmap_children(harness, vrf, small, small_nodes);
+  add_bitmap_children(harness, vrf, large, large_nodes);
   settle(harness, "after the two bitmap arrays");
   uint32_t bank = 0;
   for (uint32_t stage = 1; stage < kStages; ++stage)
     if (harness.last_audit.bank_units[stage] > harness.last_audit.bank_units[bank]) bank = stage;
   printf("INFO bitmap arrays in bank %u (%u units)\n", bank, harness.last_audit.bank_units[bank]);
+  cover(harness, harness.last_audit.bank_units[bank] == (small_nodes + large_nodes) * kBitmapNodeUnits,
+        "both bitmap arrays in one bank");
 
   // Regions whose list arrays share that bank, opened while it still has headroom, then grown in turn
   const uint32_t regions = 40;
@@ -367,21 +426,32 @@ void test_review_reserve_restore(Harness& harness, TestContext&) {
     return ((a.prefix >> 103) & 255) < ((b.prefix >> 103) & 255);
   });
   FillResult opened = fill(harness, opening);
-  FillResult grown = fill(harness, growth);
+  bool full = false;
+  FillResult grown = grow_until_full(harness, growth, bank, removal_order(small_nodes), full);
   settle(harness, "after filling the bank");
   print_banks(harness, "after filling the bank");
   std::vector<uint32_t> count = free_orders(harness, bank);
   printf("INFO fill: %zu routes sent, %zu refused, bank %u free blocks by order:%s\n", opened.sent + grown.sent,
          opened.refused + grown.refused, bank, orders_text(count).c_str());
-  bool full = grown.refused > 0 && blocks_from(count, kReserveOrder) == 1 && blocks_from(count, 9) == 1 &&
-              count[kReserveOrder] == 1;
+  full = full && reserve_only(count, removal_order(small_nodes));
   cover(harness, full, "bank " + std::to_string(bank) + " full except for one block of the reserve order");
   if (!full) return;
 
+  // Every commit from here is audited and every lookup checked
+  harness.audit_each_commit = true;
+  harness.reclaim_check = true;
+  KeyPool pool;
+  for (uint32_t index = 0; index < small_nodes; ++index)
+    for (uint32_t host = 0; host < kBitmapChildEntries; ++host)
+      pool.add(kIpv4, vrf, reserve_host(small, index, 3 * host), 32);
+  for (uint32_t index = 0; index < large_nodes; ++index)
+    for (uint32_t host = 0; host < kBitmapChildEntries; ++host)
+      pool.add(kIpv4, vrf, reserve_host(large, index, 3 * host), 32);
+
   // The first delete must take the reserve, the second needs a block of its order again
   uint32_t lost = 0;
-  delete_bitmap_child(harness, vrf, small, 8, bank, lost);
-  delete_bitmap_child(harness, vrf, large, 17, bank, lost);
+  delete_bitmap_child(harness, vrf, small, 8, small_nodes, bank, pool, lost);
+  delete_bitmap_child(harness, vrf, large, 17, large_nodes, bank, pool, lost);
   printf("MEASURE deletes that left bank %u without a block of the reserve order: %u of %u\n", bank, lost,
          2 * kBitmapChildEntries);
   cover_statuses(harness, {kDeleted});
