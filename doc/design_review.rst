@@ -71,7 +71,7 @@ The plan was reviewed before design work by reviewers who had no part in it and 
      - Control-plane lockup
      - The allocator flags a block granted only through the reserve. After such a delete the engine keeps the old block, waits out the commit spacing, copies the new array back into it, rewrites the anchor without a new version and frees the reserve block, all before the next command.
      - Top-level test ``review_reserve_restore`` (the same sequence in a full bank), engine unit test ``reserve_restore``, allocator unit tests ``from_reserve_bank``, ``from_reserve_result`` and ``from_reserve_drain``
-     - Built. The unit tests pass. ``review_reserve_restore`` stops before its deletes, because its fill is no longer refused once group moves carry the growth to another bank, and it is listed as a known failure.
+     - Passes
    * - 8,192 /17 regions holding two /24s each cost a 32-byte list and two results per pair, 18.5 bytes per prefix against a target of 16.
      - Density missed for clustered pairs
      - None yet. A 2-unit list for up to four entries would bring such pairs to about 10.5 bytes per prefix.
@@ -171,7 +171,7 @@ The specification of shrink on delete, moving a copied array to another bank and
      - False no-memory on a delete
      - The engine waits for the allocator to go idle after a restoration before it completes the command.
      - Engine unit test ``reserve_restore``, whose bench fails a completion before the reserve block is back on the free lists, and top-level ``review_reserve_restore``
-     - Passes in the engine unit test. The top-level test stops before its deletes and is listed as a known failure.
+     - Passes
    * - The reserve block was freed as soon as the restore write was taken. When lookups hold the anchor's bank, that write is performed later, and the freed block could be linked into a free list while lookups still read the array in it.
      - Data corruption
      - The reserve block is queued only after the answer of the restore write, so its hold counts from a cycle in which lookups see the old array again.

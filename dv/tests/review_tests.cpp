@@ -434,7 +434,8 @@ void test_review_reserve_restore(Harness& harness, TestContext&) {
   printf("INFO fill: %zu routes sent, %zu refused, bank %u free blocks by order:%s\n", opened.sent + grown.sent,
          opened.refused + grown.refused, bank, orders_text(count).c_str());
   full = full && reserve_only(count, removal_order(small_nodes));
-  cover(harness, full, "bank " + std::to_string(bank) + " full except for one block of the reserve order");
+  cover(harness, full,
+        "bank " + std::to_string(bank) + " with no free block of order 9 or more besides one of the reserve order");
   if (!full) return;
 
   // Every commit from here is audited and every lookup checked
