@@ -464,7 +464,7 @@ The restore write comes at least 46 cycles after the commit, because the copy st
 
 The restore needs no allocation, so it cannot fail. It costs one copy, one write and at least 46 cycles on the deletes that used the reserve. While the restore runs, its copy and its write use the engine's copier and bus ports, and their answers are kept from the write fence of ``pys_lpm_upd_access``.
 
-The engine unit test ``reserve_restore`` marks every grant to a delete with ``reserve_ok`` as taken from the reserve. Its bench checks that the copy back starts at least 46 cycles after the commit, that the anchor write follows the copy's done pulse and goes to the anchor's row, that the reserve block is freed only after that write is answered, and that the completion comes after the reserve block is back on the free lists. The top-level test ``review_reserve_restore`` runs the case in a full bank with the real allocator.
+The engine unit test ``reserve_restore`` marks every grant to a delete with ``reserve_ok`` as taken from the reserve. Its bench checks that the copy back starts at least 46 cycles after the commit, that the anchor write follows the copy's done pulse and goes to the anchor's row, that the reserve block is freed only after that write is answered, and that the completion comes after the reserve block is back on the free lists. The top-level test ``review_reserve_restore`` runs the case with the real allocator, in a bank whose only free block of order 9 or more is the reserve.
 
 Internal errors
 ---------------

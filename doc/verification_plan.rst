@@ -135,8 +135,8 @@ Tests
      - Passes, 20,000 commands with bank 2 at 90.2 percent. After the load that bank still has a block of order 11 and four of order 6 free, so no churn command comes near a refusal.
    * - Second review cases
      - Top
-     - IPv6 /128 pairs below their own /64s, an early small table before a large one, the reserve broken by a small delete, and /17 regions holding two prefixes, each measured at a size CI can run and projected to full size (``review_ipv6_pairs``, ``review_early_bank``, ``review_reserve_restore``, ``review_pair_density``).
-     - All four fail and are listed as known failures
+     - IPv6 /128 pairs below their own /64s, an early small table before a large one and /17 regions holding two prefixes, each measured at a size CI can run and projected to full size (``review_ipv6_pairs``, ``review_early_bank``, ``review_pair_density``), and the reserve broken by a small delete in a bank whose only large free block is the reserve (``review_reserve_restore``).
+     - ``review_reserve_restore`` passes. The other three fail and are listed as known failures
    * - Capacity
      - Top
      - 256K BGP-like IPv4 routes, both IPv6 profiles of the design review, 64K random /128 routes, and full-size versions of the second review cases and churn tests, loaded through the update path by ``make capacity``.

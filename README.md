@@ -115,7 +115,7 @@ Each line is a missing feature, a missed or unmeasured target, a failing test or
 - A copy between two banks waits at each switch between them, because the update paths give the copier one memory at a time: 160 cycles against 130 for a 64-element bitmap array (`make -C dv/unit/copy run`).
 - `review_early_bank` still projects the level-2 bank of a 131,072-route /24 table to overflow at about 32,700 routes. Its projection is linear per bank and ignores moves, so it cannot show whether moves carry the load. The full-size load (`capacity_early_bank`) has not been run.
 - A bank whose list arrays grow by copying refuses their growth while about a third of it is free, because the tail of a split block only serves smaller arrays (`churn_bank_full` had 10,096 free units in blocks of 4 to 32 at its first refusal before group moves were built). The allocator follows its specification here. With group moves built the load is no longer refused, but bank 2 reaches 69.3 percent, short of the test's 85 percent, and after the churn 952 free units have moved between banks 2 and 3 while the total is unchanged. The test's per-bank checks assume that arrays keep their bank.
-- `review_reserve_restore` stops before its deletes, because its fill is no longer refused once group moves carry the growth to another bank, so the reserve restore is shown only by the engine unit test `reserve_restore` and the allocator unit tests of `from_reserve`. The Murphi publication models leave out the restore's second anchor write.
+- `review_reserve_restore` fills its bank until the reserve is the only free block of order 9 or more (about 4,300 other units stay free in smaller blocks), not until an insert is refused, because group moves carry refused growth to the next bank. It reads the use and return of the reserve from the free lists, not from the allocator's flag, and audits the fill only at its end. The Murphi publication models leave out the restore's second anchor write.
 - IPv6 internal nodes have no path compression. A /128 pair below its own /64 costs 32 units on levels 8 to 15, so stages 8 to 19 hold 12,288 such pairs instead of 32,768 (`review_ipv6_pairs`).
 - A /17 region holding two prefixes costs a 32-byte list and two results, 18.76 bytes per prefix against the 16-byte density target (`review_pair_density`). A 2-unit list for up to four entries is not built. The BGP-like table of the density target meets it.
 - A bitmap node left with one prefix or one leaf child is not collapsed into a leaf. This arises only after a shrink was left out for lack of memory.
