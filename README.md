@@ -89,14 +89,18 @@ Each figure names the make target that measured it.
 | Update engine alone, root table and result memory busy 74.4 percent | `make test` (engine unit test, `cost`) | 64.3 cycles per command on average, 113 at worst | |
 | Churned against fresh table, `bgp-ipv4-16k` after 10,000 inserts and deletes that end on the same routes | `make capacity` (`churn_fresh_ipv4_full`) | 17,841 node units churned, 17,565 fresh, with 23 bitmap nodes of 13 to 16 entries, so 276 units over, exactly the bound | at most 12 units per such node, the update engine specification's bound |
 | Same, the table placed below 2001:db8::/32 | `make capacity` (`churn_fresh_ipv6_full`) | 25,420 node units churned, 25,108 fresh, 26 such nodes, 312 units over | same bound |
-| Capacity, 256K BGP-like IPv4 routes | `make capacity` (`capacity_ipv4`) | first no-memory at route 50,301 | 262,144 routes |
-| Capacity, 8,192 IPv6 /56s with eight /64s each | `make capacity` (`capacity_customers`) | first no-memory at route 17,360 | 65,536 routes |
-| Capacity, 64K IPv6 /48s eight to a /41 | `make capacity` (`capacity_aggregates`) | first no-memory at route 17,040 | 65,536 routes |
-| Capacity, 64K random IPv6 /128s | `make capacity` (`capacity_hosts`) | first no-memory at route 18,077 | 65,536 routes |
-| Worst setup slack at the slow corner on data pins, before placement, full design | `make synth` | +209.1 ps after resizing, no failing endpoint | 0 ps or more |
-| Standard cells and macros, same design | `make synth` | 1,038,899 cells and macros, 123,286.5 um2 of standard cells, 863 macros | |
+| Capacity, 256K BGP-like IPv4 routes | `make capacity` (`capacity_ipv4`) | first no-memory at route 42,124, 66 refusals in the first 65,536 routes (stopped there) | 262,144 routes |
+| Capacity, 8,192 IPv6 /56s with eight /64s each | `make capacity` (`capacity_customers`) | all 65,536 routes, 7.15 bytes per route | 65,536 routes |
+| Capacity, 64K IPv6 /48s eight to a /41 | `make capacity` (`capacity_aggregates`) | all 65,536 routes, 7.08 bytes per route | 65,536 routes |
+| Capacity, 64K random IPv6 /128s | `make capacity` (`capacity_hosts`) | first no-memory at route 18,023, 21,096 routes held at 1,000 refusals | 65,536 routes |
+| Worst setup slack at the slow corner on data pins, before placement, full design (run 3) | `make synth` | +204.3 ps after resizing, no failing endpoint | 0 ps or more |
+| Standard cells and macros, same design | `make synth` | 1,069,037 standard cells, 126,373.6 um2, 863 macros | |
+| Worst setup slack of the update engine alone, conversion counts registered | `make -C syn synth DESIGN_NAME=pys_lpm_upd_engine` | +159.4 ps | 0 ps or more |
+| Update arbiters alone, AND-OR select | `make -C syn synth DESIGN_NAME=pys_lpm_upd_arb` | 106,373 cells, 10,765.3 um2 (197,451 cells in run 3) | |
+| Netlist of run 3, top-level test against the reference model | `make -C syn gate-test` | passes, 11 completions and 17 results in 2,857 cycles | passes |
+| Netlist of run 3 from unknown values | `make -C syn gate-reset` | passes, every control output known | passes |
 
-The capacity figures were measured before the allocator was rebuilt with a sequencer per memory and before list collapse was added. The synthesis figures are of the design with bitmap shrink and the split engine, before the allocator sequencer split and group moves. Its worst path is the engine's list-to-bitmap conversion, and area by unit is in the implementation notes. The design before bitmap shrink gave +189.4 ps. The update-rate run also reports that up to 1,483 bank units and 65,416 result entries were held at once by the reclamation queue, returning tails and ready blocks. Its reclamation lag has a median of 519 cycles, but one block was seen free only after 47,456 cycles, an upper bound because a block parked in a ready block is seen only when it is used. The placed-and-routed figures have not been measured.
+The capacity figures were measured on the design with the allocator sequencer split and group moves, before the conversion moves and the reserve restore. Run 3 of the synthesis is of the same design. Its worst path is the engine's list-to-bitmap conversion, and area by unit is in the implementation notes. Runs 1 and 2, of earlier designs, gave +189.4 and +209.1 ps. The update-rate run also reports that up to 1,483 bank units and 65,416 result entries were held at once by the reclamation queue, returning tails and ready blocks. Its reclamation lag has a median of 519 cycles, but one block was seen free only after 47,456 cycles, an upper bound because a block parked in a ready block is seen only when it is used. The placed-and-routed figures have not been measured.
 
 ## Known issues
 
@@ -126,7 +130,7 @@ Each line is a missing feature, a missed or unmeasured target, a failing test or
 - The last full `make synth` (run 3) is of the design before the internal error sources, the reserve restore, the conversion and removal moves, the registered conversion counts and the AND-OR arbiters. The last two were synthesized only as units (`make -C syn synth DESIGN_NAME=...`), and the others not at all.
 - The worst path before placement in run 3, the engine's list-to-bitmap conversion (47 cells), has 204.3 ps of slack before any wire delay. With the conversion counts registered, the engine unit's worst path is `bus_rsp_valid_i` to the shrink unit's `left_q` load enable at +159.4 ps, 15 of its 41 cells buffers, with the input at its 500 ps budget. Hold slack with an ideal clock is -1.9 ps at the fast corner, from a node bank write-data flop straight into a macro, to be fixed after clock tree synthesis.
 - The update arbiters hold 106,373 cells in a unit synthesis (197,451 in run 3, before the AND-OR select), 40,058 of them buffers. Removing the per-memory copies of the write data would need a change to the update bus and the bank wrapper ports. The new arbiter's unit timing was not reported.
-- GATE_RESULT_LINE
+- The netlist checks have run on the run 3 netlist only, so not on the design as it stands. `make -C syn gate-test` passes there (42 minutes from the netlist rewrite to the result, most of it the Verilator and C++ builds), and so does `make -C syn gate-reset` (42 minutes in Icarus). `gate-test` is two-state, so unknown values are checked only by `gate-reset`, and no planted netlist fault has been run through it. The Liberty functions of the cells were compared with the platform's Verilog models once, for the 75 cell types of run 2, outside any make target.
 - Two drawn mutants survive and are listed in `dv/mutants/known_survivors.txt`, which is the limit of two. M21 (reset value of the engine's completion-sent flag) is equivalent by inspection, since every path into the only state that reads the flag clears it, and its eqy proof over the flattened engine (26,988 partitions) was stopped. The eqy proof of M34 (reset value of a placement valid flop) in `formal/eqy` does not finish. M05 and M06 are proved equivalent by eqy in `make mutants`.
 - The reclamation queue proof is bounded to depth 64. The allocator's range queue and sequencers and the result memory have no proof.
 - The full-size engine churn test runs only from `make -C dv/unit/engine run-long`, about 7 minutes, outside CI.
