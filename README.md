@@ -82,8 +82,8 @@ Each figure names the make target that measured it.
 | --- | --- | --- | --- |
 | Lookups accepted | `make test` (`measure_latency`) | 20,000 lookups in 20,000 cycles | one per cycle |
 | Lookup latency, IPv4 and IPv6 | `make test` (`measure_latency`) | 46 cycles, minimum and maximum | identical, at most 48 |
-| Update rate, 2,000 single-prefix updates into the loaded BGP-like 16K table, lookups in 74.4 percent of cycles, clock stopped when the allocator is quiet | `make test` (`measure_updates`) | 81.7 cycles per update, 4.90 million per second | at least 1 million per second |
-| Reclamation lag at 74.4 percent lookup load, 2,462 unlinked blocks | `make test` (`reclaim_lag`) | at most 574 cycles | 6,500 cycles, the allocator specification's bound |
+| Update rate, 2,000 single-prefix updates into the loaded BGP-like 16K table, lookups in 74.4 percent of cycles, clock stopped when the allocator is quiet | `make test` (`measure_updates`) | 84.3 cycles per update, 4.74 million per second | at least 1 million per second |
+| Reclamation lag at 74.4 percent lookup load, 2,476 unlinked blocks | `make test` (`reclaim_lag`) | at most 518 cycles | 6,500 cycles, the allocator specification's bound |
 | Density, BGP-like 16K IPv4 table (`bgp-ipv4-16k`), every allocated block | `make test` (`density_bgp`) | 11.09 bytes per prefix | at most 16 |
 | Density, evenly spread 16K IPv4 table, for information | `make test` (`density_even`) | 13.19 bytes per prefix | |
 | Update engine alone, root table and result memory busy 74.4 percent | `make test` (engine unit test, `cost`) | 64.3 cycles per command on average, 113 at worst | |
@@ -100,7 +100,7 @@ Each figure names the make target that measured it.
 | Netlist of run 3, top-level test against the reference model | `make -C syn gate-test` | passes, 11 completions and 17 results in 2,857 cycles | passes |
 | Netlist of run 3 from unknown values | `make -C syn gate-reset` | passes, every control output known | passes |
 
-The capacity figures were measured on the design with the allocator sequencer split and group moves, before the conversion moves and the reserve restore. Run 3 of the synthesis is of the same design. Its worst path is the engine's list-to-bitmap conversion, and area by unit is in the implementation notes. Runs 1 and 2, of earlier designs, gave +189.4 and +209.1 ps. The update-rate run also reports that up to 1,483 bank units and 65,416 result entries were held at once by the reclamation queue, returning tails and ready blocks. Its reclamation lag has a median of 519 cycles, but one block was seen free only after 47,456 cycles, an upper bound because a block parked in a ready block is seen only when it is used. The placed-and-routed figures have not been measured.
+The capacity figures were measured on the design with the allocator sequencer split and group moves, before the conversion moves and the reserve restore. Run 3 of the synthesis is of the same design. Its worst path is the engine's list-to-bitmap conversion, and area by unit is in the implementation notes. Runs 1 and 2, of earlier designs, gave +189.4 and +209.1 ps. The update-rate run also reports that up to 1,490 bank units and 65,614 result entries were held at once by the reclamation queue, returning tails and ready blocks. Its reclamation lag has a median of 735 cycles, but one block was seen free only after 23,930 cycles, an upper bound because a block parked in a ready block is seen only when it is used. The placed-and-routed figures have not been measured.
 
 ## Known issues
 
