@@ -26,7 +26,7 @@ The plan was reviewed before design work by reviewers who had no part in it and 
      - Capacity missed
      - 393,216 result entries and arrays trimmed to their exact size in pairs.
      - ``capacity_ipv4`` in ``make capacity``
-     - Fails, first no-memory at route 50,301 of 262,144 (a bank fragmented below the reserve order)
+     - Fails, first no-memory at route 42,124 of 262,144 (a level-1 list group whose only legal bank holds only split tails and the reserve)
    * - Result entries packed several to a word and copied whole, so growing one array into the free half of a word overwrote a neighbour's live entry.
      - Data corruption
      - The result memory has one RAM per entry lane with its own enable, and copies write only their own entries.
@@ -56,7 +56,7 @@ The plan was reviewed before design work by reviewers who had no part in it and 
      - IPv6 capacity missed
      - 256-bit IPv6 leaves that hold the whole prefix.
      - Top-level test ``review_deep_host``, capacity run of 64K random /128s
-     - Directed test passes. ``capacity_hosts`` fails, first no-memory at route 18,077 of 65,536
+     - Directed test passes. ``capacity_hosts`` fails, first no-memory at route 18,023 of 65,536
    * - 32,768 IPv6 /64 regions, each holding two /128 hosts that first differ at bit 126, need a list node at each of levels 8 to 15 per pair, about 8 MiB against 3 MiB of banks those levels may use.
      - IPv6 capacity missed
      - None yet. A skip node that lets an internal node stand for a run of single-child levels would fix it.
