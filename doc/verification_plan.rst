@@ -140,7 +140,7 @@ Tests
    * - Capacity
      - Top
      - 256K BGP-like IPv4 routes, both IPv6 profiles of the design review, 64K random /128 routes, and full-size versions of the second review cases and churn tests, loaded through the update path by ``make capacity``.
-     - The first four fail (see the README). ``churn_fresh_ipv4_full`` and ``churn_fresh_ipv6_full`` pass (see Node kinds below). The other full-size review and churn runs have not been run.
+     - ``capacity_customers`` and ``capacity_aggregates`` pass, ``capacity_ipv4`` and ``capacity_hosts`` fail, and ``capacity_second_vrf`` (a second table loaded after churn in the first) fails (see the README). ``churn_fresh_ipv4_full`` and ``churn_fresh_ipv6_full`` pass (see Node kinds below). The other full-size review and churn runs have not been run.
    * - Registers
      - Top and unit
      - Reset values, every access type, unmapped accesses, counters against the model's counts after a random run, atomic wide reads while counting, the interrupt raised and cleared for each error source, reset in mid-traffic on every port and an access on every port in the first cycle after reset. The C header is checked against the RTL register package.
