@@ -10,7 +10,9 @@ table=$root/dv/mutants/mutants.tsv
 build=${BUILD:-$root/build/mutants}
 units=${MUTANT_UNITS:-cmd copy alloc lookup engine regs}
 jobs=${MUTANT_JOBS:-$(nproc)}
-export MUTANT_TIMEOUT=${MUTANT_TIMEOUT:-1200}
+# Allocator mutant builds with one job each passed 20 minutes on a fully loaded
+# machine, so the limit is 40 minutes per step
+export MUTANT_TIMEOUT=${MUTANT_TIMEOUT:-2400}
 
 if [ ! -r "$table" ]; then
   echo "FAIL mutant table missing"
