@@ -6,8 +6,9 @@ SLANG ?= slang
 YOSYS ?= yosys
 
 UNIT_TESTS := lookup copy alloc cmd engine regs
+UNIT_RUNS := $(addprefix unit-,$(UNIT_TESTS))
 
-.PHONY: all lint test test-unit test-top elab formal mutants model synth capacity coverage clean
+.PHONY: all lint test test-unit $(UNIT_RUNS) test-top elab formal mutants model synth capacity coverage clean
 
 all: lint elab test
 
@@ -24,10 +25,10 @@ lint:
 # TESTS
 test: test-unit test-top
 
-test-unit:
-	@set -e; for unit in $(UNIT_TESTS); do \
-	  $(MAKE) -C dv/unit/$$unit BUILD=$(BUILD)/unit_$$unit run; \
-	done
+test-unit: $(UNIT_RUNS)
+
+$(UNIT_RUNS): unit-%:
+	$(MAKE) -C dv/unit/$* BUILD=$(BUILD)/unit_$* run
 
 test-top:
 	$(MAKE) -C dv BUILD=$(BUILD)/top run

@@ -9,11 +9,15 @@ SIM := $(BUILD)/Vpys_lpm_top
 SOURCES := $(wildcard $(DV)/model/*.cpp $(DV)/tb/*.cpp $(DV)/tests/*.cpp)
 HEADERS := $(wildcard $(DV)/model/*.h $(DV)/tb/*.h $(DV)/tests/*.h)
 
-VFLAGS := --cc --exe --build --build-jobs 2 --verilate-jobs 2
+JOBS ?= 2
+include $(DV)/verilator.mk
+
+VFLAGS := --cc --exe --verilate-jobs $(JOBS)
 VFLAGS += --top-module pys_lpm_top -F $(FILELIST) -I$(ROOT)/rtl
 VFLAGS += --assert --x-assign unique --x-initial unique -DPYS_LPM_BACKDOOR
 VFLAGS += -Wno-fatal -Wno-lint -Wno-style
-VFLAGS += -CFLAGS "-std=c++17 -O2 -I$(DV)/model -I$(DV)/tb -I$(DV)/tests"
+VFLAGS += $(SPLIT_FLAGS)
+VFLAGS += -CFLAGS "-std=c++17 -I$(DV)/model -I$(DV)/tb -I$(DV)/tests"
 ifeq ($(TRACE),1)
 VFLAGS += --trace-fst
 endif
@@ -24,7 +28,8 @@ build: $(SIM)
 
 $(SIM): $(SOURCES) $(HEADERS) $(wildcard $(dir $(FILELIST))*.sv $(dir $(FILELIST))*.svh) $(FILELIST)
 	mkdir -p $(BUILD)
-	$(VERILATOR) $(VFLAGS) --Mdir $(BUILD)/obj -o $(SIM) $(SOURCES) > $(BUILD)/build.log 2>&1 || \
+	{ $(VERILATOR) $(VFLAGS) --Mdir $(BUILD)/obj -o $(SIM) $(SOURCES) && \
+	  $(MAKE) $(CXX_JOBS) -C $(BUILD)/obj -f Vpys_lpm_top.mk $(CXX_VARS); } > $(BUILD)/build.log 2>&1 || \
 	  { tail -n 40 $(BUILD)/build.log; exit 1; }
 
 # Every listed test runs, a known failure does not fail the run
@@ -51,9 +56,10 @@ UNIT_TESTS ?= lookup copy alloc cmd engine regs
 
 $(COVERAGE_SIM): $(SOURCES) $(HEADERS) $(COVERAGE_HOOK) $(wildcard $(dir $(FILELIST))*.sv $(dir $(FILELIST))*.svh) $(FILELIST)
 	mkdir -p $(BUILD)/coverage_top
-	$(VERILATOR) $(VFLAGS) --coverage-line -DPYS_LPM_COVERAGE_TOP=pys_lpm_top $(COVERAGE_HOOK) \
-	  --Mdir $(BUILD)/coverage_top/obj -o $(COVERAGE_SIM) $(SOURCES) > $(BUILD)/coverage_top/build.log 2>&1 || \
-	  { tail -n 40 $(BUILD)/coverage_top/build.log; exit 1; }
+	{ $(VERILATOR) $(VFLAGS) --coverage-line -DPYS_LPM_COVERAGE_TOP=pys_lpm_top $(COVERAGE_HOOK) \
+	  --Mdir $(BUILD)/coverage_top/obj -o $(COVERAGE_SIM) $(SOURCES) && \
+	  $(MAKE) $(CXX_JOBS) -C $(BUILD)/coverage_top/obj -f Vpys_lpm_top.mk $(CXX_VARS); } \
+	  > $(BUILD)/coverage_top/build.log 2>&1 || { tail -n 40 $(BUILD)/coverage_top/build.log; exit 1; }
 
 # Every run goes ahead after a failure, and the target fails at the end. The copier testbench
 # writes its own coverage.dat into its folder, which is removed after its run.

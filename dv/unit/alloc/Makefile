@@ -4,6 +4,7 @@ SEEDS ?= 1 2 3
 OPS ?= 1500
 ROUNDS ?= 40
 JOBS ?= 2
+include $(ROOT)/dv/verilator.mk
 
 TOP := pys_lpm_alloc_tb
 RTL := $(ROOT)/rtl/pys_lpm_pkg.sv \
@@ -23,12 +24,12 @@ RTL := $(ROOT)/rtl/pys_lpm_pkg.sv \
 
 # Assertions use rst_ni synchronously in disable iff, which Verilator reports
 # as SYNCASYNCNET although the flops only use it asynchronously.
-VFLAGS := --cc --exe --build --build-jobs $(JOBS) -j $(JOBS) \
+VFLAGS := --cc --exe --verilate-jobs $(JOBS) $(SPLIT_FLAGS) \
           -Wall -Wno-UNUSEDPARAM -Wno-SYNCASYNCNET \
           --assert --x-assign unique --x-initial unique \
           -DPYS_LPM_BACKDOOR \
           -I$(ROOT)/rtl --top-module $(TOP) \
-          -CFLAGS "-O2 -std=c++17" \
+          -CFLAGS "-std=c++17" \
           --Mdir $(BUILD)/obj -o $(BUILD)/V$(TOP)
 
 .PHONY: all build run clean
@@ -40,6 +41,7 @@ build: $(BUILD)/V$(TOP)
 $(BUILD)/V$(TOP): $(RTL) $(CURDIR)/alloc_tb.cpp $(wildcard $(CURDIR)/*.h) $(CURDIR)/Makefile
 	mkdir -p $(BUILD)
 	verilator $(VFLAGS) $(RTL) $(CURDIR)/alloc_tb.cpp
+	$(MAKE) $(CXX_JOBS) -C $(BUILD)/obj -f V$(TOP).mk $(CXX_VARS)
 
 run: build
 	@status=0; \

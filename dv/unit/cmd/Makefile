@@ -3,6 +3,7 @@ BUILD ?= $(ROOT)/build/unit/cmd
 SEEDS ?= cmd-first cmd-second cmd-third cmd-fourth cmd-fifth cmd-sixth cmd-seventh cmd-eighth
 CYCLES ?= 200000
 JOBS ?= 2
+include $(ROOT)/dv/verilator.mk
 
 TOP := pys_lpm_cmd_tb
 RTL := $(ROOT)/rtl/pys_lpm_pkg.sv \
@@ -12,11 +13,11 @@ RTL := $(ROOT)/rtl/pys_lpm_pkg.sv \
        $(CURDIR)/$(TOP).sv
 
 # The unit top uses only part of the shared package
-VFLAGS := --cc --exe --build --build-jobs $(JOBS) -j $(JOBS) \
+VFLAGS := --cc --exe --verilate-jobs $(JOBS) $(SPLIT_FLAGS) \
           -Wall -Wno-UNUSEDPARAM \
           --assert --x-assign unique --x-initial unique \
           -I$(ROOT)/rtl --top-module $(TOP) \
-          -CFLAGS "-O2 -std=c++17" \
+          -CFLAGS "-std=c++17" \
           --Mdir $(BUILD)/obj -o $(BUILD)/V$(TOP)
 
 .PHONY: all build run clean
@@ -28,6 +29,7 @@ build: $(BUILD)/V$(TOP)
 $(BUILD)/V$(TOP): $(RTL) $(ROOT)/rtl/pys_lpm_assert.svh $(CURDIR)/cmd_tb.cpp $(CURDIR)/Makefile
 	mkdir -p $(BUILD)
 	verilator $(VFLAGS) $(RTL) $(CURDIR)/cmd_tb.cpp
+	$(MAKE) $(CXX_JOBS) -C $(BUILD)/obj -f V$(TOP).mk $(CXX_VARS)
 
 # Seed names hash to a number the same way as in the top-level test list
 run: build

@@ -3,6 +3,7 @@ BUILD ?= $(ROOT)/build/unit/copy
 SEEDS ?= copy-first copy-second copy-third copy-fourth
 COPIES ?= 1000
 JOBS ?= 2
+include $(ROOT)/dv/verilator.mk
 
 TOP := pys_lpm_copy_tb
 RTL := $(ROOT)/rtl/pys_lpm_pkg.sv \
@@ -15,12 +16,12 @@ RTL := $(ROOT)/rtl/pys_lpm_pkg.sv \
        $(CURDIR)/$(TOP).sv
 
 # Package parameters used only by other units show up as UNUSEDPARAM here.
-VFLAGS := --cc --exe --build --build-jobs $(JOBS) -j $(JOBS) \
+VFLAGS := --cc --exe --verilate-jobs $(JOBS) $(SPLIT_FLAGS) \
           -Wall -Wno-UNUSEDPARAM \
           --assert --x-assign unique --x-initial unique \
           -DPYS_LPM_BACKDOOR \
           -I$(ROOT)/rtl --top-module $(TOP) \
-          -CFLAGS "-O2 -std=c++17" \
+          -CFLAGS "-std=c++17" \
           --Mdir $(BUILD)/obj -o $(BUILD)/V$(TOP)
 
 .PHONY: all build run clean
@@ -32,6 +33,7 @@ build: $(BUILD)/V$(TOP)
 $(BUILD)/V$(TOP): $(RTL) $(CURDIR)/copy_tb.cpp $(CURDIR)/Makefile
 	mkdir -p $(BUILD)
 	verilator $(VFLAGS) $(RTL) $(CURDIR)/copy_tb.cpp
+	$(MAKE) $(CXX_JOBS) -C $(BUILD)/obj -f V$(TOP).mk $(CXX_VARS)
 
 # Seed names hash to a number the same way as in the top-level test list
 run: build

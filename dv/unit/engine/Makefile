@@ -1,6 +1,7 @@
 ROOT := $(abspath $(CURDIR)/../../..)
 BUILD ?= $(ROOT)/build/unit/engine
 JOBS ?= 2
+include $(ROOT)/dv/verilator.mk
 COMMANDS ?= 2000
 
 TOP := pys_lpm_upd_engine
@@ -9,11 +10,11 @@ SOURCES := $(CURDIR)/engine_tb.cpp
 HEADERS := $(wildcard $(CURDIR)/*.h)
 
 # The engine is the top, so package parameters and helpers used only by other units show up as lint here.
-VFLAGS := --cc --exe --build --build-jobs $(JOBS) --verilate-jobs $(JOBS) \
+VFLAGS := --cc --exe --verilate-jobs $(JOBS) $(SPLIT_FLAGS) \
           -F $(ROOT)/rtl/pys_lpm.f -I$(ROOT)/rtl --top-module $(TOP) \
           --assert --x-assign unique --x-initial unique \
           -Wno-fatal -Wno-lint -Wno-style \
-          -CFLAGS "-O2 -std=c++17 -I$(CURDIR)" \
+          -CFLAGS "-std=c++17 -I$(CURDIR)" \
           --Mdir $(BUILD)/obj -o $(SIM)
 
 # Test and seed pairs, each run as its own process
@@ -39,7 +40,8 @@ build: $(SIM)
 
 $(SIM): $(SOURCES) $(HEADERS) $(wildcard $(ROOT)/rtl/*.sv $(ROOT)/rtl/*.svh) $(ROOT)/rtl/pys_lpm.f $(CURDIR)/Makefile
 	mkdir -p $(BUILD)
-	verilator $(VFLAGS) $(SOURCES) > $(BUILD)/build.log 2>&1 || { tail -n 40 $(BUILD)/build.log; exit 1; }
+	{ verilator $(VFLAGS) $(SOURCES) && $(MAKE) $(CXX_JOBS) -C $(BUILD)/obj -f V$(TOP).mk $(CXX_VARS); } \
+	  > $(BUILD)/build.log 2>&1 || { tail -n 40 $(BUILD)/build.log; exit 1; }
 
 run: build
 	@status=0; \

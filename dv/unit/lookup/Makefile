@@ -3,6 +3,9 @@ BUILD ?= $(ROOT)/build/unit/lookup
 SEEDS ?= 1 2 3
 LOOKUPS ?= 40000
 JOBS ?= 2
+OPT_FAST ?= -O1
+OPT_GLOBAL ?= -O1
+include $(ROOT)/dv/verilator.mk
 
 TOP := pys_lpm_lookup_pipe
 RTL := $(ROOT)/rtl/pys_lpm_pkg.sv \
@@ -16,11 +19,11 @@ TB := $(CURDIR)/lookup_tb.cpp $(CURDIR)/lpm_table.h
 # Assertions use rst_ni synchronously in disable iff, which Verilator reports
 # as SYNCASYNCNET although the flops only use it asynchronously. The package
 # holds parameters for every unit, so most are unused here.
-VFLAGS := --cc --exe --build --build-jobs $(JOBS) -j $(JOBS) \
+VFLAGS := --cc --exe --verilate-jobs $(JOBS) $(SPLIT_FLAGS) \
           -Wall -Wno-UNUSEDPARAM -Wno-SYNCASYNCNET \
           --assert --x-assign unique --x-initial unique \
           -I$(ROOT)/rtl --top-module $(TOP) \
-          -CFLAGS "-std=c++17 -I$(CURDIR)" -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
+          -CFLAGS "-std=c++17 -I$(CURDIR)" \
           --Mdir $(BUILD)/obj -o $(BUILD)/V$(TOP)
 
 .PHONY: all build run clean
@@ -32,6 +35,7 @@ build: $(BUILD)/V$(TOP)
 $(BUILD)/V$(TOP): $(RTL) $(TB) $(CURDIR)/Makefile
 	mkdir -p $(BUILD)
 	verilator $(VFLAGS) $(RTL) $(CURDIR)/lookup_tb.cpp
+	$(MAKE) $(CXX_JOBS) -C $(BUILD)/obj -f V$(TOP).mk $(CXX_VARS)
 
 run: build
 	@status=0; \
