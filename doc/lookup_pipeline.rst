@@ -161,6 +161,8 @@ The table gives the cycle in which each step happens for a lookup presented in c
 Lookup state
 ------------
 
+The ``next_small`` field below belongs to 2-unit lists, which are specified and not built yet.
+
 Between stages a lookup is carried as the fields below. The valid flag, the read flag of the next stage and the pending flag are reset. The wide fields are not, because every use of them is qualified by a reset flag.
 
 .. list-table:: Walk state (``walk_state_t`` and ``pending_t``)
@@ -185,6 +187,9 @@ Between stages a lookup is carried as the fields below. The valid flag, the read
    * - next
      - 22
      - ``node_ptr_t`` of the next node. Code none means the walk has ended.
+   * - next_small
+     - 1
+     - The next node is a 2-unit list. Set from the size flag of the array that holds it, from ``target_small`` of a skip node, and clear under a root pointer.
    * - level
      - 4
      - Trie level of the next node
@@ -210,31 +215,35 @@ Between stages a lookup is carried as the fields below. The valid flag, the read
 Walk stage
 ----------
 
+Skip nodes and 2-unit lists are specified in this section and not built yet. The walk stage decodes neither, and its figures below are those of the current design.
+
 Read cycle
 ~~~~~~~~~~
 
-The stage presents ``next.addr[14:4]`` as the row and drives its read valid from the incoming read flag. In the same cycle it extracts the key byte of the next level (``key_byte(key, level)``) and builds the child index mask, whose bit j is set when j is below the low six bits of the key byte. Both are registered, so the decode cycle starts from registered node data, a registered key byte and a ready mask.
+The stage presents ``next.addr[14:4]`` as the row and drives its read valid from the incoming read flag. In the same cycle it extracts the key byte of the next level (``key_byte(key, level)``) and builds the child index mask, whose bit j is set when j is below the low six bits of the key byte. It also builds the skip level mask, whose bit j (0 to 14) is set when j is at least the level. All three are registered, so the decode cycle starts from registered node data, a registered key byte and ready masks.
 
 When the pending flag is set, the stage adds the rank to the best match: ``best.value = pending.base + popcount(pending.below)``. This keeps the 254-bit popcount out of the decode cycle, one stage after the match was found.
 
 Decode cycle
 ~~~~~~~~~~~~
 
-The node sits in the row at column ``next.addr[3:0]``. A bitmap node is the whole row, a list node or an IPv6 leaf is the 256-bit quarter of the row at column ``addr[3:2]`` times 4, and an IPv4 leaf is the 64-bit unit at the column. A stage whose read flag was clear passes the state on unchanged, apart from the rank added in the read cycle.
+The node sits in the row at column ``next.addr[3:0]``. A bitmap node is the whole row, an IPv6 leaf is the 256-bit quarter of the row at column ``addr[3:2]`` times 4, and an IPv4 leaf is the 64-bit unit at the column. A list node or skip node is read as 256 bits: the low 128 bits are the half row at column ``addr[3:1]`` times 2, and the high 128 bits are zero when ``next_small`` is set and otherwise the half above it. For a 4-unit element, which starts on a column that is a multiple of 4, this is its own quarter. For a 2-unit list it is the list with entries 4 to 15 empty and the skip flag clear. A stage whose read flag was clear passes the state on unchanged, apart from the rank added in the read cycle.
 
 A leaf compares the first ``len`` bits of its prefix with the key (32 bits for IPv4, 128 for IPv6), with the mask built directly from the length. On a match the best match becomes the leaf's inline next hop with the leaf's length. Either way the next code becomes none and the walk ends.
+
+A skip node (code list and the skip flag set) at level L with count k compares the stored key bytes with key bits [126:7], byte by byte. Byte j takes part when j is at least L, from the skip level mask, and j is below L+k, from a 4-bit add of the level and the count. The compare holds when every byte that takes part is equal. On a match the next pointer becomes the target pointer, ``next_small`` becomes ``target_small`` and the level becomes L+k. On a mismatch the next code becomes none and the walk ends. The best match is left as it was in both cases, because a skip node holds no prefix and sets no pending rank.
 
 A list or bitmap node at level L first looks for prefixes. For each relative length r from 0 to 7 the candidate position is ``prefix_pos(key byte, r)``. A bitmap node reads ``int_bitmap`` at each candidate, and a list node compares each of its prefix entries with each candidate. The match is the largest r found, its length is 8L+1+r and its position is p. On a match the best match becomes a result entry of that length, and the stage registers the pending rank:
 
 - bitmap node: bits 1 to p-1 of ``int_bitmap``;
 - list node: one bit per prefix entry (non-zero value, ``is_child`` clear) whose position is below p.
 
-The node then looks up the child at index i, the key byte.
+The node then looks up the child at index i, the key byte. For a list node the entries, bases and flags are the same fields for both sizes, since a 2-unit list reads as a list node with entries 4 to 15 empty.
 
 - A bitmap node selects quarter q = i[7:6] and reads the code c of index i. For each of the three codes it counts the indices of the quarter below i[5:0] that have that code (at most 63 two-bit compares each), and the count for c is the rank. The bases are those of quarter q.
 - A list node finds the child entry whose index equals i, which gives c. For each code it counts the child entries of that code with an index below i (at most 16), and the count for c is the rank.
 
-Counting all three codes at once lets the popcounts run beside the code select instead of after it. The next pointer is then formed as below, and the level increases by one. When c is none the walk ends.
+Counting all three codes at once lets the popcounts run beside the code select instead of after it. The next pointer is then formed as below, ``next_small`` takes the list size flag of the node (``list_small``, or ``list_small[q]`` of a bitmap node), and the level increases by one. When c is none the walk ends.
 
 .. list-table:: Next pointer
    :header-rows: 1
@@ -247,19 +256,31 @@ Counting all three codes at once lets the popcounts run beside the code select i
      - leaf base + rank (IPv4), leaf base + 4 x rank (IPv6)
    * - List
      - internal stage
-     - 4 x (list base + rank)
+     - 2 x list base + 2 x rank when the array holds 2-unit lists, else 2 x list base + 4 x rank
    * - Bitmap
      - internal stage
      - 16 x (bitmap base + rank)
 
-The read flag for the following stage is set when the next code is not none and the next stage equals ``Stage`` + 1. It depends on the child code and the two stage fields only, not on the address add.
+The read flag for the following stage is set when the next code is not none and the next stage equals ``Stage`` + 1. It depends on the child code and the two stage fields only, not on the address add. For a skip node it is the compare result and the target stage.
 
 The decode cycle holds the quarter select of the codes, the masked code compares, a 63-bit popcount, the selection by child code and an add of at most 15 bits. This is the path that must meet 2.5 ns. We synthesized one stage alone with the stock flow at the slow corner, with ideal wires and 500 ps of input delay on every input. The decode path from the bank data then arrives at 1.80 ns, and the worst path of the stage is the rank add of the read cycle at 1.85 ns. Placement and routing have not been run.
+
+Skip nodes and 2-unit lists add to the decode cycle as estimated below. The estimate is for the slow corner, where a 32-bit add stage takes about 1.1 ns, and we take one gate level as about 35 ps. The estimate is to be replaced by the unit's synthesis (``make -C syn synth DESIGN_NAME=pys_lpm_walk_stage``) once the stage is built.
+
+- The skip compare runs beside the list decode and off the critical path. From the half-row select, it takes one XOR level, two levels to merge each byte and two or three levels to merge the 15 bytes, about 0.2 ns. Its mask waits for a 4-bit add of level and count and a 4-bit compare per byte, about 0.25 ns. The compare result is ready about 0.5 ns after the node data, when the popcount path still has about 0.8 ns to go.
+- The level mask of the read cycle is 15 compares of a 4-bit level with constants, beside the key byte extract.
+- The list rank is doubled for a 4-unit array before the base add, one 2:1 mux level on the critical path (about 0.04 ns). The size flag comes from a field of the node and is ready long before the rank.
+- The next pointer takes one more mux level for the skip target (about 0.04 ns). The skip flag and the compare result are ready long before the child address.
+- The half-row select of a list adds one mux level on the list path, which runs beside the longer bitmap popcount path.
+
+The decode path therefore grows by about 0.1 ns, to about 1.9 ns of the 2.5 ns, and the read-cycle rank add at 1.85 ns does not change. The stage keeps its two cycles, so the latency stays 46 cycles with 20 stages. A skip node uses the read and decode cycles of its own stage like any node, and its target lies at least k stages later, so a walk never needs more stages than it has.
 
 Best match
 ----------
 
-Every node on a walk lies one level below the previous one, so every match found later is longer than the one held. The rule is therefore that a match found later always replaces the one held, without a length compare. The root select starts the best match as the /0 route when the root entry holds one, and as none otherwise.
+The skip node in the rule below is specified and not built yet.
+
+Every node on a walk lies at least one level below the previous one (a skip node's target lies k levels below it), so every match found later is longer than the one held. The rule is therefore that a match found later always replaces the one held, without a length compare. The root select starts the best match as the /0 route when the root entry holds one, and as none otherwise.
 
 The finish cycle adds the last pending rank. The result stage then reads the result memory for a best match of kind result and forms the response.
 
@@ -332,7 +353,31 @@ Assertions
      - all
      - Read valids, the result valid and the response are never unknown
 
-The table assertions (child stage, level, alignment, leaf length, unique index) hold for every table that the update engine builds, so a failure at the top level points to the engine.
+Skip nodes and 2-unit lists add the assertions below, which are specified and not built yet.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Assertion
+     - Module
+     - Checks
+   * - ``skip_count_a``
+     - stage
+     - A skip node has a count of 1 to 15 and the level plus the count is at most the last level of the family
+   * - ``skip_target_a``
+     - stage
+     - The target of a skip node at stage ``Stage`` has code list or bitmap and a stage from ``Stage`` + k to 19, and a 2-unit target has code list
+   * - ``skip_bytes_a``
+     - stage
+     - The stored key bytes outside the skipped levels are zero
+   * - ``small_spare_a``
+     - stage
+     - Bits [127:114] of a 2-unit list are zero, so its entries lie in slots 0 to 3
+   * - ``small_aligned_a``
+     - stage
+     - A 2-unit list starts on an even column
+
+The table assertions (child stage, level, alignment, leaf length, unique index, and those above) hold for every table that the update engine builds, so a failure at the top level points to the engine.
 
 Unit testbench
 --------------
@@ -344,6 +389,13 @@ The unit testbench (``dv/unit/lookup``) drives ``pys_lpm_lookup_pipe`` from C++ 
 - /32 and /128 hosts, lengths one short of a stride boundary and one past it, and a lone host that becomes a leaf under a root pointer;
 - full quarters of 64 children, so child ranks reach 63;
 - a ladder of every length of one address in each family, so that every relative length of every level is matched.
+
+Skip nodes and 2-unit lists are specified and not built yet. Once they are, the builder also encodes the canonical trie with them, and the tables add:
+
+- skip nodes of every count from 1 to 15 in IPv6 and 1 to 3 in IPv4, under root pointers and in list arrays of list and bitmap nodes, with targets of both list sizes and bitmap targets, in the next legal stage and in later ones;
+- keys that differ from a skip node in each skipped byte, in the first and the last bit of a byte, and keys that match every skipped bit but the last;
+- 2-unit lists at both halves of a quarter, in list arrays of list nodes and in quarters of bitmap nodes, beside 4-unit arrays in the other quarters;
+- coverage bins for a skip match and a mismatch at every count, a 2-unit list at each half of a quarter and a 2-unit skip target.
 
 The table of the Step-by-Step Example in "Understanding Routing Table Lookup Algorithm: Network Algorithm" (0.0.0.0/0, 192.168.0.0/16, 192.168.1.0/24, 192.168.1.128/25) is looked up first, with 192.168.1.200, 192.168.1.10 and 8.8.8.8, which must return the /25, the /24 and the default route.
 

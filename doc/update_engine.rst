@@ -291,13 +291,187 @@ A node left as it was keeps its kind until a later delete removes one of its own
 Churned tables
 ~~~~~~~~~~~~~~
 
-Take a table reached through any sequence of commands in which no shrink was left out for lack of memory and no command got no-memory, and the same routes loaded fresh by inserts alone. The two tables have the same nodes, leaves and result entries (counted in pairs). The only difference allowed is a node holding 13 to 16 entries that is a bitmap node in the churned table and a list in the fresh one. With H such nodes in the churned table:
+The bound below counts 2-unit lists, which are specified and not built yet. Until they are, E is zero.
 
-- leaves and result pairs are equal;
+Take a table reached through any sequence of commands in which no shrink, collapse, merge or narrowing was left out for lack of memory and no command got no-memory, and the same routes loaded fresh by inserts alone. The two tables have the same nodes, skip nodes, leaves and result entries (counted in pairs). Two differences are allowed. A node holding 13 to 16 entries can be a bitmap node in the churned table and a list in the fresh one. A list array (or a skip target) whose elements are all small lists, one at least with exactly four entries, can be 4-unit in the churned table and 2-unit in the fresh one. With H such nodes and E lists in such arrays in the churned table:
+
+- leaves, skip nodes and result pairs are equal;
 - bitmap nodes are H more and list nodes H fewer;
-- node memory is 12 H units (96 H bytes) more.
+- node memory is 12 H + 2 E units (96 H + 16 E bytes) more.
 
-A fresh load is not affected by the gap, because it only grows nodes.
+A fresh load is not affected by either gap, because it only grows nodes, and a conversion that takes a list out of an array narrows it on the fresh rule.
+
+Skip nodes and 2-unit lists
+---------------------------
+
+Skip nodes and 2-unit lists are specified in this section and not built yet. The engine builds neither, and the other sections of this document describe it as it is.
+
+Canonical form
+~~~~~~~~~~~~~~
+
+After every commit a table has the canonical form of the trie geometry in the specification, for both families:
+
+- a subtree with one route is a leaf;
+- a list or bitmap node never holds no prefix and a single list or bitmap child, because every such run of levels is one skip node, and a skip node never targets another skip node;
+- a list array is 2-unit exactly when every element in it is a small list (at most four entries and no list or bitmap child), except for the arrays that the hysteresis below keeps at 4 units;
+- node kinds follow the thresholds above.
+
+The exceptions are the ones a delete leaves when memory is short: a shrink, a collapse, a bitmap merge or a narrowing left out for lack of memory, each of which leaves the node or array as it was.
+
+Walk through a skip node
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+At a skip node S at level L with count k, the walk compares the command's prefix with the stored key bytes. The divergence level d is the first level l from L to L+k-1 at which the prefix ends (its length is at most 8l+8) or its key byte differs from the stored one. When there is none, the walk continues at the target with level L+k, as a lookup does. Otherwise an insert splits S, and a delete completes as not-found, because a skip node holds no prefix.
+
+The path buffer keeps S at level L, marks levels L to L+k-1 as single-entry and holds no pointer for levels L+1 to L+k-1. The searches of the emptied case and of a collapse therefore pass over a skip node as over a run of single-entry nodes, and free it once. The walk also records whether each node on the path sits in a 2-unit slot.
+
+Inserts
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 48 14 14
+
+   * - Case
+     - Change
+     - Anchor
+     - Status
+   * - Leaf with another prefix, chain of two or more levels
+     - The chain becomes a skip node from the level below the node to the level above the split level, whose target is the bottom node of the split. The bottom node holds two entries and no list child, so it is a 2-unit list with ``target_small`` set. The skip node enters the node's list array, widening it when it is 2-unit, or stands alone under a root pointer.
+     - Node, or root entry under a root pointer
+     - inserted
+   * - Leaf with another prefix, chain of one level
+     - The bottom node enters the node's list array at that array's size, or stands alone at 4 units under a root pointer. A new list array takes the size of its first element.
+     - Node, or root entry
+     - inserted
+   * - Prefix that ends or diverges inside a skip node
+     - Split of the skip node (below)
+     - The skip node
+     - inserted
+   * - Fifth entry of a list in a 2-unit array, or a first list or bitmap child of such a list (a split of one of its leaves)
+     - The array is copied at 4 units with the list replaced by its new form (``EDIT_REPLACE``). A list that is a 2-unit skip target is written to a new 4-unit block instead, and the skip node gets the new target with ``target_small`` clear.
+     - The array's node, or the skip node
+     - inserted
+   * - A full list that is a skip target
+     - The conversion builds the bitmap node as a new standalone block, in a stage from s+k to the lower of the limit of its level and its children's stages minus 1, which the list's own stage satisfies. The skip node gets the new target.
+     - The skip node
+     - inserted
+
+A split under a 2-unit list X needs both of the last two rows: X gets a list child, so X's own array is widened and X is written into it in 4-unit form with its new list base and leaf base.
+
+A conversion that takes a list out of a 4-unit array narrows that array when every element left in it is a small list. The engine reads the rows of the array for this check (below). This is the rule of a fresh load, which only ever grows lists, so a table loaded by inserts alone has every array at its canonical size.
+
+Split of a skip node
+~~~~~~~~~~~~~~~~~~~~
+
+Let S be the skip node at level L in stage s with count k and target T in stage t, and let d = L+j be the divergence level of the new prefix P, with j from 0 to k-1. The split builds:
+
+- when j >= 1, a skip node S1 at level L with count j, the first j bytes of S and target N;
+- a 4-unit list node N at level L+j with two entries. One is P, an internal prefix when its length is at most 8(L+j)+8 and otherwise a leaf child at its key byte. The other is a child at the stored byte of level L+j;
+- when j <= k-2, a skip node S2 at level L+j+1 with count k-j-1, the last k-j-1 bytes of S, target T and the ``target_small`` of S, which is N's list array of one element;
+- when j = k-1, no S2. T itself is then N's only list or bitmap child, with N's internal stage t, N's base at T's address and ``list_small`` equal to the ``target_small`` of S. T is neither copied nor moved;
+- N's leaf array of one leaf, or its result array of one entry.
+
+The commit overwrites S in place with S1, or with N when j = 0, in one 4-unit write. S is therefore the anchor, and neither its parent nor T changes. N goes in a stage from s+j to t-(k-j) (stage s when j = 0, in place of S), S2 in a stage from N's stage + 1 to t-(k-j-1), and N's leaf array anywhere after N's stage. A split takes at most three blocks (N, S2 and the leaf or result array), all new, copies nothing and frees nothing. A refused block follows the no-memory rule, because none of them is a copy in the stage of an existing group.
+
+Merge on delete
+~~~~~~~~~~~~~~~
+
+A delete can leave a node N at level l with no prefix and a single list or bitmap child C, when it removes a prefix of N, a leaf child of N, or the child of an emptied path whose anchor is N. N then merges with the skip nodes next to it into one skip node M:
+
+- S_up, the skip node whose target is N, when there is one (from the path buffer);
+- S_down, when C is a skip node. The engine reads it (``StMergeRead``) for its bytes and target.
+
+M starts at the level of S_up, or of N without S_up. Its count is the sum of the counts of S_up and S_down plus one, its bytes are those of S_up, the index of C at level l and those of S_down, and its target is the target of S_down with its ``target_small``, or else C in N's internal stage, with ``target_small`` set when C is a list in a 2-unit array of N.
+
+- With S_up, M overwrites S_up in place. The anchor is S_up.
+- Without S_up and with N a list node, M overwrites N in place. N had a list or bitmap child, so it is not small and sits in a 4-unit slot (under a root pointer or in a 4-unit array), where M fits. The anchor is N.
+- Without S_up and with N a bitmap node, M is a new 4-unit element. It enters the parent's list array (widened when 2-unit) while N leaves the parent's bitmap array, with the parent as anchor, or it becomes a standalone level-0 block with the root entry as anchor. This replaces the shrink of a bitmap node left with one list or bitmap child and follows the rules of a shrink, including the fallback to the plain delete when memory is short.
+
+Only the last case takes memory, so a merge never makes a delete fail. The blocks of N (when it is not overwritten), its result array or leaf array, S_down, and the rest of any array that held C are freed after the commit, deferred. C's own element stays where it is as M's target, so a slice of its old array is freed around it. M keeps the stage rule of its target, because each node and skip node of the run already took at least one stage per level.
+
+A delete that empties the whole subtree of a skip node's target removes the skip node with the emptied path. A collapse into a leaf replaces the skip nodes of its chain of single-entry nodes together with the nodes, and frees them. Neither needs a rule of its own.
+
+Collapse of a bitmap node
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A bitmap node left with one prefix or one leaf child collapses into a leaf as a list does. The remaining route is found by the scan of ``pys_lpm_upd_shrink``, which gives its position or its leaf index, and the leaf, the anchor and the frees follow the list case. Its blocks are asked for without the reserve, with the fallback of a collapse.
+
+Element size changes
+~~~~~~~~~~~~~~~~~~~~
+
+A list array widens in an insert when one of its lists needs a fifth entry or a list or bitmap child, or a skip node enters it. The array is copied at 4 units with the insert's edit (``resize`` set, and ``EDIT_INSERT`` or ``EDIT_REPLACE``), and its node, the anchor, gets the flag and the new base. The copy is asked for in the group's stage like any copy, so a refusal moves the group.
+
+A list array narrows in a delete when, after the delete, it holds no skip node and every list in it has at most three entries and no list or bitmap child. Because a full scan on every delete would cost too much, the engine checks this only when the delete
+
+- edits a list of a 4-unit array and leaves it with at most three entries and no list or bitmap child, or
+- removes an element from a 4-unit array.
+
+It then reads the rows of the array (``StSiblingRead``), at most 4 under a list node and 16 under a quarter of a bitmap node, and checks every element. When the array qualifies, its copy is a narrowing copy with the delete's edit, and its node is the anchor. A 2-unit skip target narrows on the same condition into a new 2-unit block, with the skip node as anchor. A delete that narrows asks for all of its blocks without ``reserve_ok``, and a refusal falls back to the plain delete as for a shrink, so the reserve restore never meets a resized array.
+
+An array that widened at a fifth entry narrows only when its largest list has come down to three, so a route inserted and deleted again at the boundary rebuilds the array once and not on every pass. A skip node is always a 4-unit element, and an array that holds one never narrows.
+
+A shrink of a bitmap node builds the list's array of list children 4-unit when any quarter's list array is 4-unit, and copies the 2-unit quarter arrays into it with widening, in the same one copy per quarter. Otherwise that array is 2-unit. The blocks and their count are those of a shrink today, asked for without the reserve.
+
+Existing operations
+~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Operation
+     - Skip targets and size flags
+   * - Group move
+     - Skip nodes of a moving internal group are copied as 4-unit elements and keep their targets, which do not move. The move unit counts a skip node as a child in stage t-k+1 when it computes the range. Every array keeps its element size, and the commit writes the same flags with the new bases.
+   * - List to bitmap conversion
+     - The bitmap node takes the list's flag in all four quarters, and its quarter list bases point into the list's array. A skip target converts as in the table of inserts.
+   * - Bitmap to list shrink
+     - The list takes the size of the place it goes to: the parent's list array (widened when the list is not small and the array is 2-unit), a new block of its own size as a skip target with the skip node as anchor, or 4 units under a root pointer. Its own list array follows the shrink rule above.
+   * - Collapse into a leaf
+     - Skip nodes of the chain are freed with it. A bitmap node collapses like a list.
+   * - Reserve restore
+     - Only plain deletes take a reserve block, and their anchor is a list or bitmap node, never a skip node. The restore copies the array back at its own element size and rewrites the anchor with the old base in the new layout, keeping the flags as committed.
+   * - Root replacement
+     - A root pointer may point to a level-0 skip node. Its splits and merges overwrite it in place and leave the root entry alone. The root entry is the anchor where it is today, and for a level-0 bitmap node that merges into a new standalone skip node. Lists under a root pointer are always 4-unit and never narrow.
+
+Allocation and cost
+~~~~~~~~~~~~~~~~~~~
+
+A split of a leaf now builds a skip node and the bottom node, or the bottom node alone, where it built a chain of up to 16 list nodes. The largest insert with the new formats is a split of a leaf of a 2-unit list X that sits in a 2-unit quarter array of a bitmap node W. It takes six blocks: W's widened quarter array, X's new list array holding the skip node, X's leaf array without the old leaf, the bottom node and the bottom node's leaf and result arrays. When W's internal group moves, seven other arrays of the group are added, 13 blocks in all, so the allocation log of 28 entries keeps its size. A split of a skip node takes at most three blocks, a merge of a list node none, and a narrowing one.
+
+The largest split of a skip node (k = 15 at level 0, the new prefix a leaf at a middle level) costs a root read, a read of the skip node, three allocations, three direct writes, the fence and the commit, with no copy. We estimate about 60 cycles with lookups in 74.4 percent of cycles, against the 113 cycles of the slowest command in the engine's cost run today. The widening of a quarter array of 64 lists copies 256 units, about 35 cycles in one bank. A narrowing check adds at most 16 row reads to the deletes that trigger it. These figures are estimates, to be replaced by the cost run and ``measure_updates`` once the design is built.
+
+Internal errors
+~~~~~~~~~~~~~~~
+
+The walk also abandons a command, with ``error_o``, when it reads a skip node with a count of zero, a skip node whose level plus count passes the last level of its family, or a skip target whose code is not list or bitmap.
+
+Shape check
+~~~~~~~~~~~
+
+The reference model's shape check compares the table in memory with the canonical form after every commit of the random tests, and after every command in ``node_transitions``. It reads every node through the backdoor and matches it by family, VRF and path with the model's node, comparing:
+
+- the kind (leaf, list, bitmap node or skip node), the level, the prefix count and the child count;
+- for a skip node its count, its stored bytes, which must be zero outside the skipped levels, and the path of its target;
+- that no list or bitmap node has no prefix and a single list or bitmap child, that no skip node targets a skip node, and that list entries are packed;
+- the element size of every list array and skip target against the size rule, allowing 4 units for an array kept in the hysteresis band (every element a small list and at least one with exactly four entries), which the model follows through the commands as it follows bitmap nodes in the gap;
+- the stage rule of every skip node (s+k <= t), that no skip node sits in a 2-unit array, and that no list under a root pointer is 2-unit.
+
+The model counts the new changes besides the existing ones: a skip node created, split, merged and removed, an array widened, narrowed and kept in the band.
+
+Tests
+~~~~~
+
+The top-level tests for these formats check every lookup against the reference model under traffic:
+
+- a 15-level skip node split at every byte position, and at the first and the last bit of a byte;
+- lookups that match every skipped bit but the last;
+- /128 pairs that form skip nodes and then lose one host, so the run collapses into a leaf;
+- IPv4 skip nodes;
+- a skip node placed in a 2-unit array (the case of the review's 2-unit array row), and a shrink over quarters of mixed element size;
+- random IPv6 traffic with clustered prefixes, so skip nodes form, split and merge under lookups;
+- list arrays widened and narrowed, and ``node_transitions`` and the churned-table tests extended to skip nodes and 2-unit lists.
 
 Placement
 ---------
@@ -509,3 +683,4 @@ These parts of the plan are not in the engine yet:
 - A conversion moves P's internal group only when the bitmap array is refused. When the bitmap array is granted in the old bank and the list array's removal copy is then refused there, or when B's leaf array of the quarter is refused in its bank, the insert completes with no-memory.
 - The engine does not keep ready blocks of its own. Every block is requested from the allocator during the command.
 - Completion and freeing do not overlap the walk of the next command.
+- Skip nodes and 2-unit lists, with everything under Skip nodes and 2-unit lists: the walk through a skip node, splits, merges, the collapse of a bitmap node, widening and narrowing, and the copier's resize and replace edit.
