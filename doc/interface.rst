@@ -255,9 +255,12 @@ Each command produces exactly one completion beat, in command order, with ``m_ax
      - an insert that did not fit, nothing changed
    * - 5
      - malformed
-     - see Commands, nothing changed, or a command abandoned for an internal error of the engine (ERR_STATUS.ENGINE is then set too)
+     - see Commands, nothing changed
+   * - 6
+     - internal error
+     - a well-formed command abandoned because the engine found an inconsistency (see Internal errors), nothing changed
 
-Inserted, replaced and deleted each commit one new table version. Not-found, no-memory and malformed commit nothing and report the current version.
+Code 7 is not used. Inserted, replaced and deleted each commit one new table version. The other statuses commit nothing and report the current version.
 
 Table versions and ordering
 ---------------------------
@@ -540,9 +543,9 @@ The 13 counters are 48 bits wide, count up from zero after reset and wrap to zer
    * - 12
      - 0x360
      - CNT_UPD_STALL
-     - A cycle in which the update engine held a request on the update access bus that was not taken
+     - A cycle in which at least one memory (the root table, a node bank or the result memory) holds an update request that it does not perform in that cycle because the lookup side uses that memory. The cycle counts once however many memories wait. Waits for the update arbiter, the copier or the allocator are not counted, so without lookups the counter never moves.
 
-A lookup result presented on ``res_valid_o`` in cycle t is counted by every read set up in cycle t+2 or later, and by none set up earlier. A command is counted when its completion enters the completion queue, which is before the completion is presented at the port, so every completion taken at the port in cycle t is counted by a read set up in cycle t+2 or later. Note that CNT_UPD_STALL also counts cycles in which the engine waits because the copier or the allocator holds the bus, not only cycles lost to lookups.
+A lookup result presented on ``res_valid_o`` in cycle t is counted by every read set up in cycle t+2 or later, and by none set up earlier. The same holds for a stall cycle t of CNT_UPD_STALL. A command is counted when its completion enters the completion queue, which is before the completion is presented at the port, so every completion taken at the port in cycle t is counted by a read set up in cycle t+2 or later. A completion with status internal error is counted by none of the counters.
 
 A wide counter is read low word first. The read of CNT_*_LO returns bits 31:0 and latches bits 47:32 of the same counter from the same cycle, and CNT_*_HI returns the latched bits. The pair is therefore consistent when software reads the low word and then the high word of a counter, whatever the other transfers in between, unless another read of the same low word comes between them.
 
@@ -557,6 +560,8 @@ Internal errors
 ~~~~~~~~~~~~~~~
 
 ERR_STATUS.ENGINE and ERR_STATUS.ALLOC are set only by inconsistencies that correct operation never produces, such as a corrupt node met by a walk or a second free of one block. Software should treat either as fatal for the tables and reset the block. STATUS.ALLOC_IDLE is clear whenever the reclamation queue holds a free.
+
+When the engine abandons a command for such an inconsistency, the command completes with status internal error and ERR_STATUS.ENGINE is set and recorded like any engine error (kind 3, tag zero). The completion itself sets no other ERR_STATUS bit, writes no record of its own and is not counted, so the tag of the abandoned command is seen only in the completion. Other internal errors of the engine set ERR_STATUS.ENGINE without affecting any completion.
 
 Reset
 -----

@@ -10,6 +10,7 @@ The update port of every wrapper is a valid and ready handshake. A request taken
 
 - ``up_ready_o`` is ``!held || !lk_valid_i``. It depends only on the update register and on ``lk_valid_i``, which the lookup pipeline drives from a register, so the bus sees it early in the cycle.
 - The response is valid in the cycle after the request was performed, for exactly one cycle, with the tag and write flag of the request. For a read the data is on the read data output in that same cycle. A write's response means that the write has been performed.
+- ``up_stall_o`` is ``held && lk_valid_i``, high in every cycle in which the held request is not performed because of a lookup. The register block ORs it over the 22 memories for CNT_UPD_STALL.
 - Read data carries the row read in the previous cycle, by whichever port read it.
 - The tag is opaque to the wrapper. Its width is the parameter ``UpTagW`` (``UpdSrcW`` by default), and the bus uses the master's source number.
 
@@ -74,6 +75,10 @@ Node bank
      - out
      - ``UpTagW``, 1
      - Tag and write flag of that request
+   * - ``up_stall_o``
+     - out
+     - 1
+     - Held request refused in this cycle because of a lookup read
    * - ``rdata_o``
      - out
      - 1,024

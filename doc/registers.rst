@@ -8,7 +8,8 @@ Structure
 
 Every status input is registered once on entry. This keeps the outputs of the other units off the decode and counter paths, and it is why a read returns the state of the cycle before its setup phase.
 
-- Thirteen 48-bit counters (``pys_lpm_regs_counter``) increment on the registered events: lookup results split by family and status, completions split by status, and the engine stall flag.
+- Thirteen 48-bit counters (``pys_lpm_regs_counter``) increment on the registered events: lookup results split by family and status, completions split by status, and update stalls. A completion with status internal error has no counter.
+- The stall flags of the 22 memories are registered one by one and ORed after the register, so CNT_UPD_STALL has the same two-cycle delay as the other counters and the wide OR sits between flops in this block.
 - The address is decoded in the setup phase. The read word, ``pslverr_o`` and ``pready_o`` are registered at the end of that cycle, so all three APB4 outputs come from flops and no transfer needs a wait state. A register (``ready_q``) marks the access cycle, and a setup phase is recognised as ``psel_i`` high while ``ready_q`` is low. A setup phase that falls in reset is therefore decoded in the first cycle after reset, which costs that transfer one wait state.
 - Writes take effect at the end of the access cycle. A read set up in the next cycle sees them.
 - A read of a counter low word latches bits 47:32 of that counter into its own 16-bit register, and the high word reads it back. With one latch per counter, interleaved wide reads of different counters stay consistent. The 13 latches cost 208 flops.
@@ -60,10 +61,10 @@ Ports
      - in
      - 1
      - ``busy_o`` of the update engine
-   * - ``engine_stall_i``
+   * - ``mem_stall_i``
      - in
-     - 1
-     - ``stall_o`` of the update engine, a bus request held and not taken
+     - 22
+     - ``up_stall_o`` of each memory wrapper, node bank n at bit n, the result memory at bit 20 and the root table at bit 21
    * - ``engine_error_i``
      - in
      - 1
@@ -97,7 +98,7 @@ Ports
      - 19
      - ``result_free_entries_o`` of the allocator
 
-Each of ``engine_error_i`` and ``alloc_error_i`` is high for one cycle per internal error that its unit detects, and sets ERR_STATUS.ENGINE or ERR_STATUS.ALLOC and both records with kind 3 or 4 and tag zero, like any other error event. The conditions are listed under Internal errors in the allocator and update engine sections. None of them can be caused through the ports of ``pys_lpm_top``, because each one needs a corrupt memory or a unit that breaks its own handshake. The ENGINE and ALLOC paths through this block are therefore exercised by the register unit testbench, which drives these inputs directly, and the sources by the allocator and engine unit testbenches.
+Each of ``engine_error_i`` and ``alloc_error_i`` is high for one cycle per internal error that its unit detects, and sets ERR_STATUS.ENGINE or ERR_STATUS.ALLOC and both records with kind 3 or 4 and tag zero, like any other error event. A completion with status internal error on ``cpl_status_i`` counts nothing and raises no error, because the engine has already reported the abandoned command on ``engine_error_i``. We give it no counter of its own, since the block must be reset after it and ERR_STATUS.ENGINE already tells software that it happened. The conditions are listed under Internal errors in the allocator and update engine sections. None of them can be caused through the ports of ``pys_lpm_top``, because each one needs a corrupt memory or a unit that breaks its own handshake. The ENGINE and ALLOC paths through this block are therefore exercised by the register unit testbench, which drives these inputs directly, and the sources by the allocator and engine unit testbenches.
 
 Assertions
 ----------

@@ -183,7 +183,7 @@ The clock starts when the commands are queued and stops in the last cycle in whi
 
 - the largest number of bank units and result entries held at once (reclamation queue, tails on their way back to the free lists and ready blocks);
 - the reclamation lag, from the cycle after the commit that unlinked a block until both its first and its last unit have been seen on a free list or in a table again;
-- the change of CNT_UPD_STALL over the run, which also counts waits for the copier and the allocator.
+- the change of CNT_UPD_STALL over the run.
 
 The free lists are walked every 32 cycles and the tables at every commit. A unit that is taken again between two walks is seen only at the next commit, and a unit parked in a ready block only when it is used, so the lag is an upper bound.
 

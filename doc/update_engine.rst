@@ -100,7 +100,7 @@ Every channel is a valid and ready handshake in which a request holds its value 
      - Pulse in the cycle in which a completion is taken, with its status on ``cpl_o``
    * - ``stall_o``
      - out
-     - A bus request waits because the lookups use its memory
+     - A bus request is held and not taken, for any reason. Only the unit testbench reads it, and CNT_UPD_STALL is counted at the memories.
    * - ``error_o``
      - out
      - Pulse for each internal error (see Internal errors)
@@ -488,7 +488,7 @@ The engine raises ``error_o`` for one cycle, in the cycle after the event, when 
    * - A copy done pulse while no copy is outstanding
      - The pulse is ignored, so the fence count cannot wrap
 
-An abandoned command completes at the current version with status malformed and with nothing written. The walk comes before any allocation or build, and a retry walk starts only after the blocks of the refused attempt were returned, so no block is held at that point. The interface has no status for an internal error, and a well-formed command gets status malformed only in this way, so software can tell the two apart by ERR_STATUS.ENGINE. The malformed error also records the command tag in ERR_FIRST and ERR_LAST, and CNT_CMD_MALFORMED counts the command.
+An abandoned command completes at the current version with status internal error (code 6) and with nothing written. The walk comes before any allocation or build, and a retry walk starts only after the blocks of the refused attempt were returned, so no block is held at that point. The register block counts no such completion and records it only through ``error_o`` (ERR_STATUS.ENGINE, kind 3 with tag zero), so the command tag appears only in the completion.
 
 The walk cannot pass the last level of its family, because it descends from a node only while the prefix is longer than that node's levels, so this needs no check. Other node fields, such as child codes and array bases and stages, are not checked. Most of their values are legal encodings, and a corrupt value there leads to wrong writes that only an audit of the table finds.
 
