@@ -83,7 +83,7 @@ module pys_lpm_cpl_out
   // ASSERTIONS
   `PYS_ASSUME(cpl_held_m, cpl_valid_i && !cpl_ready_o |=> cpl_valid_i && $stable(cpl_i), clk_i,
               rst_ni)
-  `PYS_ASSERT(cpl_status_legal_a, cpl_valid_i |-> cpl_i.status <= ST_MALFORMED, clk_i, rst_ni)
+  `PYS_ASSERT(cpl_status_legal_a, cpl_valid_i |-> cpl_i.status <= ST_INTERNAL, clk_i, rst_ni)
   `PYS_ASSERT(cpl_spare_zero_a, cpl_valid_i |-> cpl_i.spare == '0, clk_i, rst_ni)
   `PYS_ASSERT(tvalid_held_a, m_axis_cpl_tvalid_o && !m_axis_cpl_tready_i |=> m_axis_cpl_tvalid_o,
               clk_i, rst_ni)

@@ -79,7 +79,8 @@ package pys_lpm_pkg;
     ST_DELETED   = 3'd2,
     ST_NOT_FOUND = 3'd3,
     ST_NO_MEMORY = 3'd4,
-    ST_MALFORMED = 3'd5
+    ST_MALFORMED = 3'd5,
+    ST_INTERNAL  = 3'd6
   } cpl_status_e;
 
   typedef enum logic [1:0] {

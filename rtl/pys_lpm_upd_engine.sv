@@ -777,7 +777,7 @@ module pys_lpm_upd_engine
       // The walk has allocated and written nothing, so the command ends here
       if (walk_error) begin
         plan_q        <= empty_plan;
-        plan_q.status <= ST_MALFORMED;
+        plan_q.status <= ST_INTERNAL;
         cpl_done_q    <= 1'b0;
         state_q       <= StFinish;
       end

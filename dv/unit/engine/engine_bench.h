@@ -37,10 +37,10 @@ const int kCopyData = 0, kCopyEditIndex = 1024, kCopyEdit = 1033, kCopyElem = 10
           kCopyDst = 1049, kCopySrc = 1068, kCopySrcStage = 1087, kCopyStage = 1092, kCopyMem = 1097, kCopyWords = 35;
 }  // namespace layout
 
-enum Status { kInserted = 0, kReplaced = 1, kDeleted = 2, kNotFound = 3, kNoMemory = 4, kMalformed = 5 };
+enum Status { kInserted = 0, kReplaced = 1, kDeleted = 2, kNotFound = 3, kNoMemory = 4, kMalformed = 5, kInternal = 6 };
 
 static const char* status_name(int status) {
-  static const char* names[] = {"inserted", "replaced", "deleted", "not-found", "no-memory", "malformed", "code 6", "code 7"};
+  static const char* names[] = {"inserted", "replaced", "deleted", "not-found", "no-memory", "malformed", "internal error", "code 7"};
   return names[status & 7];
 }
 

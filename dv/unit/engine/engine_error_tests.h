@@ -22,7 +22,7 @@ static bool expect_internal_error(Bench& bench, const Command& command, int stat
     return false;
   }
   const CommandRecord& record = bench.records.back();
-  if (status == kMalformed && record.allocation_requests) {
+  if (status == kInternal && record.allocation_requests) {
     bench.fail("%s: the abandoned command made %d allocation requests", what, record.allocation_requests);
     return false;
   }
@@ -82,13 +82,13 @@ static bool test_internal_errors(Bench& bench) {
   // Leaf pointer to stage 25
   u128 saved_root = bench.memory.root[index];
   bench.memory.root[index] = (saved_root & ~(u128(31) << 36)) | (u128(25) << 36);
-  if (!expect_internal_error(bench, v4(1, kErrorVrf, "10.2.0.0", 16, 12), kMalformed, "leaf pointer to stage 25")) return false;
+  if (!expect_internal_error(bench, v4(1, kErrorVrf, "10.2.0.0", 16, 12), kInternal, "leaf pointer to stage 25")) return false;
   bench.memory.root[index] = saved_root;
 
   // Stored IPv4 leaf of length 40
   uint64_t saved_unit = bench.memory.bank[leaf.stage][leaf.addr];
   set_field(bench.memory.bank[leaf.stage][leaf.addr], 26, 6, 40);
-  if (!expect_internal_error(bench, v4(1, kErrorVrf, "10.2.0.0", 16, 12), kMalformed, "leaf of length 40")) return false;
+  if (!expect_internal_error(bench, v4(1, kErrorVrf, "10.2.0.0", 16, 12), kInternal, "leaf of length 40")) return false;
   bench.memory.bank[leaf.stage][leaf.addr] = saved_unit;
   if (!bench.settle()) return false;
 
@@ -107,7 +107,7 @@ static bool test_internal_errors(Bench& bench) {
   set_field(bench.memory.bank[node.stage][node.addr + 1], 4, 60, 0);
   bench.memory.bank[node.stage][node.addr + 2] = 0;
   set_field(bench.memory.bank[node.stage][node.addr + 3], 0, 52, 0);
-  if (!expect_internal_error(bench, v4(1, kErrorVrf, "10.3.0.0", 16, 13), kMalformed, "list node with no entries")) return false;
+  if (!expect_internal_error(bench, v4(1, kErrorVrf, "10.3.0.0", 16, 13), kInternal, "list node with no entries")) return false;
   for (int k = 0; k < 4; k++) bench.memory.bank[node.stage][node.addr + k] = saved_node[k];
   if (!bench.settle()) return false;
 
