@@ -52,12 +52,12 @@ The figures below were produced by ``make formal`` on a machine busy with other 
      - Full ports, RAM model of 4 rows
      - smtbmc yices, k-induction
      - Proved, unbounded
-     - 87 s
+     - 346 s
    * - ``pys_lpm_root_table``
      - Full ports and valid flops, RAM model of 4 rows
      - smtbmc yices, k-induction
      - Proved, unbounded
-     - 28 s
+     - 40 s
 
 The proofs of the FIFO, the reclamation queue, the command intake and the node bank were also run against a copy of their unit with one planted fault (for example a read pointer that jumps, a holding time one cycle short, or a wrong row in one column), and each fault was reported as a failed assertion. The per-memory arbiter and the root table proofs have not been run against a planted fault since their units were rebuilt.
 
@@ -143,6 +143,9 @@ The reclamation queue checks sort each free by its deferred flag at the ports. T
    * - ``node_bank.ready_rule_a``, ``root_table.ready_rule_a``
      - ``up_ready_o`` is set exactly when the update register is empty or the lookup side leaves the memory free in that cycle
      - ``ready_rule_a`` in both units
+   * - ``node_bank.stall_rule_a``, ``root_table.stall_rule_a``
+     - ``up_stall_o`` is set exactly when a held request meets a lookup in that cycle
+     - ``stall_rule_a`` in both units and in the result memory
    * - ``node_bank.perform_columns_a``, ``root_table.perform_entry_a``
      - A held request is performed in the first cycle without a lookup, on exactly its enabled columns, or its entry, with its row and data
      - ``perform_columns_a``, ``held_has_column_a``, ``write_mask_a`` in the node bank, ``held_kind_a`` in the root table

@@ -324,4 +324,4 @@ The unit testbench (``dv/unit/copy``) builds the 20 banks, the root table, the r
 - random reads and writes from the engine and allocator slots, aimed at the rows that the running copy shares with other data, and at the root table;
 - a reset after every 250 copies, most of them in the middle of a copy, with a copy and direct accesses offered in the first cycle after it.
 
-The testbench keeps its own model of the port contract: one held request per memory, performed in the first cycle without a lookup and answered in the next. It checks every ``up_ready_o`` against that model, and every response of every master in the cycle it is due, with the read data of the model. The reference copy is an element-wise edit of the model array. Every copier write is checked unit by unit against it as it is taken and applied to the model when it is performed, and a write outside the destination fails at once. After each copy the destination rows and one row on each side are read back by backdoor. Every lookup is checked against the model in the cycle after it, and the testbench checks the one-grant rule, the one-memory rule, at most one response per master per cycle and a round-robin wait of at most two grants. ``done_o`` must come with the response to the copier's last write. At the end every RAM and root valid flop is compared with the model. ``make -C dv/unit/copy BUILD=<dir> run`` runs four seeds of 1,000 random copies each, with assertions on and from random initial state, and all of them pass.
+The testbench keeps its own model of the port contract: one held request per memory, performed in the first cycle without a lookup and answered in the next. It checks every ``up_ready_o`` and ``up_stall_o`` against that model, and fails a seed in which some memory never stalls, and every response of every master in the cycle it is due, with the read data of the model. The reference copy is an element-wise edit of the model array. Every copier write is checked unit by unit against it as it is taken and applied to the model when it is performed, and a write outside the destination fails at once. After each copy the destination rows and one row on each side are read back by backdoor. Every lookup is checked against the model in the cycle after it, and the testbench checks the one-grant rule, the one-memory rule, at most one response per master per cycle and a round-robin wait of at most two grants. ``done_o`` must come with the response to the copier's last write. At the end every RAM and root valid flop is compared with the model. ``make -C dv/unit/copy BUILD=<dir> run`` runs four seeds of 1,000 random copies each, with assertions on and from random initial state, and all of them pass.

@@ -117,6 +117,7 @@ The unit testbench in ``dv/unit/regs`` drives ``pys_lpm_regs`` from C++ with ass
 - a read of every register from the first cycle after reset, compared with the header's reset values;
 - a write of ones and one of zeros to every register, checking ``pslverr_o`` against the access type and the read-back of RW, W1C, REARM and reserved bits, and byte strobes on RW and W1C bits;
 - each of the four error sources masked and enabled, both records, clears, a clear that meets a new error and errors that arrive together;
+- completions with status internal error, which must leave every counter, ERR_STATUS, both records and ``irq_o`` untouched, then one stall cycle for each memory alone and three with every memory stalled, which must add exactly one to CNT_UPD_STALL per cycle;
 - every unmapped word and a misaligned address in every register, read and written;
 - 200,000 cycles of random events and APB4 traffic with a reset every 2,000 to 10,000 cycles. After half of the resets every counter starts just below a carry into its high word (set through the simulator's public signals after the last reset edge). Wide reads, alone or with the halves of two counters interleaved, are compared with an independent count of the events driven at the ports. Half of the resets cut off a transfer, and after each one a transfer is set up in the last reset cycle or in the first cycle after reset.
 

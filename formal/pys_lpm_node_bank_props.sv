@@ -18,6 +18,7 @@ module pys_lpm_node_bank_props
   logic               rsp_valid;
   logic [UpdSrcW-1:0] rsp_tag;
   logic               rsp_write;
+  logic               up_stall;
   logic [RowW-1:0]    rdata;
 
   pys_lpm_node_bank u_dut (
@@ -35,6 +36,7 @@ module pys_lpm_node_bank_props
     .up_rsp_valid_o(rsp_valid),
     .up_rsp_tag_o  (rsp_tag),
     .up_rsp_write_o(rsp_write),
+    .up_stall_o    (up_stall),
     .rdata_o       (rdata)
   );
 
@@ -104,6 +106,7 @@ module pys_lpm_node_bank_props
   always_ff @(posedge clk_i) begin
     if (rst_ni) begin
       ready_rule_a: assert (up_ready == (!held_q || !lk_valid_i));
+      stall_rule_a: assert (up_stall == (held_q && lk_valid_i));
       answer_a: assert (rsp_valid == answer_q);
       answer_fields_a: assert (!answer_q || (rsp_tag == answer_tag_q && rsp_write == answer_write_q));
       held_state_a: assert (u_dut.held_q == held_q);

@@ -17,6 +17,7 @@ module pys_lpm_root_table_props
   logic               rsp_valid;
   logic [UpdSrcW-1:0] rsp_tag;
   logic               rsp_write;
+  logic               up_stall;
   logic [RootW-1:0]   rdata;
 
   pys_lpm_root_table u_dut (
@@ -33,6 +34,7 @@ module pys_lpm_root_table_props
     .up_rsp_valid_o(rsp_valid),
     .up_rsp_tag_o  (rsp_tag),
     .up_rsp_write_o(rsp_write),
+    .up_stall_o    (up_stall),
     .rdata_o       (rdata)
   );
 
@@ -96,6 +98,7 @@ module pys_lpm_root_table_props
   always_ff @(posedge clk_i) begin
     if (rst_ni) begin
       ready_rule_a: assert (up_ready == (!held_q || !lk_valid_i));
+      stall_rule_a: assert (up_stall == (held_q && lk_valid_i));
       perform_entry_a: assert (!perform
                                || (u_dut.u_ram.req_i && u_dut.u_ram.we_i == held_write_q
                                    && u_dut.u_ram.addr_i == held_index_q

@@ -26,6 +26,7 @@ module pys_lpm_node_bank
   output logic              up_rsp_valid_o,
   output logic [UpTagW-1:0] up_rsp_tag_o,
   output logic              up_rsp_write_o,
+  output logic              up_stall_o,      // held request refused for a lookup
 
   // READ DATA
   output logic [RowW-1:0] rdata_o
@@ -52,6 +53,7 @@ module pys_lpm_node_bank
   // lk_valid_i comes from a pipeline register, so ready settles early.
   assign perform    = held_q && !lk_valid_i;
   assign up_ready_o = !held_q || !lk_valid_i;
+  assign up_stall_o = held_q && lk_valid_i;
   assign up_take    = up_valid_i && up_ready_o;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -135,6 +137,7 @@ module pys_lpm_node_bank
   `PYS_ASSERT_KNOWN(up_valid_known_a, up_valid_i, clk_i, rst_ni)
   `PYS_ASSERT(write_mask_a, (up_take && up_write_i) |-> (up_mask_i != '0), clk_i, rst_ni)
   `PYS_ASSERT(ready_rule_a, up_ready_o == (!held_q || !lk_valid_i), clk_i, rst_ni)
+  `PYS_ASSERT(stall_rule_a, up_stall_o == (held_q && lk_valid_i), clk_i, rst_ni)
   `PYS_ASSERT(pend_only_held_a, !held_q |-> (col_pend_q == '0), clk_i, rst_ni)
   `PYS_ASSERT(held_has_column_a, held_q |-> (col_pend_q != '0), clk_i, rst_ni)
   `PYS_ASSERT(response_after_perform_a, perform |=> up_rsp_valid_o, clk_i, rst_ni)

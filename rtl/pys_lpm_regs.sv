@@ -36,7 +36,6 @@ module pys_lpm_regs
 
   // UPDATE ENGINE
   input logic                engine_busy_i,
-  input logic                engine_stall_i,
   input logic                engine_error_i,
   input logic [VersionW-1:0] version_i,
 
@@ -50,13 +49,16 @@ module pys_lpm_regs
   input logic                                                      alloc_idle_i,
   input logic                                                      alloc_error_i,
   input logic [             NumStages-1:0][BankFreeUnitsWidth-1:0] bank_free_units_i,
-  input logic [ResultFreeEntriesWidth-1:0]                         result_free_entries_i
+  input logic [ResultFreeEntriesWidth-1:0]                         result_free_entries_i,
+
+  // MEMORIES
+  input logic [NumStages+1:0] mem_stall_i  // banks, result memory, root table
 );
 
   localparam int unsigned CounterW = 48;
   localparam int unsigned CounterHighW = CounterW - RegDataW;
   localparam int unsigned NumOutcomes = 3;  // miss, default, hit
-  localparam int unsigned NumStatuses = 6;  // completion statuses
+  localparam int unsigned NumStatuses = 6;  // completion statuses with a counter
   localparam int unsigned CntLookup = 0;
   localparam int unsigned CntCommand = CntLookup + 2 * NumOutcomes;
   localparam int unsigned CntStall = CntCommand + NumStatuses;
@@ -152,7 +154,7 @@ module pys_lpm_regs
   cpl_status_e                                          cpl_status_q;
   logic        [                   TagW-1:0]            cpl_tag_q;
   logic                                                 engine_busy_q;
-  logic                                                 engine_stall_q;
+  logic        [              NumStages+1:0]            mem_stall_q;
   logic                                                 engine_error_q;
   logic        [               VersionW-1:0]            version_q;
   logic        [    StatusCmdLevelWidth-1:0]            cmd_level_q;
@@ -173,7 +175,7 @@ module pys_lpm_regs
       cpl_status_q    <= ST_INSERTED;
       cpl_tag_q       <= '0;
       engine_busy_q   <= StatusEngineBusyReset;
-      engine_stall_q  <= 1'b0;
+      mem_stall_q     <= '0;
       engine_error_q  <= 1'b0;
       version_q       <= VersionValueReset;
       cmd_level_q     <= StatusCmdLevelReset;
@@ -192,7 +194,7 @@ module pys_lpm_regs
       cpl_status_q    <= cpl_status_i;
       cpl_tag_q       <= cpl_tag_i;
       engine_busy_q   <= engine_busy_i;
-      engine_stall_q  <= engine_stall_i;
+      mem_stall_q     <= mem_stall_i;
       engine_error_q  <= engine_error_i;
       version_q       <= version_i;
       cmd_level_q     <= cmd_level_i;
@@ -221,7 +223,7 @@ module pys_lpm_regs
     for (int unsigned status = 0; status < NumStatuses; status++) begin
       count_event[CntCommand+status] = cpl_event_q && (cpl_status_q == cpl_status_e'(status));
     end
-    count_event[CntStall] = engine_stall_q;
+    count_event[CntStall] = |mem_stall_q;
   end
 
   for (genvar c = 0; c < NumCounters; c++) begin : gen_counter
@@ -577,7 +579,7 @@ module pys_lpm_regs
 
   `PYS_ASSERT(res_status_legal_a,
               res_valid_i |-> (res_status_i inside {LKP_MISS, LKP_DEFAULT, LKP_HIT}), clk_i, rst_ni)
-  `PYS_ASSERT(cpl_status_legal_a, cpl_event_i |-> (cpl_status_i <= ST_MALFORMED), clk_i, rst_ni)
+  `PYS_ASSERT(cpl_status_legal_a, cpl_event_i |-> (cpl_status_i <= ST_INTERNAL), clk_i, rst_ni)
   `PYS_ASSERT(result_free_bound_a, result_free_entries_i <= ResultW'(ResultEntries), clk_i, rst_ni)
   for (genvar b = 0; b < NumStages; b++) begin : gen_bank_bound
     `PYS_ASSERT(bank_free_bound_a, bank_free_units_i[b] <= BankW'(BankUnits), clk_i, rst_ni)
@@ -585,7 +587,7 @@ module pys_lpm_regs
   `PYS_ASSERT(irq_follows_errors_a, irq_o == |(err_status_q & irq_enable_q), clk_i, rst_ni)
   `PYS_ASSERT(sticky_error_a, |(err_status_q & ~$past(err_status_q)) |-> $past(|err_event), clk_i,
               rst_ni)
-  `PYS_ASSERT_KNOWN(event_known_a, {res_valid_i, cpl_event_i, engine_stall_i, engine_error_i,
+  `PYS_ASSERT_KNOWN(event_known_a, {res_valid_i, cpl_event_i, mem_stall_i, engine_error_i,
                                     alloc_error_i}, clk_i, rst_ni)
   `PYS_ASSERT_KNOWN(outputs_known_a, {pready_o, pslverr_o, irq_o}, clk_i, rst_ni)
   `PYS_COVER(snapshot_read_c, ready_q && !pwrite_i && (|hit_counter_high), clk_i, rst_ni)

@@ -30,6 +30,7 @@ module pys_lpm_result_mem
   output logic                            up_rsp_valid_o,
   output logic [              UpTagW-1:0] up_rsp_tag_o,
   output logic                            up_rsp_write_o,
+  output logic                            up_stall_o,      // held request refused for a lookup
   output logic [ResultLanes*NextHopW-1:0] up_rdata_o
 );
 
@@ -58,6 +59,7 @@ module pys_lpm_result_mem
   // PORT SELECT
   assign perform    = held_q && !lk_valid_i;
   assign up_ready_o = !held_q || !lk_valid_i;
+  assign up_stall_o = held_q && lk_valid_i;
   assign up_take    = up_valid_i && up_ready_o;
   assign lk_lane    = lk_index_i[LaneW-1:0];
   assign lk_row     = lk_index_i[ResultIdxW-1:LaneW];
@@ -154,6 +156,7 @@ module pys_lpm_result_mem
   `PYS_ASSERT_KNOWN(up_valid_known_a, up_valid_i, clk_i, rst_ni)
   `PYS_ASSERT(write_mask_a, (up_take && up_write_i) |-> (up_mask_i != '0), clk_i, rst_ni)
   `PYS_ASSERT(ready_rule_a, up_ready_o == (!held_q || !lk_valid_i), clk_i, rst_ni)
+  `PYS_ASSERT(stall_rule_a, up_stall_o == (held_q && lk_valid_i), clk_i, rst_ni)
   `PYS_ASSERT(pend_only_held_a, !held_q |-> (lane_pend_q == '0), clk_i, rst_ni)
   `PYS_ASSERT(held_has_lane_a, held_q |-> (lane_pend_q != '0), clk_i, rst_ni)
   `PYS_ASSERT(response_after_perform_a, perform |=> up_rsp_valid_o, clk_i, rst_ni)

@@ -28,6 +28,7 @@ module pys_lpm_root_table
   output logic              up_rsp_valid_o,
   output logic [UpTagW-1:0] up_rsp_tag_o,
   output logic              up_rsp_write_o,
+  output logic              up_stall_o,      // held request refused for a lookup
 
   // READ DATA
   output logic [RootW-1:0] rdata_o
@@ -56,6 +57,7 @@ module pys_lpm_root_table
   // PORT SELECT
   assign perform    = held_q && !lk_valid_i;
   assign up_ready_o = !held_q || !lk_valid_i;
+  assign up_stall_o = held_q && lk_valid_i;
   assign up_take    = up_valid_i && up_ready_o;
 
   // UPDATE REGISTER
@@ -163,6 +165,7 @@ module pys_lpm_root_table
   `PYS_ASSERT_KNOWN(lk_valid_known_a, lk_valid_i, clk_i, rst_ni)
   `PYS_ASSERT_KNOWN(up_valid_known_a, up_valid_i, clk_i, rst_ni)
   `PYS_ASSERT(ready_rule_a, up_ready_o == (!held_q || !lk_valid_i), clk_i, rst_ni)
+  `PYS_ASSERT(stall_rule_a, up_stall_o == (held_q && lk_valid_i), clk_i, rst_ni)
   `PYS_ASSERT(held_kind_a, held_q == (held_write_q || held_read_q), clk_i, rst_ni)
   `PYS_ASSERT(one_kind_a, !(held_write_q && held_read_q), clk_i, rst_ni)
   `PYS_ASSERT(write_sets_valid_a, (perform && held_write_q) |=> valid_q[$past(held_index_q)],

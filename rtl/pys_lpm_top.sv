@@ -119,6 +119,7 @@ module pys_lpm_top
   logic     [       NumUpdTargets-1:0][UpdSrcW-1:0] mem_rsp_tag;
   logic     [       NumUpdTargets-1:0]              mem_rsp_write;
   logic     [       NumUpdTargets-1:0][   RowW-1:0] mem_rdata;
+  logic     [       NumUpdTargets-1:0]              mem_stall;
   logic     [ResultLanes*NextHopW-1:0]              result_up_rdata;
 
   pys_lpm_upd_arb u_arb (
@@ -171,6 +172,7 @@ module pys_lpm_top
       .up_rsp_valid_o(mem_rsp_valid[stage]),
       .up_rsp_tag_o  (mem_rsp_tag[stage]),
       .up_rsp_write_o(mem_rsp_write[stage]),
+      .up_stall_o    (mem_stall[stage]),
       .rdata_o       (bank_rdata[stage])
     );
   end
@@ -190,6 +192,7 @@ module pys_lpm_top
     .up_rsp_valid_o(mem_rsp_valid[RootTarget]),
     .up_rsp_tag_o  (mem_rsp_tag[RootTarget]),
     .up_rsp_write_o(mem_rsp_write[RootTarget]),
+    .up_stall_o    (mem_stall[RootTarget]),
     .rdata_o       (root_rdata)
   );
 
@@ -210,6 +213,7 @@ module pys_lpm_top
     .up_rsp_valid_o(mem_rsp_valid[ResultTarget]),
     .up_rsp_tag_o  (mem_rsp_tag[ResultTarget]),
     .up_rsp_write_o(mem_rsp_write[ResultTarget]),
+    .up_stall_o    (mem_stall[ResultTarget]),
     .up_rdata_o    (result_up_rdata)
   );
 
@@ -368,8 +372,6 @@ module pys_lpm_top
   end
 
   // REGISTER BLOCK
-  // No unit reports an internal error yet, so those inputs are tied off and their register fields
-  // read zero.
   logic cpl_taken;
 
   assign cpl_taken = cpl_valid && cpl_ready;
@@ -395,7 +397,6 @@ module pys_lpm_top
     .cpl_status_i         (cpl.status),
     .cpl_tag_i            (cpl.tag),
     .engine_busy_i        (engine_busy),
-    .engine_stall_i       (engine_stall),
     .engine_error_i       (engine_error),
     .version_i            (table_version_o),
     .cmd_level_i          (cmd_level),
@@ -405,13 +406,14 @@ module pys_lpm_top
     .alloc_idle_i         (alloc_idle),
     .alloc_error_i        (alloc_error),
     .bank_free_units_i    (bank_free_units),
-    .result_free_entries_i(result_free_entries)
+    .result_free_entries_i(result_free_entries),
+    .mem_stall_i          (mem_stall)
   );
 
-  // Commit and completion pulses of the engine are not counted on their own
+  // Completions are counted at the queue and stalls at the memories, not from these
   // verilator lint_off UNUSEDSIGNAL
   logic unused_status;
-  assign unused_status = ^{engine_commit, engine_cpl_event};
+  assign unused_status = ^{engine_commit, engine_cpl_event, engine_stall};
   // verilator lint_on UNUSEDSIGNAL
 
   // CHECKS

@@ -181,6 +181,7 @@ class Bench {
   int pend_count[3] = {};
   int pend_mem[3] = {};
   bool mem_ready[kMems] = {};
+  long stall_cycles[kMems] = {};  // held requests refused for a lookup
   Pending pending_lk_bank[kStages];
   uint32_t lk_bank_row = 0;
   bool lk_bank_valid[kStages] = {};
@@ -649,21 +650,32 @@ class Bench {
     }
   }
 
-  // Ready of every update port from the held requests and this cycle's lookups.
+  // Ready and stall of every update port from the held requests and this cycle's lookups.
   void check_ready() {
     for (int id = 0; id < kMems; id++) {
       mem_ready[id] = !held[id].valid || !lookup_busy(id);
+      bool stall = held[id].valid && lookup_busy(id);
       bool got;
-      if (id < kStages)
+      bool got_stall;
+      if (id < kStages) {
         got = (top->bank_up_ready_o >> id) & 1;
-      else
+        got_stall = (top->bank_up_stall_o >> id) & 1;
+      } else {
         got = id == kRootId ? top->root_up_ready_o : top->result_up_ready_o;
+        got_stall = id == kRootId ? top->root_up_stall_o : top->result_up_stall_o;
+      }
+      char text[120];
       if (got != mem_ready[id]) {
-        char text[120];
         snprintf(text, sizeof(text), "update ready of memory %d is %d, expected %d", id, (int)got,
                  (int)mem_ready[id]);
         fail(text);
       }
+      if (got_stall != stall) {
+        snprintf(text, sizeof(text), "update stall of memory %d is %d, expected %d", id,
+                 (int)got_stall, (int)stall);
+        fail(text);
+      }
+      if (stall) stall_cycles[id]++;
     }
   }
 
@@ -1112,6 +1124,15 @@ int main(int argc, char** argv) {
   bench.master_percent = 0;
   for (int i = 0; i < 8; i++) bench.step();
   bench.full_compare("at the end");
+
+  // Every memory must have refused a held request at least once, or the stall check saw nothing
+  for (int id = 0; id < kMems; id++) {
+    if (!bench.stall_cycles[id]) {
+      char text[80];
+      snprintf(text, sizeof(text), "memory %d never stalled a held update request", id);
+      bench.fail(text);
+    }
+  }
 
 #if VM_COVERAGE
   ctx->coveragep()->write("coverage.dat");

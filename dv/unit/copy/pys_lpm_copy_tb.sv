@@ -51,6 +51,9 @@ module pys_lpm_copy_tb
   output logic [NumStages-1:0]                bank_up_ready_o,
   output logic                                root_up_ready_o,
   output logic                                result_up_ready_o,
+  output logic [NumStages-1:0]                bank_up_stall_o,
+  output logic                                root_up_stall_o,
+  output logic                                result_up_stall_o,
   output logic                                cp_valid_o,
   output logic                                cp_ready_o,
   output logic                                cp_write_o,
@@ -211,6 +214,7 @@ module pys_lpm_copy_tb
       .up_rsp_valid_o(mem_rsp_valid[s]),
       .up_rsp_tag_o  (mem_rsp_tag[s]),
       .up_rsp_write_o(mem_rsp_write[s]),
+      .up_stall_o    (bank_up_stall_o[s]),
       .rdata_o       (bank_rdata_o[s])
     );
     assign mem_rdata[s] = bank_rdata_o[s];
@@ -230,6 +234,7 @@ module pys_lpm_copy_tb
     .up_rsp_valid_o(mem_rsp_valid[RootTarget]),
     .up_rsp_tag_o  (mem_rsp_tag[RootTarget]),
     .up_rsp_write_o(mem_rsp_write[RootTarget]),
+    .up_stall_o    (root_up_stall_o),
     .rdata_o       (root_rdata_o)
   );
 
@@ -249,6 +254,7 @@ module pys_lpm_copy_tb
     .up_rsp_valid_o(mem_rsp_valid[ResultTarget]),
     .up_rsp_tag_o  (mem_rsp_tag[ResultTarget]),
     .up_rsp_write_o(mem_rsp_write[ResultTarget]),
+    .up_stall_o    (result_up_stall_o),
     .up_rdata_o    (result_up_rdata)
   );
 

@@ -27,6 +27,9 @@ constexpr uint64_t kCounterMask = (uint64_t{1} << kCounterBits) - 1;
 constexpr unsigned kErrors = 4;
 constexpr unsigned kStatusNoMemory = 4;
 constexpr unsigned kStatusMalformed = 5;
+constexpr unsigned kStatusInternal = 6;
+constexpr unsigned kMems = kBanks + 2;  // banks, result memory, root table
+constexpr unsigned kStallCounter = 12;
 constexpr unsigned kAddrSpace = 4096;
 
 enum Error { kErrNoMemory, kErrMalformed, kErrEngine, kErrAlloc };
@@ -112,7 +115,7 @@ struct Inputs {
   unsigned cpl_status = 0;
   unsigned cpl_tag = 0;
   bool engine_busy = false;
-  bool engine_stall = false;
+  uint32_t mem_stall = 0;  // one bit per memory
   bool engine_error = false;
   uint32_t version = 0;
   unsigned cmd_level = 0;
@@ -143,7 +146,7 @@ void events_of(const Inputs& in, bool event[kCounters]) {
   for (unsigned c = 0; c < kCounters; c++) event[c] = false;
   if (in.res_valid && in.res_status < 3) event[in.res_family * 3 + in.res_status] = true;
   if (in.cpl_event && in.cpl_status < 6) event[6 + in.cpl_status] = true;
-  if (in.engine_stall) event[12] = true;
+  if (in.mem_stall) event[kStallCounter] = true;
 }
 
 // REFERENCE MODEL
@@ -490,9 +493,13 @@ class Bench {
     in_.res_family = rng_() % 2;
     in_.res_status = rng_() % 3;
     in_.cpl_event = percent(command_rate);
-    in_.cpl_status = rng_() % 6;
+    in_.cpl_status = rng_() % 7;
     in_.cpl_tag = rng_() % 0x10000;
-    in_.engine_stall = percent(stall_rate);
+    in_.mem_stall = 0;
+    if (percent(stall_rate)) {
+      in_.mem_stall = 1u << (rng_() % kMems);
+      if (percent(50)) in_.mem_stall |= static_cast<uint32_t>(rng_()) & ((1u << kMems) - 1);
+    }
     in_.engine_busy = percent(50);
     in_.engine_error = rng_() % 1000 < error_rate;
     in_.alloc_error = rng_() % 1000 < error_rate;
@@ -520,7 +527,7 @@ class Bench {
     if (!traffic_) {
       in_.res_valid = false;
       in_.cpl_event = false;
-      in_.engine_stall = false;
+      in_.mem_stall = 0;
       in_.engine_error = false;
       in_.alloc_error = false;
     }
@@ -534,7 +541,7 @@ class Bench {
     dut_->cpl_status_i = in_.cpl_status;
     dut_->cpl_tag_i = in_.cpl_tag;
     dut_->engine_busy_i = in_.engine_busy;
-    dut_->engine_stall_i = in_.engine_stall;
+    dut_->mem_stall_i = in_.mem_stall;
     dut_->engine_error_i = in_.engine_error;
     dut_->version_i = in_.version;
     dut_->cmd_level_i = in_.cmd_level;
@@ -804,6 +811,46 @@ void test_interrupts(Bench& bench) {
   bench.write(PYS_LPM_IRQ_ENABLE_OFFSET, 0);
 }
 
+// An internal-error completion counts nothing and raises no error, and a stall cycle counts once
+// however many memories stall
+void test_internal_and_stalls(Bench& bench) {
+  bench.set_traffic(false);
+  bench.in() = Inputs();
+  bench.reset(3);
+  bench.write(PYS_LPM_IRQ_ENABLE_OFFSET, 0xf);
+
+  for (int i = 0; i < 4; i++) {
+    bench.in().cpl_event = true;
+    bench.in().cpl_status = kStatusInternal;
+    bench.in().cpl_tag = 0x4000 + i;
+    bench.tick();
+  }
+  for (int i = 0; i < 3; i++) bench.tick();
+  CHECK(bench.read(PYS_LPM_ERR_STATUS_OFFSET).data == 0, "ERR_STATUS set by an internal-error completion");
+  CHECK(bench.read(PYS_LPM_ERR_FIRST_OFFSET).data == 0, "ERR_FIRST set by an internal-error completion");
+  CHECK(bench.read(PYS_LPM_ERR_LAST_OFFSET).data == 0, "ERR_LAST set by an internal-error completion");
+  CHECK(!bench.irq(), "irq_o raised by an internal-error completion");
+  for (unsigned c = 0; c < kCounters; c++)
+    CHECK(bench.read(kCounterLow[c]).data == 0, "counter %u counted an internal-error completion", c);
+
+  unsigned stall_cycles = 0;
+  for (unsigned m = 0; m < kMems; m++) {
+    bench.in().mem_stall = 1u << m;
+    bench.tick();
+    stall_cycles++;
+  }
+  for (int i = 0; i < 3; i++) {
+    bench.in().mem_stall = (1u << kMems) - 1;
+    bench.tick();
+    stall_cycles++;
+  }
+  bench.tick();
+  bench.tick();
+  uint32_t stalls = bench.read(kCounterLow[kStallCounter]).data;
+  CHECK(stalls == stall_cycles, "CNT_UPD_STALL %u after %u stall cycles", stalls, stall_cycles);
+  bench.write(PYS_LPM_IRQ_ENABLE_OFFSET, 0);
+}
+
 // Random traffic with counter reads checked against an independent count of the events
 void test_random(Bench& bench, uint64_t cycles) {
   bench.set_traffic(true);
@@ -877,6 +924,7 @@ int main(int argc, char** argv) {
   test_access_types(bench);
   test_interrupts(bench);
   test_unmapped(bench);
+  test_internal_and_stalls(bench);
   test_random(bench, cycles);
 
   std::printf("seed %" PRIu64 ": %" PRIu64 " cycles, %" PRIu64 " transfers, %" PRIu64 " resets, %d errors\n",

@@ -106,10 +106,8 @@ The capacity figures were measured on the design with the allocator sequencer sp
 
 Each line is a missing feature, a missed or unmeasured target, a failing test or a weakness found by a probe or by reasoning. Failing top-level tests are also in `dv/tests/known_failures.txt` and do not fail CI.
 
-- CNT_UPD_STALL counts every cycle in which the engine's update request waits, including waits caused by the copier and the allocator, not only by lookups.
-- A command that the engine abandons for an internal error completes with status malformed, because the interface has no internal-error status. ERR_STATUS.ENGINE tells the two apart.
 - The allocator catches a second free only when a free block starts at the freed block or its buddy heads a larger free block. The check before each push adds three cycles to every free.
-- No internal error can be provoked through the ports, so the ENGINE and ALLOC sources are tested only by the allocator and engine unit tests.
+- No internal error can be provoked through the ports, so the ENGINE and ALLOC sources and the internal-error completion status are tested only by the allocator, engine and register unit tests.
 - Two of the four capacity loads miss their target (`make capacity`, measured on the design with the allocator sequencer split and group moves, before the conversion moves and the reserve restore). `capacity_ipv4` gets its first no-memory at route 42,124 of 262,144, with 66 refusals in the first 65,536 routes (the run was stopped there). `capacity_hosts` gets its first at route 18,023 of 65,536 and holds 21,096 routes at 1,000 refusals. Each refusal is a split whose level-1 list array in bank 2 must grow past a power of two while bank 2 holds only split tails and its reserve block, and the group cannot move, because its node is in bank 1 and its list nodes have children in bank 3. `PLACE_EARLY` counts tails as headroom, which is what leaves these groups a window of one bank. Meeting the target needs a change to that placement or move rule.
 - Loading `bgp-ipv4-16k` into a second VRF after 10,000 churn commands in the first (`capacity_second_vrf`, in `make capacity`) refused 3 routes, the first at its 16,009th route with 32,392 routes in memory, each a conversion whose parent's group in bank 2 could not move. It was measured before conversions could move that group and has not been run since.
 - `capacity_early_bank`, `capacity_ipv6_pairs` and `capacity_pair_density` have not been run.
@@ -127,7 +125,7 @@ Each line is a missing feature, a missed or unmeasured target, a failing test or
 - The returning-block test of the result memory (`alloc_returning_tail_result`) needs the memory filled by about 390,000 inserts. It is in the `make capacity` list and has not been run. Its bank counterpart and the free-and-allocation test run in CI.
 - No port or register shows whether an allocation was served by the allocator's drain or by the engine's retry after idle, so `alloc_returning_tail_bank` shows only that the command is served.
 - A list group that empties opens again wherever `PLACE_EARLY` then points, so after churn in a full bank its array can sit in another bank (40 units moved from bank 2 to bank 3 in a probe). `alloc_churn_group` keeps one region of every node to keep free units comparable.
-- The last full `make synth` (run 3) is of the design before the internal error sources, the reserve restore, the conversion and removal moves, the registered conversion counts and the AND-OR arbiters. The last two were synthesized only as units (`make -C syn synth DESIGN_NAME=...`), and the others not at all.
+- The last full `make synth` (run 3) is of the design before the internal error sources, the reserve restore, the conversion and removal moves, the registered conversion counts, the AND-OR arbiters and the update stall flags of the memories. The AND-OR arbiters and the registered conversion counts were synthesized only as units (`make -C syn synth DESIGN_NAME=...`), and the others not at all.
 - The worst path before placement in run 3, the engine's list-to-bitmap conversion (47 cells), has 204.3 ps of slack before any wire delay. With the conversion counts registered, the engine unit's worst path is `bus_rsp_valid_i` to the shrink unit's `left_q` load enable at +159.4 ps, 15 of its 41 cells buffers, with the input at its 500 ps budget. Hold slack with an ideal clock is -1.9 ps at the fast corner, from a node bank write-data flop straight into a macro, to be fixed after clock tree synthesis.
 - The update arbiters hold 106,373 cells in a unit synthesis (197,451 in run 3, before the AND-OR select), 40,058 of them buffers. Removing the per-memory copies of the write data would need a change to the update bus and the bank wrapper ports. The new arbiter's unit timing was not reported.
 - The netlist checks have run on the run 3 netlist only, so not on the design as it stands. `make -C syn gate-test` passes there (42 minutes from the netlist rewrite to the result, most of it the Verilator and C++ builds), and so does `make -C syn gate-reset` (42 minutes in Icarus). `gate-test` is two-state, so unknown values are checked only by `gate-reset`, and no planted netlist fault has been run through it. The Liberty functions of the cells were compared with the platform's Verilog models once, for the 75 cell types of run 2, outside any make target.
