@@ -37,12 +37,14 @@ pys_lpm_upd_shrink.sv
 pys_lpm_upd_move.sv
 pys_lpm_upd_kind.sv
 pys_lpm_upd_plan.sv
+pys_lpm_upd_path.sv
 pys_lpm_upd_build.sv
 pys_lpm_upd_steps.sv
 pys_lpm_upd_apply.sv
 pys_lpm_upd_access.sv
 pys_lpm_upd_finish.sv
 pys_lpm_upd_restore.sv
+pys_lpm_upd_blocks.sv
 pys_lpm_upd_engine.sv
 pys_lpm_regs_counter.sv
 pys_lpm_regs.sv
