@@ -23,7 +23,7 @@ Units
    * - ``pys_lpm_alloc_seq``
      - List sequencer of one memory: allocation, refill, the merge decisions and the parked block
    * - ``pys_lpm_alloc_links``
-     - List heads of one memory, and the link reads and writes, head-bit accesses, unlinks and pushes that the sequencer hands it
+     - List heads and head-bit RAM of one memory, and the link reads and writes, head-bit accesses, unlinks and pushes that the sequencer hands it
    * - ``pys_lpm_alloc_port``
      - Link words of one memory packed into update requests and read back from answers
    * - ``pys_lpm_alloc_counts``
@@ -119,7 +119,7 @@ A free block keeps its links in its first unit or pair. Links are block addresse
 
 A free list runs from its head through ``next``. The head has no ``prev``, and every other block's ``prev`` names the block before it. The head of each list, per order 0 to 15, sits in flops with a valid bit in the sequencer of its memory.
 
-Each sequencer keeps one free-head bit per unit or pair in its own RAM (``u_head_bits.u_ram``). A bit is set exactly when a free block starts there.
+Each sequencer keeps one free-head bit per unit or pair in its own RAM (``u_links.u_head_bits.u_ram``). A bit is set exactly when a free block starts there.
 
 .. list-table::
    :header-rows: 1
@@ -465,4 +465,4 @@ With ``PYS_LPM_BACKDOOR`` defined, the allocator registers its scope as kind ``a
    * - ``pys_lpm_alloc_ready(memory, slot, valid, addr, order)``
      - Ready block in slot 0 to 2, in units or in pairs
 
-Each head-bit RAM registers as kind ``ram`` (``g_mem[m].u_seq.u_head_bits.u_ram``, 2,048 rows of 16 or 96 bits).
+Each head-bit RAM registers as kind ``ram`` (``g_mem[m].u_seq.u_links.u_head_bits.u_ram``, 2,048 rows of 16 or 96 bits).

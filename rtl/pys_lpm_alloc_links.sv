@@ -35,12 +35,8 @@ module pys_lpm_alloc_links
   output logic [ NumOrders-1:0]                 head_valid_o,
   output logic [ NumOrders-1:0][BlockAddrW-1:0] head_addr_o,
 
-  // HEAD-BIT RAM
-  output logic                  hb_read_o,
-  output logic                  hb_write_o,
-  output logic                  hb_value_o,
-  output logic [BlockAddrW-1:0] hb_addr_o,
-  input  logic                  hb_bit_i,
+  // HEAD-BIT SWEEP
+  output logic sweep_done_o,
 
   // UPDATE PORT
   output logic     req_valid_o,
@@ -94,6 +90,9 @@ module pys_lpm_alloc_links
   alloc_link_t rsp_link;
 
   // FREE-HEAD BIT
+  logic hb_read;
+  logic hb_write;
+  logic hb_bit;
   hb_op_e hb_op_q, hb_op_d;
   logic [BlockAddrW-1:0] hb_addr_q, hb_addr_d;
   logic hb_bit_q, hb_bit_d;
@@ -121,10 +120,21 @@ module pys_lpm_alloc_links
   assign req_valid_o = (state_q == LkBusReq);
   assign rsp_take    = (state_q == LkBusRsp) && rsp_valid_i;
 
-  assign hb_read_o   = (state_q == LkHbRead);
-  assign hb_write_o  = (state_q == LkHbModify) && (hb_op_q != HbTest);
-  assign hb_value_o  = (hb_op_q == HbSet);
-  assign hb_addr_o   = hb_addr_q;
+  assign hb_read  = (state_q == LkHbRead);
+  assign hb_write = (state_q == LkHbModify) && (hb_op_q != HbTest);
+
+  pys_lpm_alloc_head_bits #(
+    .IsResult(MemIndex == NumStages)
+  ) u_head_bits (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .read_i      (hb_read),
+    .write_i     (hb_write),
+    .value_i     (hb_op_q == HbSet),
+    .addr_i      (hb_addr_q),
+    .bit_o       (hb_bit),
+    .sweep_done_o(sweep_done_o)
+  );
 
   // EDITS
   // A return to LkIdle finishes the command, and done_o tells the sequencer in that cycle.
@@ -202,7 +212,7 @@ module pys_lpm_alloc_links
       end
 
       LkHbModify: begin
-        hb_bit_d = hb_bit_i;
+        hb_bit_d = hb_bit;
         state_d  = return_q;
       end
 
@@ -379,9 +389,9 @@ module pys_lpm_alloc_links
       unlink_head_a,
       state_q == LkUnlink && !unlink_link_q.prev_valid |-> head_valid_q[unlink_link_q.order] && head_addr_q[unlink_link_q.order] == edit_addr_q,
       clk_i, rst_ni)
-  `PYS_ASSERT(set_was_clear_a, state_q == LkHbModify && hb_op_q == HbSet |-> !hb_bit_i, clk_i,
+  `PYS_ASSERT(set_was_clear_a, state_q == LkHbModify && hb_op_q == HbSet |-> !hb_bit, clk_i,
               rst_ni)
-  `PYS_ASSERT(clear_was_set_a, state_q == LkHbModify && hb_op_q == HbClear |-> hb_bit_i, clk_i,
+  `PYS_ASSERT(clear_was_set_a, state_q == LkHbModify && hb_op_q == HbClear |-> hb_bit, clk_i,
               rst_ni)
   `PYS_ASSERT(link_state_known_a, !$isunknown(state_q), clk_i, rst_ni)
 

@@ -127,11 +127,6 @@ module pys_lpm_alloc_seq
   logic                         buddy_bit;
   logic        [    OrderW-1:0] unlink_order;
   logic                         push_dropped;
-  logic                         hb_read;
-  logic                         hb_write;
-  logic                         hb_value;
-  logic        [BlockAddrW-1:0] hb_addr;
-  logic                         hb_bit;
   logic                         hb_swept;
 
   // BLOCK IN PROGRESS
@@ -258,20 +253,6 @@ module pys_lpm_alloc_seq
     .pending_o(count_pending)
   );
 
-  // FREE-HEAD BITS
-  pys_lpm_alloc_head_bits #(
-    .IsResult(IsResult)
-  ) u_head_bits (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .read_i      (hb_read),
-    .write_i     (hb_write),
-    .value_i     (hb_value),
-    .addr_i      (hb_addr),
-    .bit_o       (hb_bit),
-    .sweep_done_o(hb_swept)
-  );
-
   // LIST HEADS AND LINK EDITS
   pys_lpm_alloc_links #(
     .MemIndex(MemIndex)
@@ -298,11 +279,7 @@ module pys_lpm_alloc_seq
     .head_write_addr_i (head_write_addr),
     .head_valid_o      (head_valid),
     .head_addr_o       (head_addr),
-    .hb_read_o         (hb_read),
-    .hb_write_o        (hb_write),
-    .hb_value_o        (hb_value),
-    .hb_addr_o         (hb_addr),
-    .hb_bit_i          (hb_bit),
+    .sweep_done_o      (hb_swept),
     .req_valid_o       (req_valid_o),
     .req_ready_i       (req_ready_i),
     .req_o             (req_o),

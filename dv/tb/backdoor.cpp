@@ -33,7 +33,7 @@ void Backdoor::add(const std::string& raw_path, const std::string& kind, uint32_
   static const std::regex bank_re(R"(g_bank\[(\d+)\]\.u_bank\.g_col\[(\d+)\]\.u_ram$)");
   static const std::regex root_re(R"(u_root\.u_ram$)");
   static const std::regex lane_re(R"(u_result\.g_lane\[(\d+)\]\.u_ram$)");
-  static const std::regex head_re(R"(g_mem\[(\d+)\]\.u_seq\.u_head_bits\.u_ram$)");
+  static const std::regex head_re(R"(g_mem\[(\d+)\]\.u_seq\.u_links\.u_head_bits\.u_ram$)");
   std::smatch match;
 
   if (!scope) {
