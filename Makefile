@@ -7,7 +7,7 @@ YOSYS ?= yosys
 
 UNIT_TESTS := lookup copy alloc cmd engine regs
 
-.PHONY: all lint test test-unit test-top elab formal mutants model synth capacity coverage clean
+.PHONY: all lint test test-unit test-top elab formal mutants model synth capacity placement coverage clean
 
 all: lint elab test
 
@@ -48,6 +48,9 @@ model:
 
 capacity:
 	$(MAKE) -C dv BUILD=$(BUILD)/top capacity
+
+placement:
+	$(MAKE) -C dv BUILD=$(BUILD)/top placement
 
 coverage:
 	$(MAKE) -C dv BUILD=$(BUILD)/coverage UNIT_TESTS="$(UNIT_TESTS)" coverage

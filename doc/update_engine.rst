@@ -77,6 +77,9 @@ Every channel is a valid and ready handshake in which a request holds its value 
    * - ``free_valid_o``, ``free_ready_i``, ``free_req_o``
      - out/in
      - Free request (``free_req_t``), deferred for blocks unlinked by a commit
+   * - ``group_valid_o``, ``group_ready_i``, ``group_o``
+     - out/in
+     - Group update (``group_update_t``), sent after the commit of an IPv6 command that changes the bank or reservation class of an internal group
    * - ``alloc_idle_i``
      - in
      - The allocator has nothing pending and its reclamation queue is empty
@@ -302,53 +305,79 @@ A fresh load is not affected by the gap, because it only grows nodes.
 Placement
 ---------
 
+The rule and the figures behind it are in the specification (Placement of nodes in stages). The engine chooses the request of every block as below, and the allocator chooses the bank.
+
 .. list-table::
    :header-rows: 1
-   :widths: 45 20 35
+   :widths: 34 16 30 20
 
    * - Block
      - Policy
-     - Stages
-   * - A node's first leaf array
-     - ``PLACE_EMPTY``
-     - node stage + 1 to 19
-   * - A node's first list or bitmap array
+     - Stages (``stage_lo``, ``stage_pref``, ``stage_hi``)
+     - Reservation class
+   * - A node's first list or bitmap array, and a chain node at level l into the node above
      - ``PLACE_EARLY``
-     - node stage + 1 to limit(child level)
-   * - Copied array, or an array of a group that already has children
+     - node stage + 1, node stage + g, limit(child level)
+     - the node's, as it will be after the command
+   * - A node's first leaf array, and the leaf array of the split node
+     - ``PLACE_EMPTY``
+     - node stage + 1, node stage + g, 19
+     - none
+   * - Copied array, or a new array of a group that already has elements
      - exact
      - the group's stage
+     - none
    * - Standalone leaf under a root pointer
      - ``PLACE_EMPTY``
-     - 0 to 19
-   * - Standalone level-0 node of a split
+     - 0, 0, 19
+     - none
+   * - Standalone level-0 node of a split, bitmap node of a level-0 conversion, list of a level-0 shrink
      - ``PLACE_EARLY``
-     - 0 to limit(0)
-   * - Chain node at level l
-     - ``PLACE_EARLY``
-     - stage of the node above + 1 to limit(l)
-   * - Leaf array of the split node
-     - ``PLACE_EMPTY``
-     - split node stage + 1 to 19
+     - 0, 0, the lower of limit(0) and each child stage of the node minus 1
+     - none
+   * - Refused array of a group that moves
+     - ``PLACE_ROOM``
+     - the group's window
+     - none
    * - Result arrays
      - result memory
      - none
+     - none
 
-The limit of level l is 16 + l for IPv4 and l + 4 for IPv6, capped at 19. A leaf array and the list and bitmap arrays of a node use two stages, kept while the group has children. Deletes set ``reserve_ok`` in their requests, except for the blocks of a collapse or a shrink.
+The gap g is 4 for IPv4 and 1 for IPv6, and ``stage_pref`` is capped at ``stage_hi`` + 1, which leaves the preferred range empty. The limit of level l is 16 + l for IPv4 and l + 4 for IPv6, capped at 19. The reservation class of an IPv6 node is bitmap for a bitmap node, list for a list with two or more entries and none for a chain node, and every IPv4 class is none. A leaf array and the list and bitmap arrays of a node use two stages, kept while the group has children. Deletes set ``reserve_ok`` in their requests, except for the blocks of a collapse or a shrink.
+
+Group updates
+~~~~~~~~~~~~~
+
+The allocator counts, per bank, the IPv6 internal groups of each reservation class. After the commit of an IPv6 command the engine sends one ``group_update_t`` (stage, old class, new class) for every internal group whose bank or class the command changed:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Event
+     - Updates
+   * - A node's first list or bitmap array placed
+     - none to the node's class, in the new stage
+   * - A node with an internal group gains its second entry, or falls back to one
+     - none to list, or list to none, in its internal stage
+   * - A list converts to a bitmap node, or a bitmap node shrinks to a list
+     - list or none to bitmap, or bitmap to list or none, in the node's internal stage
+   * - An internal group moves
+     - class to none in the old stage, none to class in the new stage
+   * - A node loses its last list or bitmap child, or is freed with its group
+     - class to none in its internal stage
+
+An update whose old and new class are equal is not sent, so IPv4 commands and chain nodes send none. A command sends at most three: a conversion whose parent's group moves sends two for the move and one for B, and a collapse sends one for A and one for N. They go out after the completion is pushed, beside the frees, and the allocator applies each in one cycle. A lost or doubled update would skew the bank choice but never the table, so the allocator flags a count that would go below zero as an internal error and leaves it at zero.
 
 Moving a copied array
 ~~~~~~~~~~~~~~~~~~~~~
 
-The arrays of a node form two groups that each share one stage: the leaf group (the leaf array of a list node, or the four quarter leaf arrays of a bitmap node) and the internal group (the list and bitmap arrays, or their quarter arrays). A copy of an array of an existing group first asks for the group's stage exactly. When an insert finds that bank full, the whole group moves to another bank:
-
-- a leaf group may move to any bank from the node's stage + 1 to 19, chosen with ``PLACE_EMPTY``;
-- an internal group may move to any bank from the node's stage + 1 to the lower of limit(child level) and the smallest child stage of the group's nodes minus 1, chosen with ``PLACE_EARLY``. The smallest child stage is the lowest leaf or internal stage among the group's nodes that have children of that kind.
-
-A move starts from one of the refusals below. Each is the refusal of a request asked for exactly in the stage of a group that already holds elements. The refused array itself may be empty (a parent without a bitmap array, a quarter without leaves or lists), and it is then built by a direct write in the new bank.
+A copy of an array of a group that holds elements first asks for the group's stage exactly. When an insert finds that bank full, the whole group moves to a bank of its window (specification, Groups and windows), chosen with ``PLACE_ROOM``, the bank with the most spare that can hold the refused array. The smallest child stage is the lowest leaf or internal stage among the group's nodes that have children of that kind, and later a skip node counts with its target stage t as t-k+1. A move starts from one of the refusals below. The refused array may be empty (a parent without a bitmap array, a quarter without leaves or lists), and it is then built by a direct write in the new bank.
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 30 22 26
+   :widths: 20 36 18 26
 
    * - Plan
      - Refused request
@@ -366,30 +395,50 @@ A move starts from one of the refusals below. Each is the refusal of a request a
      - Removal copy, the node's leaf array of the quarter, which loses the old leaf
      - Node's leaf group
      - That leaf array
-   * - ``PlanConvert`` under a parent
-     - First, the parent's bitmap array of the quarter, which gains B
-     - Parent's internal group
-     - That bitmap array and the parent's list array of the same quarter, which loses the list
+   * - ``PlanConvert`` under P
+     - First, P's bitmap array of the quarter, which gains B
+     - P's internal group
+     - That bitmap array and P's list array of the quarter, which loses the list
+   * - ``PlanConvert`` under P
+     - Removal copy, P's list array of the quarter, after the bitmap array was granted in P's internal stage
+     - P's internal group
+     - The same two arrays
+   * - ``PlanConvert``
+     - B's leaf array of the quarter, which gains the new leaf, in the list's leaf stage
+     - B's leaf group
+     - That leaf array
 
-When the allocator refuses such a request, ``pys_lpm_upd_move`` takes the row of the group's node and records, per array of the group, its base, its element count and whether it holds elements. For a conversion the group's node is the parent P, so the unit takes P's row, P's stage, the limit of the converted list's level and the quarter of P's key byte, all held since the walk. A slot table of eight entries covers the list and bitmap arrays of four quarters, and a list node uses the first list and bitmap slots only. For an internal group the engine then reads every node of the group from the old bank, one at a time (states ``StMoveRead`` and ``StMoveWait``), and the unit keeps the smallest child stage. A list node has at most 16 such nodes and a bitmap node at most 256. In a conversion the list being converted is one of them, and its children become B's children in the same stages. When the range is empty or holds only the old bank, the engine frees what it took for the command and follows the no-memory rule.
+A command moves at most one internal group and one leaf group, so ``pys_lpm_upd_move`` has two contexts, one of each kind. A split can use both for its node. A conversion can use the internal context for P and the leaf context for B. Each context takes the row of its group's owner (the node, P, or the converted list for B, all held since the walk), and records per array its base, its element count and whether it holds elements. The internal context has eight slots (list and bitmap arrays of four quarters) and the leaf context four. For an internal group the engine then reads every node of the group from the old bank, one at a time (states ``StMoveRead`` and ``StMoveWait``), and the context keeps the smallest child stage. A list node has at most 16 such nodes and a bitmap node at most 256. In a conversion the list being converted is one of them, and its children become B's children in the same stages.
 
-The refused array is then requested again with the range and the move policy, and the plan's other requests follow as usual, so the chain of a split continues after the new stage. Every other array of the group that holds elements is then requested exactly in the new stage at its own size (``StepMove``). The build copies each edited array with its edit from the old bank to the new one, and after the plan's own build steps copies every other array of the group with no edit. The anchor's commit writes the new stage and every new base in its one write, and the old arrays of the group are freed after the commit, deferred. They use the extra free slots that a shrink uses, because a shrink belongs to a delete and a move to an insert. The new bank is chosen for the refused array alone, so the group's other arrays may not fit there. When one of them (a ``StepMove`` request, or the parent's list array of a conversion) is refused in the new bank S, the engine frees everything it took for the command at once and starts the allocation again from the plan's first request, with the group's range now starting at S + 1. It does not wait for ``alloc_idle_i`` or walk again, because the table has not changed and the refusal concerned one bank only. This repeats until the range is empty, so a command tries at most 19 banks, and then follows the no-memory rule. Any other refusal follows the no-memory rule at once. The walk after the retry plans the move afresh from the group's own bank.
+The refused array is then requested again with the window and ``PLACE_ROOM``, and the plan's other requests follow as usual, so the chain of a split continues after the new stage. Every other array of the group that holds elements is then requested exactly in the new stage at its own size (``StepMove``). The build copies each edited array with its edit from the old bank to the new one, and after the plan's own build steps copies every other array of the group with no edit. The anchor's commit writes every new stage and base in its one write, and B's row, a build write, carries B's new leaf stage and bases. The old arrays of both groups are freed after the commit, deferred, in the extra free slots that a shrink uses (at most seven and three, of twelve).
 
-At most one group moves per command. A refusal after a group has moved follows the no-memory rule, even when it comes from the other group of the node, as in a split whose internal group has moved and whose removal copy is then refused.
+The second refusal of a conversion's internal group, the removal copy of P's list array, comes after the bitmap array has been granted in P's old stage. The engine then gives back every block the command took, starts the internal context, and starts the allocation again from the plan's first request, so the bitmap array is asked for in the window as for the first refusal.
+
+Trying every bank
+~~~~~~~~~~~~~~~~~
+
+The new bank is chosen for the refused array alone, so another array of the group may not fit there. When a ``StepMove`` request, or P's list array of a conversion, is refused in the new bank S, the engine marks S as tried in the context, frees everything it took for the command at once, and starts the allocation again from the plan's first request. The refused array is then asked for exactly in the lowest bank of the window that is not yet marked. The old bank counts as tried from the start. The engine does not wait for ``alloc_idle_i`` or walk again, because the table has not changed and the refusal concerned one bank only. The other context, if it is active, keeps its bank and asks for its arrays exactly there. When every bank of the window is marked, the command follows the no-memory rule.
+
+A window holds at most 19 banks, so a command tries at most 18 banks after the first choice for each group. With the tried mask in the context, the next bank is a priority encoder over 20 bits.
+
+Any refusal of a request that is not in a moving group (a chain node, the split node's leaf or result array, a result array) follows the no-memory rule at once, because the allocator has looked at every bank of its range. So a command answers no-memory only when, for one of its arrays, no bank of that array's window can take it, and for a moving group no bank of the window can take the whole group.
+
+Blocks of a command
+~~~~~~~~~~~~~~~~~~~
+
+The allocation log holds 28 entries, the largest number of blocks a command can take. That command is an IPv6 split below a level-0 bitmap node that moves both groups of the node: 15 chain requests (the first is the node's list array with the top of the chain), the leaf and result arrays of the split node, the removal copy of the node's leaf array, seven other arrays of the internal group and three other arrays of the leaf group. A conversion that moves both groups takes at most 12 blocks. A restart gives all blocks back first, so the log never holds more than one attempt.
+
+Only inserts move groups. A delete copies in its group's own bank and uses the reserve there, and the blocks of a collapse or a shrink fall back as described under Memory for a shrink. The restore below therefore always stays in one bank.
 
 A conversion that moves P's internal group differs from the other moves in three points:
 
 - P's list array loses the list in the new stage. It is requested exactly there, after B's bitmap array and the new array of B's quarter, and copied with the removal from the old bank. The end-slice rule does not hold for it, because a slice would stay in the old bank. When the move starts, the engine turns a planned slice back into a removal copy and the whole old list array is freed after the commit. A list array that held only the converted list is dropped as before.
-- When B gains its first leaf array (a new leaf child of a list without leaves), that array is placed after B's new stage, from the new stage + 1 to 19. The move's range therefore ends at stage 18 at most in that case.
+- When B gains its first leaf array (a new leaf child of a list without leaves), that array is placed from B's new stage + 1, with the gap of the family as preferred start. The move's window therefore ends at stage 18 at most in that case.
 - The commit rewrites P with B's child code, the new internal stage, the new bitmap and list bases of the quarter and the new bases of every other moved array.
 
-A split whose removal copy moves the node's leaf group has already taken its chain and the arrays of the split node. The removal copy is requested again with the leaf group's range, and the commit rewrites the node with the top of the chain, the new leaf stage and every new leaf base.
+A split whose removal copy moves the node's leaf group has already taken its chain and the arrays of the split node. The removal copy is requested again with the leaf group's window, and the commit rewrites the node with the top of the chain, the new stages and every new base of both groups.
 
-The old bank is not left out of the range. The allocator cannot leave one bank of a range out, and it has just refused the old bank for the edited array. If frees have since given that bank a large enough block, the group is copied into new blocks of the same bank, which is still correct.
-
-The allocation log holds 28 entries. The largest command is a split below a bitmap node that moves the node's internal group, with up to 16 chain nodes, the leaf and result arrays of the split node, the removal copy and seven other arrays of the group, 26 blocks in all. A split that moves the leaf group takes at most 22 blocks and a conversion that moves at most nine.
-
-Only inserts move groups. A delete copies in its group's own bank and uses the reserve there, and the blocks of a collapse or a shrink fall back as described under Memory for a shrink. The restore below therefore always stays in one bank.
+The first choice may be the old bank. The allocator cannot leave one bank of a range out, and it has just refused the old bank for the edited array. If frees have since given that bank a large enough block, the group is copied into new blocks of the same bank, which is still correct.
 
 A move copies between two banks, so ``copy_req_t`` carries a source stage (``src_stage``) besides the destination stage. The copier reads each source row in the source bank and writes the destination bank, with the same done pulse and the same fence. Its reads and writes go to the update arbiters of the two banks. The update paths keep a master in one memory at a time, so the copier waits for its last answer at every switch between the banks. A 64-element bitmap array takes 160 cycles between two banks and 130 cycles in one bank with the bus free (``make -C dv/unit/copy run``, cost lines).
 
@@ -446,6 +495,8 @@ No memory
 
 Allocation happens before the first build write, so nothing has been written when an allocation fails. The engine then frees every block it took for the command, with ``deferred`` clear, waits for ``alloc_idle_i`` and walks the command once more from the root entry. If an allocation fails again, it frees what it took and completes with no-memory at the current version. The table is unchanged in both cases.
 
+The no-memory rule applies only to a refusal that leaves no bank for some array of the command: a request over a range that the allocator refused, or a moving group whose window has every bank marked as tried (Trying every bank). A refusal in the exact stage of a group starts a move instead, and a refusal of one array of a moving group in its new bank tries the next bank.
+
 Restoring the reserve
 ---------------------
 
@@ -497,7 +548,38 @@ The engine unit testbench checks ``error_o`` in every cycle. An assertion (``err
 Cost
 ----
 
-Each node on the path costs a bus read, a cycle for its facts and a decode cycle, plus the bus wait when the lookups use that memory. Allocations take one request each, and the build issues one write or copy per cycle. A typical IPv4 insert walks four levels, takes one array and copies it, so it needs well under the 46 cycles of the commit spacing, and back-to-back commands are then bound by the spacing rather than by the engine. The 400-cycle budget per update leaves room for the bus to be granted in only a quarter of the cycles of the root table and the result memory. A move adds a bus read and a few cycles for every node of an internal group, so a move of the internal group of a full bitmap node takes well over 400 cycles. A move that tries a later bank repeats the command's allocations once more for each bank tried, without reading the group again. Moves happen only when a bank is full.
+Each node on the path costs a bus read, a cycle for its facts and a decode cycle, plus the bus wait when the lookups use that memory. Allocations take one request each, and the build issues one write or copy per cycle. A typical IPv4 insert walks four levels, takes one array and copies it, so it needs well under the 46 cycles of the commit spacing, and back-to-back commands are then bound by the spacing rather than by the engine. The 400-cycle budget per update leaves room for the bus to be granted in only a quarter of the cycles of the root table and the result memory. Moves happen only when a bank refuses a copy, which the placement model puts at one insert in 700 for the BGP-like table and at none for the host routes. Their cost is dominated by the node reads and the copies of an internal group. The worst command moves the internal group of a bitmap node whose 256 children are nearly all bitmap nodes, with lookups in 74.4 percent of cycles all reading both banks. Its leaf group then holds almost nothing, so a second move adds little.
+
+.. list-table:: Worst command with moves, estimate
+   :header-rows: 1
+   :widths: 50 20 30
+
+   * - Work
+     - Cycles
+     - Basis
+   * - Walk of 16 levels
+     - 130
+     - about 8 cycles per level with bus waits
+   * - 256 node reads of the group, one at a time
+     - 1,540
+     - request, perform within 4 cycles, answer, next request
+   * - 28 allocations
+     - 340
+     - 12 cycles each from the lists
+   * - Copies of 256 bitmap nodes between two banks
+     - 2,560
+     - 160 cycles per 64 nodes with the bus free, four times that at one idle cycle in four
+   * - Fence and commit spacing
+     - 50
+     -
+   * - Total, first bank choice holds
+     - about 4,600
+     - 11.5 us at 400 MHz
+   * - Each further bank tried
+     - up to 750
+     - one allocation pass and a drain in the allocator
+
+A command that tries every bank of a 17-bank IPv4 window adds up to 12,000 cycles, and the no-memory rule walks and allocates once more. These are estimates. The top-level test ``move_bitmap_group`` measures the worst move command (a bitmap node with 256 bitmap children in a bank pre-filled through the backdoor, lookups in 74.4 percent of cycles reading that bank), and the README gives its figure beside the update rate.
 
 Not built
 ---------
@@ -505,7 +587,6 @@ Not built
 These parts of the plan are not in the engine yet:
 
 - A bitmap node is never collapsed into a leaf. A delete that leaves a bitmap node with one prefix or one leaf child performs the plain delete. Such a node exists only after a shrink was left out for lack of memory, so the bound under Churned tables is not affected.
-- Only one group moves per command. A split that needs both of its node's groups moved completes with no-memory.
-- A conversion moves P's internal group only when the bitmap array is refused. When the bitmap array is granted in the old bank and the list array's removal copy is then refused there, or when B's leaf array of the quarter is refused in its bank, the insert completes with no-memory.
+- The placement of this section and the specification (the IPv4 gap, admission by spare, reservations and group updates, ``PLACE_ROOM``, the two move contexts, the conversion moves started by the list array or by B's leaf array, and the tried-bank retries) is specified and not built. The engine still places first arrays by the earliest bank with 4,096 free units, moves at most one group per command, retries a moving group only in later banks, and answers no-memory for the cases the new rule moves.
 - The engine does not keep ready blocks of its own. Every block is requested from the allocator during the command.
 - Completion and freeing do not overlap the walk of the next command.

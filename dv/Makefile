@@ -18,7 +18,7 @@ ifeq ($(TRACE),1)
 VFLAGS += --trace-fst
 endif
 
-.PHONY: build run capacity coverage clean
+.PHONY: build run capacity placement coverage clean
 
 build: $(SIM)
 
@@ -40,6 +40,19 @@ capacity: build
 	mkdir -p $(BUILD)/capacity_logs
 	TEST_TIMEOUT=$(CAPACITY_TIMEOUT) sh $(DV)/tests/run_list.sh $(SIM) $(DV)/tests/capacity_list.txt \
 	  $(DV)/tests/known_failures.txt $(DV)/tests/cases $(BUILD)/capacity_logs
+
+# Placement model of the capacity loads, run outside CI
+PLACEMENT_MODEL := $(BUILD)/placement_model
+PLACEMENT_SOURCES := $(DV)/placement/placement_model.cpp $(DV)/tests/route_tables.cpp $(DV)/model/lpm_model.cpp
+
+$(PLACEMENT_MODEL): $(PLACEMENT_SOURCES) $(HEADERS)
+	mkdir -p $(BUILD)
+	$(CXX) -std=c++17 -O2 -Wall -Wextra -I$(DV)/model -I$(DV)/tests -o $@ $(PLACEMENT_SOURCES)
+
+placement: $(PLACEMENT_MODEL)
+	$(PLACEMENT_MODEL) | tee $(BUILD)/placement.log
+	$(PLACEMENT_MODEL) --today | tee $(BUILD)/placement_today.log
+	$(PLACEMENT_MODEL) --stages-21 hosts customers aggregates mixed_sparse | tee $(BUILD)/placement_21.log
 
 # COVERAGE
 # Line and branch coverage of the unit testbenches and the top-level test list, outside CI. Each
