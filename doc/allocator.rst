@@ -28,8 +28,8 @@ Units
      - Link words of one memory packed into update requests and read back from answers
    * - ``pys_lpm_alloc_counts``
      - Free unit counts of one memory, in all blocks, in blocks of order 6 or more and in blocks of the reserve order or more
-   * - ``pys_lpm_alloc_groups``
-     - Reserving IPv6 groups per bank and the spare of every bank
+   * - ``pys_lpm_alloc_resv``
+     - Reservation of every bank and its spare
    * - ``pys_lpm_alloc_range``
      - Range queue of one memory
    * - ``pys_lpm_alloc_ready``
@@ -64,9 +64,6 @@ Ports
    * - ``mem_rsp_valid_i[m]``, ``mem_rsp_i[m]``
      - in
      - Answer to the sequencer of memory m (``upd_rsp_t``)
-   * - ``group_valid_i``, ``group_ready_o``, ``group_i``
-     - in/out
-     - Group update (``group_update_t``: stage, old class, new class). Ready except in reset and in the cycle after it. The counts change in the next cycle.
    * - ``sweep_done_o``
      - out
      - Free lists and head bits are valid
@@ -145,11 +142,12 @@ Each sequencer keeps one free-head bit per unit or pair in its own RAM (``u_head
 Allocation
 ----------
 
-The size is taken in units, or in entries rounded up to pairs, and the order is the smallest k with 2^k at least the size. A bank fits a request when it lies in ``stage_lo`` to ``stage_hi``, has a free or ready block of order k or more, and, for a request with ``reserve_ok`` clear, would keep its reserve. It admits the request when it fits and its spare is at least the request's reservation plus its size (Placement counts, below). The counts used by the policies leave out ready blocks.
+The size is taken in units, or in entries rounded up to pairs, and the order is the smallest k with 2^k at least the size. A bank fits a request when it lies in ``stage_lo`` to ``stage_hi``, has a free or ready block of order k or more, and, for a request with ``reserve_ok`` clear, would keep its reserve. It admits the request when it fits and, unless the request is ``covered``, its spare is at least the request's ``resv`` plus its size (Placement counts, below). A covered request is admitted by every bank that fits it. The counts used by the policies leave out ready blocks.
 
 - ``PLACE_EARLY`` takes the earliest admitting bank from ``stage_pref`` to ``stage_hi``, then the earliest admitting bank from ``stage_lo``.
 - ``PLACE_EMPTY`` takes the admitting bank with the most free units from ``stage_pref`` to ``stage_hi``, then from ``stage_lo``.
-- When no bank admits, both take the fitting bank with the largest spare. ``PLACE_ROOM`` always takes the fitting bank with the largest spare.
+- ``PLACE_ROOM`` takes the admitting bank with the largest spare.
+- When no bank admits, all three take the fitting bank with the largest spare.
 - Ties go to the lower stage. A range of one bank (``stage_lo`` equal to ``stage_hi``) takes that bank when it fits, whatever the policy.
 
 The bank choice takes five cycles. In the second cycle every bank gets a key of a rank and a value, and the banks meet in a tree of pairwise comparisons of keys, two levels per cycle, in which the larger key wins and the lower stage wins a tie.
@@ -167,8 +165,11 @@ The bank choice takes five cycles. In the second cycle every bank gets a key of 
    * - 2
      - admits and lies before ``stage_pref``
      - as for rank 3
+   * - 2
+     - admits, for ``PLACE_ROOM``
+     - spare plus 65,536
    * - 1
-     - fits, and does not admit or the policy is ``PLACE_ROOM``
+     - fits and does not admit
      - spare plus 65,536
    * - 0
      - does not fit
@@ -195,22 +196,22 @@ Placement counts
    * - Free units in blocks of order 6 or more, Fu
      - ``pys_lpm_alloc_counts``
      - the same, for blocks of order 6 to 15
-   * - Bitmap groups Gb, list groups Gl
-     - ``pys_lpm_alloc_groups``, 14 bits each
-     - by one with each ``group_update_t`` naming the bank, in the cycle after it is taken
+   * - Reserved units Rc
+     - ``pys_lpm_alloc_resv``, 20 bits
+     - up by the ``resv`` of a granted bank request in the cycle of its answer, down by the ``resv`` of a ``free_req_t`` in the cycle the reclamation queue takes it
    * - Usable headroom U
      - registered from Fu
      - U = Fu - 1,024, or zero when Fu is below 1,024
    * - Reservation R
-     - registered from Gb and Gl
-     - R = 2,048 Gb + 64 Gl, shifts and one add, saturated at 65,535
+     - registered from Rc
+     - R = Rc, saturated at 65,535
    * - Spare S
      - registered, 18-bit signed
      - S = U - R
 
-A request carries its reservation class (``resv``): none (0 units), list (64) or bitmap (2,048). The admission compare S >= r + n uses the request's size n in units. Because the counts follow the lists one cycle late and the spare is registered once more, a choice can see counts up to three cycles old, as it already sees list heads a few cycles old. A stale spare only changes which bank is preferred. Whether a block is granted is still decided by the sequencer on the lists as they are.
+A request carries the units r that its block adds to the reservation (``resv``), and the engine sends the same figure back with the block's free. The admission compare S >= r + n uses the request's size n in units. A granted request that is refused later by the sequencer adds nothing. Because the counts follow the lists one cycle late and the spare is registered once more, a choice can see counts up to three cycles old, as it already sees list heads a few cycles old. A stale spare only changes which bank is preferred. Whether a block is granted is still decided by the sequencer on the lists as they are.
 
-The group counts start at zero after reset and are never swept. They count only IPv6 internal groups whose node reserves, so a bank that holds only IPv4 groups and chain nodes has R = 0 and its spare is its usable headroom.
+The reserved counts start at zero after reset and are never swept. Only IPv6 list and bitmap arrays and level-0 list nodes carry a reservation, so a bank that holds only IPv4 groups and leaves has R = 0 and its spare is its usable headroom. The count is subtracted when a free is taken rather than when its block reaches the lists, because a block that has been unlinked never grows again.
 
 In the chosen memory, the block is the smallest ready block of order k or more. When there is none, it is the head of the smallest non-empty list of order k or more. The sequencer reads that head and answers, and in the cycle of the answer it moves the list head to the next block and puts the tail into its range queue. The tail runs from the block start plus the size to the end of the block, so it ends up as one aligned block for every set bit of 2^j minus the size, where j is the block order. The unlink of the popped block from its successor follows.
 
@@ -427,9 +428,9 @@ The allocator raises ``error_o`` for one cycle for each request or free block th
    * - A merge test that finds the buddy heading a free block of a higher order than the block
      - In the merge check, from the stored order that the merge already reads
      - The block is dropped, because that free block already holds its units (or the lists are corrupt)
-   * - A group update that would take a group count below zero, or that names a stage above 19
-     - At the group port, when the update is taken
-     - The count that would go below zero stays at zero, and the other half of the update is applied
+   * - A free whose ``resv`` would take its bank's reserved count below zero
+     - At the reclamation queue, when the free is taken
+     - The count stays at zero and the free is performed
 
 Frees of size zero and frees for the root table are legal and are ignored without an error.
 
@@ -480,19 +481,19 @@ Limits
 - The reserve is one block per memory. A delete that needs two large arrays in the same memory can still fail when memory is full.
 - A sequencer keeps only one read outstanding, so its speed in a busy memory is set by the round trip of each read.
 - A tail goes back as aligned blocks smaller than the array it came from. An array of more than 2^(k-1) units therefore needs a free block of order k, and the tails of its neighbours cannot hold it. A bank whose arrays sit just above a power of two and that gets no small requests keeps up to a third of its units free in tails. We saw this with the list arrays of level-1 nodes, which grow by copying from 4 to about 84 units, until every further growth in one bank was refused while about 10,000 units were free in blocks of 4 to 32 units. The usable headroom leaves such tails out, so a bank in that state admits no new group, and a group that grows there moves within its window (update engine section).
-- A reservation counts a group from the class of its node at the time. A group placed while its node was a list and whose node then converts raises the bank's reservation after the bank admitted it, so a bank can be over-committed. It then admits no new group, but its residents with a window of one bank have only what is left. The placement model shows this in the host profile, where bank 2 holds 28 bitmap groups with 26,256 units in use and 2,560 usable.
-- A usable block of order 6 serves any list growth, but a quarter array of more than 32 lists needs order 7 or 8, which the usable count does not see. The reservation of 2,048 units per bitmap group covers that in the profiles, and nothing proves it for every table.
+- A reservation is the present size of an array, enough for one copy of it. Residents that keep growing after their bank closed to new blocks can still use up its headroom, and a resident with a window of one bank then has only what is left. The placement rule keeps such windows rare (specification, Placement of nodes in stages), and nothing proves that it does so for every table.
+- A usable block of order 6 serves any list growth, but a quarter array of more than 32 lists needs order 7 or 8, which the usable count does not see.
 
 Verification
 ------------
 
-The unit testbench (``dv/unit/alloc``) drives the allocator from C++ with a memory model on each of the 21 update ports. Each port model takes a request when its register is free and performs it in a later cycle that its random lookup load leaves idle, then answers one cycle later. The memories start from random contents. The reference model keeps the owner of every unit and pair and the number of free units in every aligned block. Because free buddies are always merged, the free blocks are exactly the fully free aligned blocks whose parent is not fully free. The testbench reads the ready blocks through the backdoor, checks that each lies on units the model holds free, and takes them out of the model's free space. From that, the group counts it keeps from the updates it sent, the placement rules, the no-memory rule and the reserve rule, the model predicts the answer, the bank, and the ready block or block order of every allocation made while nothing else is in flight.
+The unit testbench (``dv/unit/alloc``) drives the allocator from C++ with a memory model on each of the 21 update ports. Each port model takes a request when its register is free and performs it in a later cycle that its random lookup load leaves idle, then answers one cycle later. The memories start from random contents. The reference model keeps the owner of every unit and pair and the number of free units in every aligned block. Because free buddies are always merged, the free blocks are exactly the fully free aligned blocks whose parent is not fully free. The testbench reads the ready blocks through the backdoor, checks that each lies on units the model holds free, and takes them out of the model's free space. From that, the reserved counts it keeps from the requests granted and the frees it sent, the placement rules, the no-memory rule and the reserve rule, the model predicts the answer, the bank, and the ready block or block order of every allocation made while nothing else is in flight.
 
 After every operation, the testbench audits every free list through the memory models (order, both links, head bit) against the model's free blocks, reads every head-bit row, and checks the free counts on the ports and the backdoor. Ready blocks must show as held, and allocated, free and ready units must add up to the memory. In every cycle ``reclaim_level_o`` must be at most 32, zero while ``idle_o`` is set, and 32 whenever a deferred free is held off. It also checks that no port writes a live unit, a ready block, or a unit less than 46 cycles after its deferred free. The tests are:
 
 - reset and sweep, and a reset in the middle of traffic with an allocation offered in the first cycle after reset;
 - the A, B, C sequence above, on a block of four wherever it was placed;
-- placement under the three policies, with preferred and low ranges, banks that admit and banks that only fit, negative spares, ties, candidates without a large enough block, and group updates that move a bank's reservation, including one that would take a count below zero;
+- placement under the three policies, with preferred and low ranges, banks that admit and banks that only fit, negative spares, covered requests, ties, candidates without a large enough block, and frees that lower a bank's reservation, including one that would take its count below zero;
 - exhaustion of a bank and of the result memory, with refused requests that change nothing, where the last block needs ``reserve_ok``;
 - a bank, and the result memory, filled so that the only block that fits is the tail of an earlier split that has not reached the lists, where the request must be served;
 - a free and an allocation in the same memory in the same cycle, with the memory nearly full, where the allocation must be served;

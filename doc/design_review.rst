@@ -222,3 +222,93 @@ Moving the parent's internal group in a conversion and the leaf group of a split
      - A refusal of the group's other arrays in the new bank S gives back the command's blocks and starts its allocation again with the group's range from S + 1, until the range is empty.
      - Engine unit test ``convert_move`` (a bank cut into 16-unit runs)
      - Passes
+
+Placement windows, skip nodes and small lists
+---------------------------------------------
+
+The revision of the plan after the first capacity loads (group windows, IPv6 path compression with skip nodes, and 2-unit lists) was reviewed before its specification in the same way.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 10 30 20 10
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+     - Status
+   * - IPv4 with a gap of 4. A level-0 node in bank 0 has its list array in bank 4, holding a skip at level 1 (k = 2) whose target is in bank 6. Banks 1 to 4 lose their large blocks and two /16 inserts move the group to bank 5. Inserting 20.1.2.0/24 then needs a level-2 node strictly between banks 5 and 6, so every route of length 9 to 24 below 20.0.0.0/9 gets a false no-memory, or a wrong result if the new node is placed at or after the target.
+     - False no-memory or data corruption
+     - A skip with its target in stage t counts as a child in stage t-k+1 in its group's window, the family limit stays in the window, and the levels that a split of a skip re-creates take a gap of 1 (specification, Placement of nodes in stages).
+     - Top-level test that fills the early banks, moves the group holding a skip, then splits the skip at every level
+     - Not built (skip nodes)
+   * - An IPv6 gap spent on levels 1 to 6 puts a level-7 node at stage 11, its limit, so levels 8 to 14 get one bank each. With 2000::/3 down to 2001:db8::/48 loaded, the 32,768 /128 pairs below 2001:db8::/49 need 131,072 units of level-8 skips in bank 12 and fail near pair 7,700. The customer profile's level-7 lists land in bank 11 alone.
+     - Capacity missed, false no-memory
+     - No fixed IPv6 gap. A spare stage is spent only where the group holding the node is a bitmap node's group or the next bank does not admit, and the rule is derived from every profile with the placement model. A 21st stage is not needed by any profile that the model can replay.
+     - ``capacity_ipv6_pairs`` with the aggregates above the pairs loaded first, ``capacity_customers``, ``capacity_hosts``, and the figures of ``make placement``
+     - Specified, not built. The model places the customer and host profiles in full. The pairs need skip nodes.
+   * - A level-0 list array with 2-unit elements (a list of two /16s) receives a skip node for a /32 pair, or a bitmap node whose quarters have 2-unit and 4-unit list arrays shrinks to one list by quarter copies. One element is read at the wrong size.
+     - Data corruption
+     - A skip node is always a 4-unit element and its array is never narrowed. A shrink that meets mixed element sizes rebuilds the small lists in 4-unit form with engine writes, charged to the delete's budget and reserve.
+     - Directed top-level tests of both cases with lookups checked under traffic
+     - Not built (skip nodes and 2-unit lists)
+   * - 512 /9 regions each holding 13 /17 pairs of /24s and one /17 with six /24s. The six-entry list makes all 14 sibling lists 4-unit, 17.5 bytes per prefix against 16.
+     - Density limit exceeded on that table
+     - Kept as a limit of the per-array element size and measured. The BGP-like target does not depend on it.
+     - Density run of this table reported beside ``density_bgp``
+     - Not built (2-unit lists)
+
+Placement rule
+--------------
+
+The first placement rule of the specification (an IPv4 gap, admission by usable headroom less a flat reservation per IPv6 group, and moves of both groups of a node) was reviewed before its RTL in the same way, with variants of the placement model. Every row below was fixed by revising the rule in the specification (Placement of nodes in stages). The revised rule is not built, so no test covers it yet, and the RTL still places by the earliest bank with 4,096 free units.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 10 30 20 10
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+     - Status
+   * - F1. 64 IPv6 VRFs of 18 routes (2001::/16, 2002::/16 and sixteen /32s). Each level-0 bitmap node's group holds one 4-unit list but reserved 2,048 units, so banks 1 to 4 admitted nothing. ``customers-ipv6`` in VRF 300 then spent all four spare stages on its level-1 array, and its level-7 lists were refused at route 17,371 in bank 11, their only bank. ``aggregates-ipv6`` failed the same way at 17,670.
+     - Capacity missed
+     - A bank reserves the units of the IPv6 list and bitmap arrays it holds, not a flat figure per group. An IPv6 first list or bitmap array spends at most one spare stage unless neither of the two banks after its node admits it.
+     - Placement model case F1, top-level test with the small VRFs loaded before the customer profile
+     - Specified, not built. The model places both loads in full.
+   * - F2. 3,640 IPv6 VRFs of 18 routes, one after another. A level-0 list fell back to bank 0 with its list child in bank 1, so its conversion had only bank 0, which was full. Refused at route 35,748.
+     - False no-memory
+     - Each level-0 list reserves 16 units in its bank, and its conversion's bitmap node is placed in the list's own bank when it fits there.
+     - Placement model case F2, top-level test of late level-0 conversions with the early banks pre-filled through the backdoor
+     - Specified, not built. The model places all 65,520 routes.
+   * - F3. 128 IPv4 VRFs with a 16-entry level-0 list, the 4,096-VRF profile in the other VRFs, then one more /16 in each of the 128. Banks 0 to 3 were at 97 percent with only the reserve, so 110 of 128 conversions were refused.
+     - False no-memory
+     - As F2, for both families.
+     - Placement model case F3, the same top-level test in IPv4
+     - Specified, not built. The model refuses no conversion.
+   * - F4. 20,480 IPv6 hosts under 256 level-1 lists that convert after their groups opened in bank 2. One leaf array per group was placed in bank 3, so 253 groups had a window of one bank, and a quarter array was refused at route 8,662 while banks 3 to 19 were 94 percent free.
+     - False no-memory, capacity missed
+     - IPv6 leaf arrays prefer node stage + 2 onwards, and a node whose parent is a bitmap node opens its list or bitmap array at node stage + 2 when that bank admits it, so such groups keep a window of at least two banks.
+     - Placement model case F4 and ``capacity_hosts``
+     - Specified, not built. The model places the case and ``hosts-ipv6`` in full.
+   * - F5. IPv4 groups entered a bank whose headroom IPv6 groups had reserved and grew there by exact copies, which were never admission-tested. The bank's usable headroom fell to 1,536 against 24,576 reserved, and an IPv6 group with a one-bank window was refused.
+     - False no-memory
+     - A copy of a group that reserves nothing stays in its bank only when the bank admits it, and otherwise the group moves, admitting banks first. A group copies in place without admission only when no bank of its window can take it.
+     - Placement model case F5, top-level test with an IPv4 table growing in a bank that holds IPv6 bitmap groups
+     - Specified, not built. The model places every part.
+   * - F6. A split moves a level-1 bitmap node's internal group (12 units) into bank 5, whose one free 1,024-unit block the node's leaf group then needs for its four arrays. The leaf context marked bank 5 and the internal context kept it, so the command answered no-memory although both groups fit.
+     - False no-memory
+     - A refusal in a moving group gives back every block of the command, including the other group's move, and places the refused group first when the allocation starts again. The refused bank is not marked when the other group held blocks in it.
+     - Placement model case ``restart``, top-level test ``double_move_shared_bank``
+     - Specified, not built. The model places the split with one restart.
+   * - F7. The worst command was given as about 4,600 cycles plus 12,000 for further banks, but a split moving both groups of an IPv4 level-0 node can try 34 banks, each restart returns up to 11 blocks at up to 78 accesses each, and the no-memory rule repeats it all.
+     - Understated figure
+     - The bound is stated with both contexts, the restarts and the retry, and ``move_bitmap_group`` measures the worst move.
+     - ``move_bitmap_group``
+     - Specified, not built
+   * - F8. The model tried banks in an order the specification did not state, treated every removal as an end slice, so it never moved a leaf group on a split or restarted, and the engine's placement table had no row for the levels that a split of a skip re-creates.
+     - Incomplete specification and model
+     - The model follows the bank order of the specification, copies every removal that is not at the end of its array, frees old blocks after the command, and models restarts. The placement table has a row for re-created levels (gap 1, up to t minus the levels still skipped).
+     - ``make placement``
+     - Model done. The row for re-created levels waits for skip nodes.

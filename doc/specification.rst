@@ -186,323 +186,163 @@ These are estimates. The measured figures are in the README, and the ones still 
 Capacity profiles
 ~~~~~~~~~~~~~~~~~
 
-Every capacity profile must load in full through the update path. The node and unit counts below are those of the trie that the specification builds for each table loaded fresh. The banks, loads and windows come from the placement model (``make placement``), which replays each load in its order through the placement rule of the next section on buddy allocators with exact-size arrays, the reserve and group moves. The model has no lookups, no deletes and no reclamation delay, so its figures are estimates that the loads of ``make capacity`` must confirm. A bank holds 32,768 units. Windows are counted in banks, as the number of internal groups with that width.
+Every capacity profile must load in full through the update path. The figures below come from the placement model (``make placement``), which replays each load in its order through the placement rule of the next section on buddy allocators with exact-size arrays, the reserve and group moves. The model builds the trie that the specification builds for each table loaded fresh. It frees a command's old blocks only after the command, copies an array for every removal that is not at its end, moves both groups of a node in one command and restarts the moves of a command as the update engine does. It has no lookups, no deletes and no reclamation delay, so its figures are estimates that the loads of ``make capacity`` must confirm. A bank holds 32,768 units.
 
-.. list-table:: Summary, placement model
+.. list-table:: Summary, placement model (``make placement``)
    :header-rows: 1
-   :widths: 34 12 12 18 12 12
+   :widths: 30 11 11 16 10 10 12
 
    * - Profile
      - Routes
      - Node units
      - Fullest bank
      - Internal moves
+     - Leaf moves
      - Rule replaced
    * - ``bgp-ipv4-256k`` in one VRF
      - 262,144
      - 216,647
-     - 8, 22,440 (68 %)
-     - 382
+     - 8, 23,296 (71 %)
+     - 381
+     - 0
      - refused at 42,124
    * - ``bgp-ipv4-256k`` as 4,096 VRFs of 64
      - 262,144
      - 464,086
-     - 1, 31,692 (97 %)
+     - 2, 31,644 (97 %)
+     - 8
      - 0
      - placed
    * - ``hosts-ipv6``
      - 65,536
      - 324,816
-     - 2, 26,256 (80 %)
-     - 0
-     - refused at 18,102
+     - 3, 27,968 (85 %)
+     - 34
+     - 126
+     - refused at 18,115
    * - ``customers-ipv6``
      - 65,536
      - 37,684
-     - 7, 20,624 (63 %)
-     - 62
+     - 7, 20,900 (64 %)
+     - 87
+     - 0
      - placed
    * - ``aggregates-ipv6``
      - 65,536
      - 37,056
-     - 5, 21,428 (65 %)
-     - 48
+     - 5, 21,412 (65 %)
+     - 82
+     - 0
      - placed
    * - 131,072 /24s after small tables in banks 0 to 15
      - 131,072
      - 134,233
-     - 8, 29,768 (91 %)
-     - 99
+     - 8, 28,744 (88 %)
+     - 100
+     - 0
      - placed
    * - 131,072 IPv4 and 32,768 IPv6 over 1,024 VRFs
      - 163,840
      - 273,645
-     - 0, 26,400 (81 %)
-     - 963
+     - 0, 21,812 (67 %)
+     - 929
+     - 29
      - refused at 48,753
 
-The rule replaced is the earliest bank with 4,096 free units, as the model runs it. Its refusals of the one-VRF IPv4 table and of the host routes fall within 0.5 percent of the first no-memory that ``make capacity`` measured on the RTL (routes 42,124 and 18,023), which is why we trust the model for the comparison.
+Every required profile that the model can replay is placed in full, and no command of them needs a restart. The rule replaced is the earliest bank with 4,096 free units, as the model runs it. Its refusals of the one-VRF IPv4 table and of the host routes fall within about 0.5 percent of the first no-memory that ``make capacity`` measured on the RTL (routes 42,124 and 18,023), which is why we trust the model for the comparison.
 
-BGP-like IPv4 in one VRF
-^^^^^^^^^^^^^^^^^^^^^^^^
-
-.. list-table::
+.. list-table:: Windows of the dense levels, placement model (``make placement``)
    :header-rows: 1
-   :widths: 10 26 12 28 24
+   :widths: 28 12 26 34
 
-   * - Level
-     - Nodes
-     - Units
-     - Banks
-     - Windows
-   * - 0
-     - 2 bitmap
-     - 32
-     - 0
-     -
-   * - 1
-     - 442 bitmap
-     - 7,072
-     - 4
-     - 2 groups of 4
-   * - 2
-     - 40,585 list, 1,617 bitmap
-     - 188,212
-     - 5 to 18, 10,900 to 14,800 each, 22,440 in bank 8
-     - 442 groups of 7 to 14, 351 of them 14
-   * - 3
-     - 403 list
-     - 1,612
-     - 12 and 17
-     - 6 groups of 6 to 13
-   * - leaves
-     - 19,719 IPv4 leaves
-     - 19,719
-     - 9 to 19
-     -
-
-Bank 8 is where the level-2 groups of the level-1 nodes in bank 4 open, and they leave it as they grow. The 382 moves are about one insert in 700, and the largest reads 85 nodes.
-
-BGP-like IPv4 as 4,096 VRFs of 64
-^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
-
-VRF v holds routes 64v to 64v+63 of ``bgp-ipv4-256k`` in load order, so each VRF is a scattered sample of the whole table.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 10 26 12 28 24
-
-   * - Level
-     - Nodes
-     - Units
-     - Banks
-     - Windows
-   * - 0
-     - 8,167 bitmap, 25 list
-     - 130,772
-     - 0 to 3 full, 4,036 in bank 4
-     -
-   * - 1
-     - 17,868 list
-     - 71,472
-     - 4 to 8
-     - 7,359 groups of 7 to 17
-   * - 2
-     - 600 list, 2 bitmap
-     - 2,432
-     - 8 to 12
-     - 569 groups of 7 to 14
-   * - leaves
-     - 259,410 IPv4 leaves
-     - 259,410
-     - 5 to 19, about 19,700 in banks 9 to 19
-     -
-
-This profile fills 71 percent of node memory, mostly with leaves, so the per-bank spread matters more than the windows. Banks 0 to 3 hold only standalone level-0 nodes, which never grow in place. A level-0 conversion needs a 16-unit block before the stages of the node's children, which the leaf gap keeps at least four banks wide.
-
-IPv6 host routes
-^^^^^^^^^^^^^^^^
-
-.. list-table::
-   :header-rows: 1
-   :widths: 10 26 12 28 24
-
-   * - Level
-     - Nodes
-     - Units
-     - Banks
-     - Windows
-   * - 0
-     - 1 bitmap
-     - 16
-     - 0
-     -
-   * - 1
-     - 64 bitmap
-     - 1,024
+   * - Profile
+     - Level
+     - Banks holding the level
+     - Internal groups by window width
+   * - ``bgp-ipv4-256k`` in one VRF
+     - 2
+     - 5 to 18
+     - 402 of 13 or 14 banks, none below 7
+   * - ``bgp-ipv4-256k`` as 4,096 VRFs of 64
      - 1
-     - 1 group of 1
-   * - 2
-     - 14,923 list
-     - 59,692
-     - 2 (26,068), 3 (14,152), 4 (13,024), 5 (6,448)
-     - 64 groups, 56 of 3, 7 of 4, 1 of 2
-   * - 3
-     - 485 list
-     - 1,940
+     - 4 to 8
+     - every one of 5 banks or more, 1,676 of 7
+   * - ``hosts-ipv6``
+     - 2
+     - 2 to 4
+     - 20 of 2 banks, 44 of 3
+   * - ``hosts-ipv6``
+     - 3
      - 4 to 7
-     - 478 groups of 1 to 5
-   * - leaves
-     - 65,536 IPv6 leaves
-     - 262,144
-     - 2 to 19, about 18,000 in banks 6 to 19
-     -
-
-The level-2 groups are the case the rule is built for. Their level-1 nodes are bitmap nodes, so each group reserves 2,048 units. Bank 2 holds 28 of them, because they were placed while their nodes were still lists, and their growth then closed the bank. The other 36 opened in banks 3 to 5, spending a spare stage on those paths only. Every level-2 group keeps a window of two to four banks, because the leaves and level-3 lists of its nodes go to admitting banks, which are the later ones.
-
-IPv6 customers and aggregates
-^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
-
-.. list-table::
-   :header-rows: 1
-   :widths: 16 24 12 24 24
-
-   * - Profile, level
-     - Nodes
-     - Units
-     - Banks
-     - Windows
-   * - Customers, 0 to 5
-     - 1 to 127 list per level
-     - 820
-     - 0 to 5, one level each
-     - 1 each
-   * - Customers, 6
-     - 256 bitmap
-     - 4,096
-     - 6
-     - 127 groups, 110 of 1, 17 of 2 to 4
-   * - Customers, 7
-     - 8,192 list of 8 /64s
-     - 32,768
-     - 7 (20,624), 8 to 11 (2,860 to 3,544)
-     - 256 groups of 5
-   * - Aggregates, 0 to 3
-     - 1 to 16 list per level
-     - 192
-     - 0 to 3, one level each
-     - 1 each
-   * - Aggregates, 4
-     - 256 bitmap
-     - 4,096
-     - 4
-     - 16 groups of 1
-   * - Aggregates, 5
-     - 8,192 list of 8 /48s
-     - 32,768
-     - 5 (21,428), 6 to 9 (2,244 to 4,444)
-     - 256 groups of 5
-
-These profiles spend no spare stage above their dense level, so the level with 32,768 units of lists keeps all five banks of its window, as the first review required. The groups of one bank that cannot leave are groups of chain and list nodes of at most 64 units.
-
-Large IPv4 table after small early tables
-^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
-
-Three VRFs of six IPv6 /128 pairs put a chain of 16 lists in each of banks 0 to 15, and 10.0.0.0/8 with 10.1.2.0/24 add a small IPv4 table. The large table is 131,072 /24s, four in every /17 below 0.0.0.0/1.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 10 26 12 28 24
-
-   * - Level
-     - Nodes
-     - Units
-     - Banks
-     - Windows
-   * - 0
-     - 1 bitmap
-     - 16
-     - 0
-     -
-   * - 1
-     - 128 bitmap
-     - 2,048
-     - 4
-     - 1 group of 4
-   * - 2
-     - 32,768 list of four /24s
-     - 131,072
-     - 5 to 18, 5,120 to 9,216 each, 29,696 in bank 8
-     - 128 groups of 14
-
-Each level-2 group reaches 1,024 units. They open in bank 8 and 99 of them move out, the largest reading 174 nodes.
-
-IPv4 and IPv6 over 1,024 VRFs
-^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
-
-VRF v holds routes 128v to 128v+127 of ``bgp-ipv4-256k`` in load order and the 32 /64 routes of four customers of ``customers-ipv6`` (the routes 64v to 64v+31 of that profile in address order), all shuffled together.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 16 24 12 24 24
-
-   * - Family, level
-     - Nodes
-     - Units
-     - Banks
-     - Windows
-   * - IPv4, 0
-     - 2,048 bitmap
-     - 32,768
-     - 0 and 1
-     -
-   * - IPv4, 1
-     - 16,128 list
-     - 64,512
-     - 1 to 6, 10 to 12
-     - 2,048 groups of 4 to 16
-   * - IPv4, 2
-     - 666 list, 12 bitmap
-     - 2,856
-     - 5 to 15
-     - 650 groups of 6 to 17
-   * - IPv4, leaves
-     - 128,237 IPv4 leaves
-     - 128,237
-     - 2 to 19
-     -
-   * - IPv6, 0 to 5
-     - 1,024 list per level
-     - 24,576
-     - 0 to 5, one level each
-     - 1,024 chain groups of 1 per level
-   * - IPv6, 6
-     - 1,078 list
-     - 4,312
-     - 6
-     - 1,024 groups of 1 to 3
-   * - IPv6, 7
-     - 4,096 list of 8 /64s
-     - 16,384
+     - 1 of 2 banks, the rest 3 to 5
+   * - ``customers-ipv6``
+     - 7
+     - 7 to 11
+     - 256 of 5 banks
+   * - ``aggregates-ipv6``
+     - 5
+     - 5 to 9
+     - 256 of 5 banks
+   * - 131,072 /24s after small tables
+     - 2
+     - 5 to 18
+     - 128 of 14 banks
+   * - IPv4 and IPv6 over 1,024 VRFs, IPv6
+     - 7
      - 7 to 9
-     - 1,078 groups of 5
+     - 16 of 3 banks, 745 of 4, 317 of 5
 
-The IPv6 chains of levels 1 to 5 hold one node per group and reserve nothing. A variant with 32 scattered /64s of the customer profile in each VRF needs 306,252 IPv6 units. 171,280 of them are list nodes of levels 1 to 6, mostly chains of single-entry lists, which must sit in stages 1 to 10. The model refuses it at route 96,893 of 163,840 with 20 stages and at route 144,438 with 21. It depends on skip nodes and is not one of the required loads.
+Notes on the profiles:
 
-Second table after churn
-^^^^^^^^^^^^^^^^^^^^^^^^
+- In the one-VRF BGP table bank 8 is where the level-2 groups of the level-1 nodes in bank 4 open, and they leave it as they grow. The 381 moves are about one insert in 700, and the largest reads 89 nodes.
+- The 4,096-VRF table fills 71 percent of node memory, mostly with leaves. Banks 0 to 3 hold standalone level-0 nodes and fill to 97 percent. Each level-0 list reserves 16 units in its bank, so its conversion finds a block before the stages of its children.
+- In the host routes the level-1 nodes are bitmap nodes, so their level-2 nodes open their level-3 lists two stages on, and IPv6 leaf arrays start two stages after their node. Every level-2 group therefore keeps a window of two or three banks, and the 34 moves are those groups leaving full banks.
+- The customer and aggregate profiles spend no spare stage above their dense level, so the level with 32,768 units of lists keeps all five banks of its window, as the first review required.
+- In the early-bank load three VRFs of six IPv6 /128 pairs put a chain of 16 lists in each of banks 0 to 15, and 10.0.0.0/8 with 10.1.2.0/24 add a small IPv4 table. The large table is 131,072 /24s, four in every /17 below 0.0.0.0/1. Each level-2 group reaches 1,024 units, and 100 of them move out of bank 8, the largest reading 163 nodes.
+- In the mixed load, VRF v holds routes 128v to 128v+127 of ``bgp-ipv4-256k`` in load order and the 32 /64 routes of four customers of ``customers-ipv6`` (the routes 64v to 64v+31 of that profile in address order), all shuffled together.
 
-Two copies of ``bgp-ipv4-16k`` take 35,130 units, about 5 percent of node memory, in the shape of the one-VRF BGP table above: 2 level-0 bitmap nodes, 333 level-1 lists and 108 level-1 bitmap nodes, 2,666 level-2 lists and 81 level-2 bitmap nodes per table. The model does not replay deletes, so this profile has no model figure. Its three refusals under the rule replaced were conversions of full level-2 lists whose level-1 parent's bitmap array had to grow, or list array shrink, in bank 2 of split tails, with no move for a conversion. Under the new rule the level-2 groups have windows of at least four banks, and a conversion moves the parent's internal group on either refusal (update engine section).
+Two loads are not placed by the model:
 
-IPv6 host pairs
-^^^^^^^^^^^^^^^
+- ``capacity_second_vrf`` (a second copy of ``bgp-ipv4-16k`` after 10,000 churn commands in a first) needs deletes, which the model does not replay. The two tables take 35,130 units, about 5 percent of node memory. Its three refusals under the rule replaced were conversions of full level-2 lists in a bank of split tails, with no move for a conversion. Under the new rule those groups have windows of at least seven banks and a conversion moves the parent's internal group.
+- ``capacity_ipv6_pairs`` needs skip nodes, which are not specified here. Without them a variant of the mixed load with 32 scattered /64s per VRF is refused at route 117,451 of 163,840 with 20 stages and at 118,841 with 21, because its chains of single-entry IPv6 lists fill stages 1 to 10 whatever the limits. It is not one of the required loads.
 
-For the record, 32,768 /64s below 2001:db8::/48 with two /128s each, with 2000::/3 down to 2001:db8::/48 loaded first, need skip nodes. With them a pair costs a level-8 skip node and a level-15 list, 131,072 units at each of the two levels, in 512 groups of 256 units under 512 level-7 bitmap nodes in stage 7. Levels 0 to 7 take stages 0 to 7, because the admission test never fails there. The skips then have stages 8 to 12 and their targets stages 15 to 19, so each set of five banks is 80 percent full. Every level-8 group reserves 2,048 units, which closes each bank to new groups after 15, so the rest open by largest spare and spread evenly. A level-8 group in bank s whose nearest target is in stage s+7 can move only within stages 8 to s, so a group that opens in bank 8 has one bank unless targets are placed later than the earliest stage they may take.
+Review cases
+~~~~~~~~~~~~
+
+The failing cases of the review of the first version of this rule (Design review) are replayed by the same model, ``make placement``, with the rule below.
+
+.. list-table:: Review cases, placement model (``make placement``)
+   :header-rows: 1
+   :widths: 10 60 30
+
+   * - Finding
+     - Load
+     - Result
+   * - F1
+     - 64 IPv6 VRFs of 18 routes (2001::/16, 2002::/16 and sixteen /32s), then ``customers-ipv6`` to route 64,384, or ``aggregates-ipv6`` in full, in VRF 300
+     - all placed
+   * - F2
+     - 3,640 such IPv6 VRFs, one after another
+     - all 65,520 placed
+   * - F3
+     - 128 IPv4 VRFs of 17 /16s, the 4,096-VRF profile in VRFs 128 to 4,095, then a conversion in each of the 128
+     - all placed, no conversion refused
+   * - F4
+     - 20,480 IPv6 hosts under 256 level-1 lists that convert after their groups opened
+     - all placed
+   * - F5
+     - 12 IPv6 level-1 bitmap groups in bank 2, banks 1 and 3 to 19 pre-filled, then 7 IPv4 VRFs of 4,352 /16s and the rest of the IPv6 routes
+     - all placed
+   * - F6
+     - A split that moves both groups of a level-1 bitmap node, when bank 5 holds the only 1,024-unit block outside the reserve and the internal group's first choice takes part of it
+     - placed with one restart, both groups in bank 5
 
 Placement of nodes in stages
 ----------------------------
 
 A node must sit in a later stage than its parent. A node at level L that can still get list or bitmap children is placed no later than the limit of its level, stage 16+L for IPv4 and L+4 for IPv6, so a legal stage always exists for every level that can still lie below it. Leaf arrays may sit in any stage after their node.
+
+The RTL does not yet place by the rule of this section. It places a node's first list or bitmap array in the earliest bank of its range with 4,096 free units (the emptiest when none has), a first leaf array in the emptiest bank after its node, and a standalone level-0 node like a first list array. A copy that its group's bank refuses moves the group to the earliest bank of its window, at most one group per command. The capacity loads of the README were measured with that rule.
 
 Groups and windows
 ~~~~~~~~~~~~~~~~~~
@@ -522,7 +362,7 @@ The arrays of a node form two groups, and every array of a group sits in the gro
 
 The smallest child stage counts the leaf and internal stages of every node in the group that has children of that kind. Once skip nodes exist, a skip node with k skipped levels and its target in stage t counts as a child in stage t-k+1, so a move never takes the stages that a later split of the skip needs.
 
-A group whose window is one bank can only grow where it is. The rule below keeps windows wide where the stage limits allow it, and keeps a bank from filling with groups that cannot leave.
+A group whose window is one bank can only grow where it is. The rule keeps windows wide where the stage limits allow it, and keeps a bank from filling with arrays that cannot leave.
 
 Headroom and reservations
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -538,60 +378,75 @@ Every bank keeps three figures for placement. The allocator section gives the co
    * - Usable headroom U
      - Free units in blocks of order 6 (64 units) or more, less one reserve block of 1,024 units, and zero when that is negative. Tails below order 6 and the reserve never count.
    * - Reservation R
-     - 2,048 units for every IPv6 internal group in the bank whose node is a bitmap node, and 64 units for every one whose node is a list with two or more entries. A chain node (a list whose one entry is a list or bitmap child) and every IPv4 group reserve nothing.
+     - The units of every IPv6 list or bitmap array in the bank, plus 16 units for every level-0 list node in the bank, of either family
    * - Spare S
      - U - R, which can be negative
 
-A bank admits a new block of n units for a group with reservation r when S >= r + n. A bank whose spare has been taken by its residents therefore takes no new group, and its residents grow into the headroom they reserved. The reservation is what a group may still need: a bitmap node's internal group can reach 256 lists (1,024 units), and its quarter copies need a second block while the old one is still held, so we reserve twice that. A list node's group holds at most 16 lists. A chain node's group holds exactly one node and grows only when the chain node gets a second entry, which makes it a list that reserves.
+A block of n units that adds r units to the reservation is admitted by a bank when S >= n + r. So a bank keeps enough usable headroom for every IPv6 internal array in it to be copied once, and for every level-0 list in it to convert. IPv6 internal groups are the ones that reserve, because their windows are narrow. IPv4 groups and all leaf groups reserve nothing, and their windows are wide.
 
-IPv4 groups reserve nothing, because the gap of the rules below normally gives every IPv4 group a window of at least four banks, and such a group leaves a full bank instead of waiting for room in it. IPv4 blocks still obey the admission test, so they do not take the headroom that IPv6 groups have reserved.
+Two kinds of request are covered by a reservation and are never admission-tested: the copy of an IPv6 list or bitmap array in its own bank, and the bitmap node of a level-0 conversion in the list's own bank. Every other request is admission-tested, including the copy of a leaf array or an IPv4 internal array in its own bank. When that copy is not admitted, its group moves to an admitting bank of its window, so wide groups leave a bank whose headroom is reserved instead of taking it.
 
 Rules
 ~~~~~
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 20 50
+   :widths: 34 18 48
 
    * - Block
      - Policy
      - Stages, preferred first
-   * - A node's first list or bitmap array
+   * - IPv4 node's first list or bitmap array
      - ``PLACE_EARLY``
-     - node stage + g to limit(child level), then from node stage + 1
+     - node stage + 4 to limit(child level), then from node stage + 1
+   * - IPv6 node's first list or bitmap array
+     - ``PLACE_EARLY``
+     - node stage + 2 if the node's parent is a bitmap node, else node stage + 1, then the other of the two, each within limit(child level)
+   * - Level re-created by a split of a skip node (once skip nodes exist)
+     - ``PLACE_EARLY``
+     - node stage + 1 to t minus the number of levels still skipped below it
    * - A node's first leaf array
      - ``PLACE_EMPTY``
      - node stage + g to 19, then from node stage + 1
-   * - Standalone level-0 node, and the bitmap node of a level-0 conversion
+   * - Standalone level-0 node
      - ``PLACE_EARLY``
-     - 0 to limit(0), and before every child stage of the node
+     - 0 to limit(0)
+   * - Bitmap node of a level-0 conversion
+     - own bank, then ``PLACE_EARLY``
+     - the list's own stage, then 0 to the lower of limit(0) and each child stage of the node minus 1
    * - Standalone leaf under a root pointer
      - ``PLACE_EMPTY``
      - 0 to 19
    * - Copy of an array of a group that holds elements
      - exact
-     - the group's stage
+     - the group's stage, admission-tested unless covered
    * - Group that moves
      - ``PLACE_ROOM``
-     - the group's window
+     - the group's window without its own stage
 
-The gap g is 4 for IPv4 and 1 for IPv6. The policies are:
+The gap g of leaf arrays is 4 for IPv4 and 2 for IPv6. The policies are:
 
 - ``PLACE_EARLY`` takes the earliest admitting bank from the preferred stage, then the earliest admitting bank from the low stage.
 - ``PLACE_EMPTY`` takes the admitting bank with the most free units from the preferred stage, then from the low stage.
-- When no bank admits, both take the bank with the largest spare that can hold the block. ``PLACE_ROOM`` always does this.
+- ``PLACE_ROOM`` takes the admitting bank with the largest spare.
+- When no bank admits, all three take the bank with the largest spare that can hold the block.
 - Ties go to the lower stage.
 
-IPv4 has 16 stages to spare on a path of four levels. A gap of 4 at levels 0 to 2 puts a level-3 group no later than stage 12 for a level-0 node in stage 0, well within the limit. Because a group's nodes place their own children at least four stages on, an IPv4 group can normally move anywhere from its node's stage + 1 to its own stage + 3. Leaf arrays keep the gap as well. A leaf array right after its node would cap the window of the group that holds the node at that node's own stage, and at level 0 it would leave a conversion only the stages before it. The banks a gap skips are not wasted. They take the level-0 nodes and leaves of other tables, IPv6 nodes, and the groups that move down into their windows.
+The IPv6 first list or bitmap array has two candidate stages only, and the fallback to the largest spare over the whole range is the one place that can spend more than one spare stage.
 
-IPv6 has only four spare stages on a path of sixteen levels, and a fixed gap per level fails one profile or another. Spent on levels 1 to 6 it pins levels 7 to 14 to one bank each. Spent nowhere, it leaves the level-2 groups of 64K random /128s in the bank after their level-1 nodes. The IPv6 rule spends a spare stage only where the bank after the node does not admit the new group, which happens when that bank's residents have reserved its headroom or it has none left. IPv6 leaf arrays take no gap, so that the leaves of deep nodes can still use the stages just after them.
+IPv4 has 16 stages to spare on a path of four levels. A gap of 4 at levels 0 to 2 puts a level-3 group no later than stage 12 for a level-0 node in stage 0, well within the limit, and gives every IPv4 group a window of several banks. Leaf arrays keep the gap as well, because a leaf array right after its node would cap the window of the group that holds the node at that node's own stage, and at level 0 it would leave a conversion only the stages before it. The banks a gap skips take the level-0 nodes and leaves of other tables, IPv6 nodes, and the groups that move into them.
 
-A copied array asks for its group's stage exactly. When that bank refuses it on an insert, the group moves to the bank of its window with the largest spare that can hold the refused array, and every other array of the group follows it with its own edit (update engine section, Moving a copied array). Only inserts move groups.
+IPv6 has only four spare stages on a path of sixteen levels, and a fixed gap per level fails one profile or another. Spent on levels 1 to 6 it pins levels 7 to 14 to one bank each, and spent nowhere it leaves the level-2 groups of 64K random /128s with one bank. We spend one where a group will be large. A node whose parent is a bitmap node sits in a group of up to 256 nodes, and that group keeps at least two banks only if the node's own children start two stages on. IPv6 leaf arrays start two stages on for the same reason, and they cost no stage on the path because nothing is placed below a leaf.
+
+Moves
+~~~~~
+
+A copied array asks for its group's stage exactly. When that bank refuses it, the group moves with ``PLACE_ROOM`` to another bank of its window, and every other array of the group follows with its own edit. One command may move both groups of one node, and a restart gives back every block of the command and places the refused group first (update engine section, Moving a copied array). A non-covered copy that no other bank of its window can take is made in its own bank when it fits there. No-memory is answered only when no bank of some array's window can take it.
 
 Stage count
 ~~~~~~~~~~~
 
-We keep 20 stages and the latency of 46 cycles. With 20 stages the placement model places in full every IPv6 profile of the memory arithmetic that does not depend on skip nodes. The one IPv6 load that is not, 32 scattered /64s per VRF, is not placed with a 21st stage either, because its chains of single-entry lists fill the early banks whatever the limits. Skip nodes remove those chains. A 21st stage would cost two cycles of latency for no profile.
+We keep 20 stages and the latency of 46 cycles. With 20 stages the placement model places in full every required IPv6 profile that does not depend on skip nodes. The one IPv6 load that does not fit, 32 scattered /64s per VRF, does not fit with a 21st stage either, because its chains of single-entry lists fill the early banks whatever the limits. Skip nodes remove those chains, so a 21st stage would cost two cycles of latency for no profile.
 
 Unit interfaces
 ---------------
@@ -627,11 +482,9 @@ Each memory has its own arbiter among the update engine, the array copier and th
 Allocator
 ~~~~~~~~~
 
-An ``alloc_req_t`` asks for ``size`` units in one bank of the range ``stage_lo`` to ``stage_hi``, or for ``size`` entries in the result memory. ``stage_pref`` is the preferred low stage and ``resv`` the reservation class of the group that a new block opens, both used by the admission test. The allocator chooses the bank by the policy, takes the smallest power-of-two block that holds the request and answers with one ``alloc_rsp_t``, in request order. The unused tail goes back to the free lists in the background. ``ok`` is clear only when no bank in the range has a large enough block after every tail and free that the allocator has taken for those memories has reached its lists, so a refusal does not depend on timing. Frees still held in the reclamation queue are not counted, which is why the engine waits for the allocator to go idle before its one retry. Result memory requests are rounded up to pairs. ``from_reserve`` is set in an answer whose block could be granted only because the request had ``reserve_ok`` set, and the engine then puts the array back so that the reserve is whole again before its next command.
+An ``alloc_req_t`` asks for ``size`` units in one bank of the range ``stage_lo`` to ``stage_hi``, or for ``size`` entries in the result memory. ``stage_pref`` is the preferred low stage, ``stage_mask`` leaves out the banks that a moving group has already tried, ``resv`` gives the units that the block adds to its bank's reservation, and ``covered`` marks a request that the admission test leaves out. The answer's ``admitted`` bit says whether the bank chosen admitted the request. The allocator chooses the bank by the policy, takes the smallest power-of-two block that holds the request and answers with one ``alloc_rsp_t``, in request order. The unused tail goes back to the free lists in the background. ``ok`` is clear only when no bank in the range has a large enough block after every tail and free that the allocator has taken for those memories has reached its lists, so a refusal does not depend on timing. Frees still held in the reclamation queue are not counted, which is why the engine waits for the allocator to go idle before its one retry. Result memory requests are rounded up to pairs. ``from_reserve`` is set in an answer whose block could be granted only because the request had ``reserve_ok`` set, and the engine then puts the array back so that the reserve is whole again before its next command.
 
-A ``group_update_t`` tells the allocator that an IPv6 internal group in one bank changed its reservation class (none, list or bitmap), because it opened, moved, emptied, or its node converted, shrank or gained or lost its second entry. The engine sends them after the commit of the command that caused them. They change only the bank choice of later requests.
-
-A ``free_req_t`` returns a range that was allocated earlier, or a slice of one, which the allocator splits into aligned power-of-two blocks and merges with free buddies. A deferred free is held in the reclamation queue for at least the pipeline latency after it was queued, so the engine queues a block only once the commit that unlinked it has been performed. A free that is not deferred, for blocks that were never published, goes straight back. A full queue holds off ``free_req`` and never drops a block.
+A ``free_req_t`` returns a range that was allocated earlier, or a slice of one, with the reservation units it held (``resv``), which the allocator splits into aligned power-of-two blocks and merges with free buddies. A deferred free is held in the reclamation queue for at least the pipeline latency after it was queued, so the engine queues a block only once the commit that unlinked it has been performed. A free that is not deferred, for blocks that were never published, goes straight back. A full queue holds off ``free_req`` and never drops a block.
 
 Array copier
 ~~~~~~~~~~~~

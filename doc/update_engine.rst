@@ -77,9 +77,6 @@ Every channel is a valid and ready handshake in which a request holds its value 
    * - ``free_valid_o``, ``free_ready_i``, ``free_req_o``
      - out/in
      - Free request (``free_req_t``), deferred for blocks unlinked by a commit
-   * - ``group_valid_o``, ``group_ready_i``, ``group_o``
-     - out/in
-     - Group update (``group_update_t``), sent after the commit of an IPv6 command that changes the bank or reservation class of an internal group
    * - ``alloc_idle_i``
      - in
      - The allocator has nothing pending and its reclamation queue is empty
@@ -309,71 +306,87 @@ The rule and the figures behind it are in the specification (Placement of nodes 
 
 .. list-table::
    :header-rows: 1
-   :widths: 34 16 30 20
+   :widths: 30 14 30 14 12
 
    * - Block
      - Policy
      - Stages (``stage_lo``, ``stage_pref``, ``stage_hi``)
-     - Reservation class
-   * - A node's first list or bitmap array, and a chain node at level l into the node above
+     - ``resv``
+     - ``covered``
+   * - IPv4 node's first list or bitmap array, and an IPv4 chain node at level l into the node above
      - ``PLACE_EARLY``
-     - node stage + 1, node stage + g, limit(child level)
-     - the node's, as it will be after the command
+     - node stage + 1, node stage + 4, limit(child level)
+     - 0
+     - no
+   * - IPv6 node's first list or bitmap array, and an IPv6 chain node into the node above
+     - ``PLACE_EARLY``
+     - node stage + 1, node stage + 2 if the node's parent is a bitmap node, else node stage + 1, the lower of node stage + 2 and limit(child level)
+     - size
+     - no
+   * - The same when no bank of that range admits it
+     - ``PLACE_ROOM``
+     - node stage + 1, none, limit(child level)
+     - size
+     - no
+   * - Level re-created by a split of a skip node (with skip nodes)
+     - ``PLACE_EARLY``
+     - node stage + 1, node stage + 1, t minus the levels still skipped
+     - as above
+     - no
    * - A node's first leaf array, and the leaf array of the split node
      - ``PLACE_EMPTY``
      - node stage + 1, node stage + g, 19
-     - none
-   * - Copied array, or a new array of a group that already has elements
+     - 0
+     - no
+   * - Copy of an array of a group that holds elements, or a new array of such a group
      - exact
      - the group's stage
-     - none
+     - size for an IPv6 list or bitmap array, else 0
+     - IPv6 list or bitmap array, or a delete
    * - Standalone leaf under a root pointer
      - ``PLACE_EMPTY``
      - 0, 0, 19
-     - none
-   * - Standalone level-0 node of a split, bitmap node of a level-0 conversion, list of a level-0 shrink
+     - 0
+     - no
+   * - Standalone level-0 node of a split, list of a level-0 shrink
      - ``PLACE_EARLY``
      - 0, 0, the lower of limit(0) and each child stage of the node minus 1
-     - none
+     - 16
+     - no
+   * - Bitmap node of a level-0 conversion, first request
+     - exact
+     - the list's own stage
+     - 0
+     - yes
+   * - Bitmap node of a level-0 conversion, when the list's stage refuses it
+     - ``PLACE_EARLY``
+     - 0, 0, the lower of limit(0) and each child stage of the node minus 1
+     - 0
+     - no
    * - Refused array of a group that moves
      - ``PLACE_ROOM``
-     - the group's window
-     - none
+     - the group's window, without the banks marked as tried
+     - as for its copy
+     - no
    * - Result arrays
      - result memory
      - none
-     - none
+     - 0
+     - no
 
-The gap g is 4 for IPv4 and 1 for IPv6, and ``stage_pref`` is capped at ``stage_hi`` + 1, which leaves the preferred range empty. The limit of level l is 16 + l for IPv4 and l + 4 for IPv6, capped at 19. The reservation class of an IPv6 node is bitmap for a bitmap node, list for a list with two or more entries and none for a chain node, and every IPv4 class is none. A leaf array and the list and bitmap arrays of a node use two stages, kept while the group has children. Deletes set ``reserve_ok`` in their requests, except for the blocks of a collapse or a shrink.
+The gap g is 4 for IPv4 and 2 for IPv6, and ``stage_pref`` is capped at ``stage_hi`` + 1, which leaves the preferred range empty. The limit of level l is 16 + l for IPv4 and l + 4 for IPv6, capped at 19. A leaf array and the list and bitmap arrays of a node use two stages, kept while the group has children. Deletes set ``reserve_ok`` in their requests, except for the blocks of a collapse or a shrink.
 
-Group updates
-~~~~~~~~~~~~~
+An IPv6 first list or bitmap array is asked for in two requests at most. The first covers node stage + 1 and node stage + 2 with ``PLACE_EARLY``, and when its answer comes from a bank that does not admit it (``admitted`` clear in the answer), the engine gives the block back at once and asks again over the whole range with ``PLACE_ROOM``. The level re-created by a skip split uses the target stage t of the skip that is split, which the walk holds.
 
-The allocator counts, per bank, the IPv6 internal groups of each reservation class. After the commit of an IPv6 command the engine sends one ``group_update_t`` (stage, old class, new class) for every internal group whose bank or class the command changed:
+Reservations
+~~~~~~~~~~~~
 
-.. list-table::
-   :header-rows: 1
-   :widths: 50 50
-
-   * - Event
-     - Updates
-   * - A node's first list or bitmap array placed
-     - none to the node's class, in the new stage
-   * - A node with an internal group gains its second entry, or falls back to one
-     - none to list, or list to none, in its internal stage
-   * - A list converts to a bitmap node, or a bitmap node shrinks to a list
-     - list or none to bitmap, or bitmap to list or none, in the node's internal stage
-   * - An internal group moves
-     - class to none in the old stage, none to class in the new stage
-   * - A node loses its last list or bitmap child, or is freed with its group
-     - class to none in its internal stage
-
-An update whose old and new class are equal is not sent, so IPv4 commands and chain nodes send none. A command sends at most three: a conversion whose parent's group moves sends two for the move and one for B, and a collapse sends one for A and one for N. They go out after the completion is pushed, beside the frees, and the allocator applies each in one cycle. A lost or doubled update would skew the bank choice but never the table, so the allocator flags a count that would go below zero as an internal error and leaves it at zero.
+The allocator keeps the reserved units of each bank from the requests it grants and the frees it takes. Every block request carries ``resv`` as in the table, and every free carries the ``resv`` of the range it returns: its size for an IPv6 list or bitmap array or a slice of one, 16 for a level-0 list node, and 0 otherwise. A slice of a converted node's arrays carries the share of the slice. The engine needs no message of its own for reservations, because a reservation changes only when a block is taken or freed.
 
 Moving a copied array
 ~~~~~~~~~~~~~~~~~~~~~
 
-A copy of an array of a group that holds elements first asks for the group's stage exactly. When an insert finds that bank full, the whole group moves to a bank of its window (specification, Groups and windows), chosen with ``PLACE_ROOM``, the bank with the most spare that can hold the refused array. The smallest child stage is the lowest leaf or internal stage among the group's nodes that have children of that kind, and later a skip node counts with its target stage t as t-k+1. A move starts from one of the refusals below. The refused array may be empty (a parent without a bitmap array, a quarter without leaves or lists), and it is then built by a direct write in the new bank.
+A copy of an array of a group that holds elements first asks for the group's stage exactly. When an insert finds that bank full, or finds that it does not admit a copy that is not covered, the whole group moves to a bank of its window (specification, Groups and windows), chosen with ``PLACE_ROOM``, the admitting bank with the most spare, or failing that the bank with the most spare that can hold the refused array. The smallest child stage is the lowest leaf or internal stage among the group's nodes that have children of that kind, and later a skip node counts with its target stage t as t-k+1. A move starts from one of the refusals below. The refused array may be empty (a parent without a bitmap array, a quarter without leaves or lists), and it is then built by a direct write in the new bank.
 
 .. list-table::
    :header-rows: 1
@@ -417,9 +430,11 @@ The second refusal of a conversion's internal group, the removal copy of P's lis
 Trying every bank
 ~~~~~~~~~~~~~~~~~
 
-The new bank is chosen for the refused array alone, so another array of the group may not fit there. When a ``StepMove`` request, or P's list array of a conversion, is refused in the new bank S, the engine marks S as tried in the context, frees everything it took for the command at once, and starts the allocation again from the plan's first request. The refused array is then asked for exactly in the lowest bank of the window that is not yet marked. The old bank counts as tried from the start. The engine does not wait for ``alloc_idle_i`` or walk again, because the table has not changed and the refusal concerned one bank only. The other context, if it is active, keeps its bank and asks for its arrays exactly there. When every bank of the window is marked, the command follows the no-memory rule.
+The new bank is chosen for the refused array alone, so another array of the group may not fit there. When a ``StepMove`` request, or P's list array of a conversion, is refused in the new bank S, the engine marks S as tried in that context, unless the other context holds blocks in S, and gives back at once every block it took for the command, those of the other context included. It then starts the allocation again with the refused context as the lead: the lead context's refused array is asked for first, with ``PLACE_ROOM`` over its window less the banks it has marked, followed by its ``StepMove`` requests, and then the plan's requests in their usual order, in which the other context chooses its bank afresh. The old bank counts as tried from the start. The engine does not wait for ``alloc_idle_i`` or walk again, because the table has not changed and the refusal concerned one bank only. When every bank of a context's window is marked, the command follows the no-memory rule.
 
-A window holds at most 19 banks, so a command tries at most 18 banks after the first choice for each group. With the tried mask in the context, the next bank is a priority encoder over 20 bits.
+Giving back both contexts, and leaving S open when the other context held blocks there, is what lets the other group leave a bank that the lead group needs, as when an internal group of 12 units takes the only 1,024-unit block that the node's leaf group needs for its four arrays. A window holds at most 19 banks, so a command restarts at most 18 times for each context, and once more for each bank left open. With the tried mask in the context, the allocator excludes marked banks by clearing their rank, so the mask goes in the request as ``stage_mask``.
+
+A copy that is not covered and that no bank of its window admits or can hold, other than its own, is made in its own bank when it fits there, so the admission test alone never causes a no-memory.
 
 Any refusal of a request that is not in a moving group (a chain node, the split node's leaf or result array, a result array) follows the no-memory rule at once, because the allocator has looked at every bank of its range. So a command answers no-memory only when, for one of its arrays, no bank of that array's window can take it, and for a moving group no bank of the window can take the whole group.
 
@@ -575,11 +590,11 @@ Each node on the path costs a bus read, a cycle for its facts and a decode cycle
    * - Total, first bank choice holds
      - about 4,600
      - 11.5 us at 400 MHz
-   * - Each further bank tried
-     - up to 750
-     - one allocation pass and a drain in the allocator
+   * - Each restart
+     - up to 12,500
+     - up to 11 blocks given back as immediate frees of up to 78 list accesses each, at about 14 cycles per access with lookups in 74.4 percent of cycles, and the blocks taken again
 
-A command that tries every bank of a 17-bank IPv4 window adds up to 12,000 cycles, and the no-memory rule walks and allocates once more. These are estimates. The top-level test ``move_bitmap_group`` measures the worst move command (a bitmap node with 256 bitmap children in a bank pre-filled through the backdoor, lookups in 74.4 percent of cycles reading that bank), and the README gives its figure beside the update rate.
+A split that moves both groups of an IPv4 level-0 node can restart 16 times for its internal window and 18 times for its leaf window, 34 restarts and about 425,000 cycles, and the no-memory rule then walks and allocates once more. The bound on one command is therefore about 2 x (4,600 + 34 x 12,500), some 860,000 cycles (2.2 ms). The placement model needs no restart in any capacity profile, and one in its directed double move. These are estimates. The top-level test ``move_bitmap_group`` measures the worst move command (a bitmap node with 256 bitmap children in a bank pre-filled through the backdoor, lookups in 74.4 percent of cycles reading that bank), and the README gives its figure beside the update rate.
 
 Not built
 ---------
@@ -587,6 +602,6 @@ Not built
 These parts of the plan are not in the engine yet:
 
 - A bitmap node is never collapsed into a leaf. A delete that leaves a bitmap node with one prefix or one leaf child performs the plain delete. Such a node exists only after a shrink was left out for lack of memory, so the bound under Churned tables is not affected.
-- The placement of this section and the specification (the IPv4 gap, admission by spare, reservations and group updates, ``PLACE_ROOM``, the two move contexts, the conversion moves started by the list array or by B's leaf array, and the tried-bank retries) is specified and not built. The engine still places first arrays by the earliest bank with 4,096 free units, moves at most one group per command, retries a moving group only in later banks, and answers no-memory for the cases the new rule moves.
+- The placement of this section and the specification (the IPv4 and IPv6 gaps, admission by spare with reservations counted from block sizes, covered requests, ``PLACE_ROOM``, the two move contexts with restarts led by the refused context, and the conversion moves started by the list array or by B's leaf array) is specified and not built. The engine still places first arrays by the earliest bank with 4,096 free units, moves at most one group per command, retries a moving group only in later banks, and answers no-memory for the cases the new rule moves.
 - The engine does not keep ready blocks of its own. Every block is requested from the allocator during the command.
 - Completion and freeing do not overlap the walk of the next command.

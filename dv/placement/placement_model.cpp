@@ -22,8 +22,8 @@ constexpr int kReserveOrder = 10;
 constexpr uint32_t kReserveUnits = 1u << kReserveOrder;
 constexpr int kUsableOrder = 6;
 constexpr int kIpv4Gap = 4;
-constexpr int64_t kListReservation = 64;
-constexpr int64_t kBitmapReservation = 2048;
+constexpr int kIpv6LeafGap = 2;
+constexpr uint32_t kLevel0Reservation = 16;  // the bitmap node of a level-0 list's conversion
 
 bool g_windows = true;  // the specified rule, else the rule it replaces
 
@@ -125,7 +125,6 @@ struct Node {
   Array arrays[3][4];
   int own_stage = -1;  // level 0 only
   int64_t own_addr = -1;
-  int64_t reservation = 0;
   int entries() const { return prefixes + static_cast<int>(children.size() + leaves.size()); }
 };
 
@@ -138,13 +137,12 @@ struct Root {
 };
 
 std::map<std::tuple<uint32_t, uint32_t, uint32_t>, Root> roots;
-std::vector<Node*> touched;
 
 struct Refused {};
 struct Result {
   uint64_t first_refusal = 0;
   std::string reason;
-  uint64_t internal_moves = 0, leaf_moves = 0, largest_move = 0;
+  uint64_t internal_moves = 0, leaf_moves = 0, largest_move = 0, restarts = 0;
 } result;
 uint64_t route_number = 0;
 
@@ -184,17 +182,39 @@ int smallest_child_stage(const Node* node) {
 }
 
 // RESERVATION
-int64_t reservation_of(const Node* node) {
-  if (!g_windows || node->family != kIpv6) return 0;
-  if (node->bitmap) return kBitmapReservation;
-  return node->entries() >= 2 ? kListReservation : 0;
+// A bank reserves the units of every IPv6 list or bitmap array it holds and 16 units for every level-0 list
+uint32_t reservation_of(const Node* node, int code, uint32_t units) {
+  if (!g_windows || code == kLeafArray || node->family != kIpv6) return 0;
+  return units;
+}
+bool reserving(const Node* node, bool internal) { return g_windows && internal && node->family == kIpv6; }
+
+struct PendingFree {
+  int stage;
+  int64_t addr;
+  uint32_t units, reservation;
+};
+std::vector<PendingFree> pending;
+
+int64_t allocate(int stage, uint32_t units, uint32_t reservation) {
+  int64_t addr = banks[stage].take(units);
+  if (addr >= 0) banks[stage].reserved += reservation;
+  return addr;
 }
 
-void charge(Node* node) {
-  if (node->internal_stage < 0) return;
-  int64_t wanted = reservation_of(node);
-  banks[node->internal_stage].reserved += wanted - node->reservation;
-  node->reservation = wanted;
+void release_now(int stage, int64_t addr, uint32_t units, uint32_t reservation) {
+  banks[stage].free_range(addr, units);
+  banks[stage].reserved -= reservation;
+}
+
+// Frees of published blocks wait for the end of the command
+void release(int stage, int64_t addr, uint32_t units, uint32_t reservation) {
+  pending.push_back({stage, addr, units, reservation});
+}
+
+void flush_frees() {
+  for (const PendingFree& entry : pending) release_now(entry.stage, entry.addr, entry.units, entry.reservation);
+  pending.clear();
 }
 
 bool admits(int stage, int64_t reservation, uint32_t size) {
@@ -202,22 +222,28 @@ bool admits(int stage, int64_t reservation, uint32_t size) {
 }
 
 // BANK CHOICE
-int place_room(int low, int high, uint32_t size) {
-  int best = -1;
-  for (int stage = std::max(low, 0); stage <= high; ++stage)
-    if (banks[stage].fits(size) && (best < 0 || banks[stage].spare() > banks[best].spare())) best = stage;
-  return best;
+// Admitting banks with the most spare first, then any bank that holds the block with the most spare
+int place_room(int low, int high, uint32_t size, int64_t reservation) {
+  for (bool admitted : {true, false}) {
+    int best = -1;
+    for (int stage = std::max(low, 0); stage <= high; ++stage)
+      if ((!admitted || admits(stage, reservation, size)) && banks[stage].fits(size) &&
+          (best < 0 || banks[stage].spare() > banks[best].spare()))
+        best = stage;
+    if (best >= 0) return best;
+  }
+  return -1;
 }
 
-// Earliest admitting bank from the preferred stage, then from the low stage, then the most spare
+// Earliest admitting bank from the preferred stage, then from the low stage
 int place_early(int preferred, int low, int high, uint32_t size, int64_t reservation) {
   for (int start : {preferred, low})
     for (int stage = std::max(start, 0); stage <= high; ++stage)
       if (admits(stage, reservation, size) && banks[stage].fits(size)) return stage;
-  return place_room(low, high, size);
+  return place_room(low, high, size, reservation);
 }
 
-// Emptiest admitting bank from the preferred stage, then from the low stage, then the most spare
+// Emptiest admitting bank from the preferred stage, then from the low stage
 int place_empty(int preferred, int low, int high, uint32_t size) {
   for (int start : {preferred, low}) {
     int best = -1;
@@ -227,7 +253,7 @@ int place_empty(int preferred, int low, int high, uint32_t size) {
         best = stage;
     if (best >= 0 || !g_windows) return best;
   }
-  return place_room(low, high, size);
+  return place_room(low, high, size, 0);
 }
 
 // The rule being replaced: earliest bank with 4,096 free units, else the emptiest
@@ -240,79 +266,172 @@ int place_today(int low, int high, uint32_t size) {
   return best;
 }
 
+// IPv6 spends at most one spare stage here, and more only when neither bank admits the group
 int place_first_internal(const Node* node, uint32_t size) {
   int stage = stage_of(node), high = limit(node->family, node->level + 1);
   if (!g_windows) return place_today(stage + 1, high, size);
-  int gap = node->family == kIpv4 ? kIpv4Gap : 1;
-  return place_early(stage + gap, stage + 1, high, size, reservation_of(node));
+  if (node->family == kIpv4) return place_early(stage + kIpv4Gap, stage + 1, high, size, 0);
+  bool wide = node->parent && node->parent->bitmap;
+  for (int candidate : {wide ? stage + 2 : stage + 1, wide ? stage + 1 : stage + 2})
+    if (candidate <= high && admits(candidate, size, size) && banks[candidate].fits(size)) return candidate;
+  return place_room(stage + 1, high, size, size);
 }
 
-// IPv4 leaf arrays keep the gap too, because a leaf array right after its node caps the window of the
+// Leaf arrays keep off the stages just after their node, because a leaf array there caps the window of the
 // group that holds the node and, at level 0, the stages left for the node's conversion
 int place_first_leaf(const Node* node, uint32_t size) {
   int stage = stage_of(node);
-  int gap = (g_windows && node->family == kIpv4) ? kIpv4Gap : 1;
+  int gap = !g_windows ? 1 : node->family == kIpv4 ? kIpv4Gap : kIpv6LeafGap;
   return place_empty(stage + gap, stage + 1, g_stages - 1, size);
 }
 
 int place_level0(int high, uint32_t size) {
-  return g_windows ? place_early(0, 0, high, size, 0) : place_today(0, high, size);
+  return g_windows ? place_early(0, 0, high, size, kLevel0Reservation) : place_today(0, high, size);
 }
 
 // GROUP MOVES
-// The group of node takes new_count elements in array (code, q) and every other array as it is
-bool move_group(Node* node, bool internal, int code, int q, uint32_t new_count) {
-  int old = internal ? node->internal_stage : node->leaf_stage;
-  int low = stage_of(node) + 1;
-  int high = internal ? std::min(limit(node->family, node->level + 1), smallest_child_stage(node) - 1) : g_stages - 1;
-  auto size_of = [&](int c, int quarter_index) {
-    return (c == code && quarter_index == q) ? new_count : node->arrays[c][quarter_index].count;
-  };
+struct Sizes {
+  uint32_t count[3][4];
+};
 
-  uint32_t total = 0, nodes = 0;
+Sizes sizes_of(const Node* node) {
+  Sizes sizes;
+  for (int code = 0; code < 3; ++code)
+    for (int q = 0; q < 4; ++q) sizes.count[code][q] = node->arrays[code][q].count;
+  return sizes;
+}
+
+struct Move {
+  Node* node;
+  bool internal;
+  int old_stage;
+  Array old_arrays[3][4];
+  Sizes sizes;
+};
+std::vector<Move> moves;  // moves of the command so far
+
+int window_high(const Node* node, bool internal) {
+  return internal ? std::min(limit(node->family, node->level + 1), smallest_child_stage(node) - 1) : g_stages - 1;
+}
+
+// Every array of the group is placed in one bank of its window other than its own, most spare first. A bank
+// that refuses one of them is marked, and the first refusal gives back the earlier moves of the command.
+bool place_group(Node* node, bool internal, const Sizes& sizes, std::vector<Move>* given_back);
+
+void free_old_arrays(const Move& move) {
+  const Node* node = move.node;
+  for (int code = move.internal ? 1 : 0; code < (move.internal ? 3 : 1); ++code)
+    for (int q = 0; q < 4; ++q) {
+      const Array& array = move.old_arrays[code][q];
+      uint32_t units = array.count * element_units(code, node->family);
+      if (array.count) release(move.old_stage, array.addr, units, reservation_of(node, code, units));
+    }
+}
+
+// Return the blocks of a move that was never published and put the group back
+void undo(const Move& move) {
+  Node* node = move.node;
+  int stage = move.internal ? node->internal_stage : node->leaf_stage;
+  for (int code = move.internal ? 1 : 0; code < (move.internal ? 3 : 1); ++code)
+    for (int q = 0; q < 4; ++q) {
+      Array& array = node->arrays[code][q];
+      uint32_t units = array.count * element_units(code, node->family);
+      if (array.count) release_now(stage, array.addr, units, reservation_of(node, code, units));
+      array = move.old_arrays[code][q];
+    }
+  if (move.internal) {
+    banks[stage].groups--;
+    banks[move.old_stage].groups++;
+    node->internal_stage = move.old_stage;
+  } else {
+    node->leaf_stage = move.old_stage;
+  }
+}
+
+std::vector<Sizes> sizes_given_back;
+
+void give_back(std::vector<Move>* given_back) {
+  for (auto move = moves.rbegin(); move != moves.rend(); ++move) {
+    bool seen = false;
+    for (const Move& other : *given_back) seen = seen || (other.node == move->node && other.internal == move->internal);
+    if (!seen) {
+      given_back->push_back(*move);
+      sizes_given_back.push_back(sizes_of(move->node));
+    }
+    undo(*move);
+    for (int code = 0; code < 3; ++code)
+      for (int q = 0; q < 4; ++q)
+        for (auto entry = pending.begin(); entry != pending.end();)
+          entry = (move->old_arrays[code][q].count && entry->stage == move->old_stage &&
+                   entry->addr == move->old_arrays[code][q].addr)
+                      ? pending.erase(entry)
+                      : entry + 1;
+  }
+  moves.clear();
+  result.restarts++;
+}
+
+bool place_group(Node* node, bool internal, const Sizes& sizes, std::vector<Move>* given_back) {
+  int old = internal ? node->internal_stage : node->leaf_stage;
+  int low = stage_of(node) + 1, high = window_high(node, internal);
+  std::vector<bool> tried(g_stages, false);
+
   std::vector<std::pair<int, int>> members;
-  for (int c = internal ? 1 : 0; c < (internal ? 3 : 1); ++c)
-    for (int quarter_index = 0; quarter_index < 4; ++quarter_index)
-      if (size_of(c, quarter_index)) {
-        members.push_back({c, quarter_index});
-        total += size_of(c, quarter_index) * element_units(c, node->family);
-        if (c) nodes += node->arrays[c][quarter_index].count;
+  uint32_t nodes = 0;
+  for (int code = internal ? 1 : 0; code < (internal ? 3 : 1); ++code)
+    for (int q = 0; q < 4; ++q)
+      if (sizes.count[code][q]) {
+        members.push_back({code, q});
+        if (code) nodes += sizes.count[code][q];
       }
 
-  std::vector<int> order;
-  for (int stage = low; stage <= high; ++stage)
-    if (stage != old) order.push_back(stage);
-  if (g_windows) {
-    std::stable_sort(order.begin(), order.end(), [](int a, int b) { return banks[a].spare() > banks[b].spare(); });
-  } else if (!internal) {
-    std::stable_sort(order.begin(), order.end(),
-                     [](int a, int b) { return banks[a].free_units > banks[b].free_units; });
-  }
+  while (true) {
+    int stage = -1;
+    for (int candidate = low; candidate <= high; ++candidate) {
+      if (candidate == old || tried[candidate]) continue;
+      if (stage < 0) {
+        stage = candidate;
+      } else if (g_windows ? banks[candidate].spare() > banks[stage].spare()
+                           : !internal && banks[candidate].free_units > banks[stage].free_units) {
+        stage = candidate;
+      }
+    }
+    if (stage < 0) return false;
+    tried[stage] = true;
 
-  for (int stage : order) {
     std::vector<int64_t> taken;
     for (const auto& member : members) {
-      uint32_t units = size_of(member.first, member.second) * element_units(member.first, node->family);
-      int64_t addr = banks[stage].take(units);
+      uint32_t units = sizes.count[member.first][member.second] * element_units(member.first, node->family);
+      int64_t addr = allocate(stage, units, reservation_of(node, member.first, units));
       if (addr < 0) break;
       taken.push_back(addr);
     }
     if (taken.size() < members.size()) {
-      for (size_t i = 0; i < taken.size(); ++i)
-        banks[stage].free_range(taken[i], size_of(members[i].first, members[i].second) *
-                                              element_units(members[i].first, node->family));
+      for (size_t i = 0; i < taken.size(); ++i) {
+        uint32_t units = sizes.count[members[i].first][members[i].second] * element_units(members[i].first, node->family);
+        release_now(stage, taken[i], units, reservation_of(node, members[i].first, units));
+      }
+      // The bank stays open when the moves given back held blocks in it
+      if (given_back && g_windows && !moves.empty()) {
+        for (const Move& move : moves)
+          if ((move.internal ? move.node->internal_stage : move.node->leaf_stage) == stage) tried[stage] = false;
+        give_back(given_back);
+      }
       continue;
     }
+
+    Move move{node, internal, old, {}, sizes};
+    for (int code = 0; code < 3; ++code)
+      for (int q = 0; q < 4; ++q) move.old_arrays[code][q] = node->arrays[code][q];
+    for (int code = internal ? 1 : 0; code < (internal ? 3 : 1); ++code)
+      for (int q = 0; q < 4; ++q) node->arrays[code][q] = Array();
     for (size_t i = 0; i < members.size(); ++i) {
       Array& array = node->arrays[members[i].first][members[i].second];
-      if (array.count) banks[old].free_range(array.addr, array.count * element_units(members[i].first, node->family));
       array.addr = taken[i];
-      array.count = size_of(members[i].first, members[i].second);
+      array.count = sizes.count[members[i].first][members[i].second];
     }
     if (internal) {
-      banks[old].reserved -= node->reservation;
       banks[old].groups--;
-      banks[stage].reserved += node->reservation;
       banks[stage].groups++;
       node->internal_stage = stage;
       result.internal_moves++;
@@ -321,27 +440,42 @@ bool move_group(Node* node, bool internal, int code, int q, uint32_t new_count) 
       node->leaf_stage = stage;
       result.leaf_moves++;
     }
+    moves.push_back(move);
     return true;
   }
-  return false;
+}
+
+// The refused group leads, and the moves it gave back are placed again after it
+bool move_group(Node* node, bool internal, const Sizes& sizes) {
+  std::vector<Move> given_back;
+  sizes_given_back.clear();
+  if (!place_group(node, internal, sizes, &given_back)) return false;
+  free_old_arrays(moves.back());
+  std::vector<Sizes> final_sizes = sizes_given_back;
+  for (size_t i = given_back.size(); i-- > 0;) {
+    if (!place_group(given_back[i].node, given_back[i].internal, final_sizes[i], nullptr)) return false;
+    free_old_arrays(moves.back());
+  }
+  return true;
 }
 
 // ARRAY EDITS
-void change(Node* node, int code, int q, int delta) {
+// Array (code, q) of node takes delta elements. A removal at the end of the array frees its last element in
+// place, and every other edit is a copy.
+void change(Node* node, int code, int q, int delta, bool at_end = true) {
   Array& array = node->arrays[code][q];
   uint32_t element = element_units(code, node->family);
   bool internal = code != kLeafArray;
+  int group_stage = internal ? node->internal_stage : node->leaf_stage;
+  uint32_t count = array.count + delta;
 
-  // Removals in a load only take an end slice, so no block is needed
-  if (delta < 0) {
-    int stage = internal ? node->internal_stage : node->leaf_stage;
-    banks[stage].free_range(array.addr + (array.count - 1) * element, element);
-    array.count--;
+  if (delta < 0 && (at_end || count == 0 || !g_windows)) {
+    release(group_stage, array.addr + count * element, element, reservation_of(node, code, element));
+    array.count = count;
+    if (!count) array.addr = -1;
     if (!has_group(node, internal)) {
       if (internal) {
-        banks[stage].reserved -= node->reservation;
-        banks[stage].groups--;
-        node->reservation = 0;
+        banks[group_stage].groups--;
         node->internal_stage = -1;
       } else {
         node->leaf_stage = -1;
@@ -350,17 +484,13 @@ void change(Node* node, int code, int q, int delta) {
     return;
   }
 
-  uint32_t count = array.count + 1;
-  int group_stage = internal ? node->internal_stage : node->leaf_stage;
   if (group_stage < 0) {
     int stage = internal ? place_first_internal(node, count * element) : place_first_leaf(node, count * element);
     if (stage < 0) refuse(internal ? "first list or bitmap array" : "first leaf array");
-    array.addr = banks[stage].take(count * element);
+    array.addr = allocate(stage, count * element, reservation_of(node, code, count * element));
     array.count = count;
     if (internal) {
       node->internal_stage = stage;
-      node->reservation = reservation_of(node);
-      banks[stage].reserved += node->reservation;
       banks[stage].groups++;
     } else {
       node->leaf_stage = stage;
@@ -368,20 +498,29 @@ void change(Node* node, int code, int q, int delta) {
     return;
   }
 
-  int64_t addr = banks[group_stage].take(count * element);
-  if (addr >= 0) {
-    if (array.count) banks[group_stage].free_range(array.addr, array.count * element);
+  // A reserving group grows into its reservation, and any other group copies in place only where it is admitted
+  auto copy_in_place = [&]() {
+    int64_t addr = allocate(group_stage, count * element, reservation_of(node, code, count * element));
+    if (addr < 0) return false;
+    if (array.count) release(group_stage, array.addr, array.count * element, reservation_of(node, code, array.count * element));
     array.addr = addr;
     array.count = count;
-    return;
-  }
-  if (move_group(node, internal, code, q, count)) return;
+    return true;
+  };
+  bool covered = !g_windows || reserving(node, internal);
+  if ((covered || admits(group_stage, 0, count * element)) && copy_in_place()) return;
+
+  Sizes sizes = sizes_of(node);
+  sizes.count[code][q] = count;
+  if (move_group(node, internal, sizes)) return;
+  if (!covered && copy_in_place()) return;
   int low = stage_of(node) + 1;
-  int high = internal ? std::min(limit(node->family, node->level + 1), smallest_child_stage(node) - 1) : g_stages - 1;
+  int high = window_high(node, internal);
   refuse(std::string(node->family == kIpv6 ? "IPv6 " : "IPv4 ") + (internal ? "internal" : "leaf") +
          " group of a level-" + std::to_string(node->level) + (node->bitmap ? " bitmap" : " list") +
          " node in bank " + std::to_string(group_stage) + ", window " + std::to_string(low) + " to " +
-         std::to_string(high) + ", array growing to " + std::to_string(count * element) + " units");
+         std::to_string(high) + ", array " + (delta < 0 ? "shrinking" : "growing") + " to " +
+         std::to_string(count * element) + " units");
 }
 
 uint32_t key_byte(u128 key, int level) {
@@ -411,18 +550,29 @@ void convert_if_full(Node* node) {
     int high = limit(node->family, 0);
     if (has_group(node, true)) high = std::min(high, node->internal_stage - 1);
     if (has_group(node, false)) high = std::min(high, node->leaf_stage - 1);
-    int stage = place_level0(high, 16);
-    if (stage < 0) refuse("level-0 bitmap node of a conversion");
-    int64_t addr = banks[stage].take(16);
-    banks[node->own_stage].free_range(node->own_addr, 4);
+    int stage = -1;
+    if (!g_windows)
+      stage = place_level0(high, 16);
+    else if (node->own_stage <= high && banks[node->own_stage].fits(16))
+      stage = node->own_stage;
+    else
+      stage = place_early(0, 0, high, 16, 0);
+    if (stage < 0 || !banks[stage].fits(16)) refuse("level-0 bitmap node of a conversion");
+    int64_t addr = allocate(stage, 16, 0);
+    release(node->own_stage, node->own_addr, 4, g_windows ? kLevel0Reservation : 0);
     node->own_stage = stage;
     node->own_addr = addr;
   } else {
-    int q = quarter(node->parent, 0);
-    for (const auto& child : node->parent->children)
-      if (child.second == node) q = quarter(node->parent, child.first);
-    change(node->parent, kBitmapArray, q, +1);
-    change(node->parent, kListArray, q, -1);
+    Node* parent = node->parent;
+    int index = 0;
+    for (const auto& child : parent->children)
+      if (child.second == node) index = child.first;
+    int q = quarter(parent, index);
+    bool at_end = true;
+    for (const auto& child : parent->children)
+      if (child.first > index && quarter(parent, child.first) == q && !child.second->bitmap) at_end = false;
+    change(parent, kBitmapArray, q, +1);
+    change(parent, kListArray, q, -1, at_end);
   }
 
   // The arrays of a list become per-quarter slices of the same blocks
@@ -447,7 +597,6 @@ void convert_if_full(Node* node) {
 
 // INSERT
 void split(Node* node, const Route& first, const Route& second) {
-  touched.push_back(node);
   int level = node->level;
   if (!held_inside(first, level) && !held_inside(second, level) &&
       key_byte(first.prefix, level) == key_byte(second.prefix, level)) {
@@ -458,14 +607,17 @@ void split(Node* node, const Route& first, const Route& second) {
     split(child, first, second);
     return;
   }
+  // The leaf array of the split node is one block of one or two leaves
+  int leaves = 0;
   for (const Route* route : {&first, &second}) {
     if (held_inside(*route, level)) {
       node->prefixes++;
     } else {
       node->leaves[key_byte(route->prefix, level)] = *route;
-      change(node, kLeafArray, 0, +1);
+      leaves++;
     }
   }
+  if (leaves) change(node, kLeafArray, 0, leaves);
 }
 
 void insert_route(const Route& route) {
@@ -477,7 +629,7 @@ void insert_route(const Route& route) {
     root.has_leaf = true;
     root.leaf = route;
     root.stage = stage;
-    root.addr = banks[stage].take(leaf_units(family));
+    root.addr = allocate(stage, leaf_units(family), 0);
     return;
   }
 
@@ -486,9 +638,9 @@ void insert_route(const Route& route) {
     int stage = place_level0(limit(family, 0), 4);
     if (stage < 0) refuse("standalone level-0 node");
     node->own_stage = stage;
-    node->own_addr = banks[stage].take(4);
+    node->own_addr = allocate(stage, 4, g_windows ? kLevel0Reservation : 0);
     split(node, root.leaf, route);
-    banks[root.stage].free_range(root.addr, leaf_units(family));
+    release(root.stage, root.addr, leaf_units(family), 0);
     root.has_leaf = false;
     root.node = node;
     return;
@@ -496,7 +648,6 @@ void insert_route(const Route& route) {
 
   Node* node = root.node;
   while (true) {
-    touched.push_back(node);
     int level = node->level;
     if (held_inside(route, level)) {
       node->prefixes++;
@@ -525,18 +676,26 @@ void insert_route(const Route& route) {
     Route stored = leaf->second;
     Node* top = make_node(family, route.vrf, level + 1, node);
     node->leaves.erase(leaf);
+    bool at_end = true;
+    for (const auto& other : node->leaves)
+      if (other.first > index && quarter(node, other.first) == quarter(node, index)) at_end = false;
     node->children[index] = top;
     change(node, kListArray, quarter(node, index), +1);
     split(top, stored, route);
-    change(node, kLeafArray, quarter(node, index), -1);
+    change(node, kLeafArray, quarter(node, index), -1, at_end);
     return;
   }
 }
 
 void insert(const Route& route) {
-  touched.clear();
-  insert_route(route);
-  for (Node* node : touched) charge(node);
+  moves.clear();
+  try {
+    insert_route(route);
+  } catch (Refused&) {
+    flush_frees();
+    throw;
+  }
+  flush_frees();
 }
 
 // REPORT
@@ -595,9 +754,9 @@ void report(const std::string& name, size_t routes) {
            static_cast<unsigned long long>(result.first_refusal), routes, result.reason.c_str());
   else
     printf("%s: all %zu routes placed\n", name.c_str(), routes);
-  printf("  moves: %llu internal groups, largest %llu nodes, %llu leaf groups\n",
+  printf("  moves: %llu internal groups, largest %llu nodes, %llu leaf groups, %llu restarts\n",
          static_cast<unsigned long long>(result.internal_moves), static_cast<unsigned long long>(result.largest_move),
-         static_cast<unsigned long long>(result.leaf_moves));
+         static_cast<unsigned long long>(result.leaf_moves), static_cast<unsigned long long>(result.restarts));
   std::vector<int64_t> stages, used, usable, reserved;
   for (int stage = 0; stage < g_stages; ++stage) {
     stages.push_back(stage);
@@ -680,6 +839,148 @@ std::vector<Route> mixed_table(const std::vector<Route>& bgp, bool whole_custome
   return routes;
 }
 
+// REVIEW CASES
+u128 ipv4_key(uint32_t address) { return static_cast<u128>(address) << 96; }
+u128 ipv6_key(uint64_t high, uint64_t low = 0) { return (static_cast<u128>(high) << 64) | low; }
+
+// An IPv6 VRF of 18 routes: a level-1 list of two /16s and sixteen /32s in other level-0 slots
+std::vector<Route> small_ipv6_vrf(uint32_t vrf, uint64_t last_first_byte) {
+  std::vector<Route> routes = {{kIpv6, vrf, ipv6_key(0x2001000000000000ull), 16, 1},
+                               {kIpv6, vrf, ipv6_key(0x2002000000000000ull), 16, 1}};
+  for (uint64_t byte = 0x22; byte < 0x31; ++byte)
+    routes.push_back({kIpv6, vrf, ipv6_key((byte << 56) | 0x0001000000000000ull), 32, 1});
+  routes.push_back({kIpv6, vrf, ipv6_key((last_first_byte << 56) | 0x0001000000000000ull), 32, 1});
+  return routes;
+}
+
+u128 spread_host(uint64_t i, uint64_t j, uint64_t k) { return ipv6_key((i << 55) | (j << 47) | (k << 39), 0x1234); }
+
+bool load_part(const std::string& name, const std::vector<Route>& routes) {
+  route_number = 0;
+  try {
+    for (const Route& route : routes) {
+      ++route_number;
+      insert(route);
+    }
+  } catch (Refused&) {
+    printf("  %s: refused at route %llu of %zu (%s)\n", name.c_str(), static_cast<unsigned long long>(route_number),
+           routes.size(), result.reason.c_str());
+    return false;
+  }
+  printf("  %s: all %zu routes placed\n", name.c_str(), routes.size());
+  return true;
+}
+
+void review_cases(const std::vector<Route>& bgp) {
+  printf("review cases\n");
+
+  // F1
+  std::vector<Route> small;
+  for (uint32_t vrf = 0; vrf < 64; ++vrf) {
+    std::vector<Route> routes = small_ipv6_vrf(vrf, 0x31);
+    small.insert(small.end(), routes.begin(), routes.end());
+  }
+  std::vector<Route> customers = ipv6_customer_table("customers-ipv6", 300);
+  customers.resize(64384);
+  load("F1, customers-ipv6 after 64 small IPv6 VRFs", customers, small);
+  load("F1, aggregates-ipv6 after 64 small IPv6 VRFs", ipv6_aggregate_table("aggregates-ipv6", 300), small);
+
+  // F2
+  std::vector<Route> sequential;
+  for (uint32_t vrf = 0; vrf < 3640; ++vrf) {
+    std::vector<Route> routes = small_ipv6_vrf(vrf, 0x38);
+    sequential.insert(sequential.end(), routes.begin(), routes.end());
+  }
+  load("F2, 3,640 small IPv6 VRFs one after another", sequential);
+
+  // F3
+  std::vector<Route> early, rest;
+  for (uint32_t vrf = 0; vrf < 128; ++vrf) {
+    early.push_back({kIpv4, vrf, ipv4_key(0x0a010000u), 16, 1});
+    early.push_back({kIpv4, vrf, ipv4_key(0x0a020000u), 16, 1});
+    for (uint32_t byte = 20; byte < 35; ++byte) early.push_back({kIpv4, vrf, ipv4_key((byte << 24) | (1u << 16)), 16, 1});
+  }
+  for (size_t i = 64 * 128; i < bgp.size(); ++i) {
+    Route route = bgp[i];
+    route.vrf = static_cast<uint32_t>(i / 64);
+    rest.push_back(route);
+  }
+  load("F3, 128 IPv4 VRFs of 17 /16s, then the 4,096-VRF profile in the rest", rest, early);
+  int refused = 0;
+  for (uint32_t vrf = 0; vrf < 128; ++vrf) {
+    try {
+      insert({kIpv4, vrf, ipv4_key((40u << 24) | (1u << 16)), 16, 1});
+    } catch (Refused&) {
+      refused++;
+    }
+  }
+  printf("  late level-0 conversions: 128, refused %d\n", refused);
+
+  // F4
+  std::vector<Route> hosts;
+  for (uint64_t j = 0; j < 40; ++j)
+    for (uint64_t i = 0; i < 256; ++i)
+      for (uint64_t k = 0; k < 2; ++k) hosts.push_back({kIpv6, 0, spread_host(i, j, k), 128, 1});
+  load("F4, level-1 lists that convert after their groups opened", hosts);
+
+  // F5: IPv6 bitmap groups in bank 2, the other banks pre-filled through the backdoor, then IPv4 tables
+  for (Bank& bank : banks) bank = Bank();
+  roots.clear();
+  result = Result();
+  std::vector<Route> first_part, second_part, ipv4;
+  for (uint64_t j = 0; j < 64; ++j)
+    for (uint64_t i = 0; i < 12; ++i)
+      for (uint64_t k = 0; k < 2; ++k) (j <= 16 ? first_part : second_part).push_back({kIpv6, 0, spread_host(i, j, k), 128, 1});
+  for (uint32_t vrf = 1; vrf <= 7; ++vrf)
+    for (uint32_t a = 0; a < 256; ++a)
+      for (uint32_t b = 0; b < 17; ++b) ipv4.push_back({kIpv4, vrf, ipv4_key((a << 23) | (b << 16)), 16, 1});
+  printf("F5, IPv4 tables growing in a bank of IPv6 bitmap groups\n");
+  load_part("IPv6 first part", first_part);
+  for (int stage = 1; stage < g_stages; ++stage) {
+    if (stage == 2) continue;
+    int64_t leave = stage == 1 ? 1024 : 3000;
+    while (banks[stage].usable() > leave && banks[stage].take(64) >= 0) {
+    }
+  }
+  load_part("IPv4 tables", ipv4);
+  load_part("IPv6 second part", second_part);
+}
+
+// Double move whose first group takes the one large block that the second needs
+void restart_case() {
+  for (Bank& bank : banks) bank = Bank();
+  roots.clear();
+  result = Result();
+  route_number = 0;
+  for (int stage = 4; stage <= 6; ++stage) banks[stage].take(16384);
+
+  uint64_t level0 = 0x20ull << 55;
+  auto host = [](uint64_t high, uint64_t low) { return (static_cast<u128>(high) << 64) | low; };
+  for (uint64_t q = 0; q < 4; ++q)
+    for (uint64_t index = 0; index < 63; ++index) insert({kIpv6, 0, host(level0 | ((q * 64 + index) << 47), 1), 128, 1});
+  for (uint64_t index : {63ull, 127ull})
+    for (uint64_t k = 0; k < 2; ++k) insert({kIpv6, 0, host(level0 | (index << 47) | (k << 39), 2), 128, 1});
+  Node* node = roots[{kIpv6, 0u, 0u}].node->children.begin()->second;
+
+  // Fill every bank but the reserve, leaving tails below 64 units, and banks 2 and 3 to the last unit
+  int64_t kept = -1;
+  for (int stage = 0; stage < g_stages; ++stage)
+    for (uint32_t size = 16384; size >= (stage == 2 || stage == 3 ? 1u : 64u); size /= 2)
+      for (int64_t addr; (addr = banks[stage].take(size)) >= 0;)
+        if (stage == 5 && size == 1024 && kept < 0) kept = addr;
+  banks[5].free_range(kept, 1024);
+
+  printf("double move in one bank: level-1 bitmap node, internal group in bank %d, leaf group in bank %d\n",
+         node->internal_stage, node->leaf_stage);
+  try {
+    insert({kIpv6, 0, host(level0 | (1ull << 39), 3), 128, 1});
+    printf("  split placed: internal group in bank %d, leaf group in bank %d, %llu restarts\n", node->internal_stage,
+           node->leaf_stage, static_cast<unsigned long long>(result.restarts));
+  } catch (Refused&) {
+    printf("  split refused (%s)\n", result.reason.c_str());
+  }
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -712,5 +1013,7 @@ int main(int argc, char** argv) {
   if (selected("early_bank")) load("131,072 /24s after small tables", quad_table(145), early_tables());
   if (selected("mixed")) load("mixed, four customers per VRF", mixed_table(bgp, true));
   if (selected("mixed_sparse")) load("mixed, 32 scattered /64s per VRF", mixed_table(bgp, false));
+  if (g_windows && selected("restart")) restart_case();
+  if (g_windows && selected("review")) review_cases(bgp);
   return 0;
 }
