@@ -179,24 +179,274 @@ The arithmetic behind the targets:
 
 - Density at 16K IPv4 routes spread evenly over the address space: about 14K lone prefixes as 8-byte leaves, the rest in lists, and the level-0 and level-1 nodes above them. With exact-size arrays this comes to about 12.6 bytes per prefix, below the 16-byte target. Regions holding exactly two prefixes are the expensive case at 18.5 bytes per prefix (a 32-byte list and two results), so a BGP-like table meets the target only while such pairs stay a minority.
 - Capacity at 256K IPv4 routes: 40 Mbit of node memory is 20 bytes per route, and 393,216 result entries leave 131,072 entries beyond one per route for copy-on-write headroom and the reserve, enough for a table whose prefixes sit mostly in arrays.
-- Capacity at 64K IPv6 routes: node memory gives 80 bytes per route. A lone prefix costs a 32-byte leaf, and a level of internal nodes may use five banks (1.25 MiB).
+- Capacity at 64K IPv6 routes: node memory gives 80 bytes per route, and a lone prefix costs a 32-byte leaf. How many banks a level of internal nodes gets depends on placement, which the profiles below work out.
 
 These are estimates. The measured figures are in the README, and the ones still missing are in its known-issues list.
+
+Capacity profiles
+~~~~~~~~~~~~~~~~~
+
+Every capacity profile must load in full through the update path. The figures below come from the placement model (``make placement``), which replays each load in its order through the placement rule of the next section on buddy allocators with exact-size arrays, the reserve and group moves. The model builds the trie that the specification builds for each table loaded fresh. It frees a command's old blocks only after the command, copies an array for every removal that is not at its end, moves both groups of a node in one command and restarts the moves of a command as the update engine does. It has no lookups, no deletes and no reclamation delay, so its figures are estimates that the loads of ``make capacity`` must confirm. A bank holds 32,768 units.
+
+.. list-table:: Summary, placement model (``make placement``)
+   :header-rows: 1
+   :widths: 30 11 11 16 10 10 12
+
+   * - Profile
+     - Routes
+     - Node units
+     - Fullest bank
+     - Internal moves
+     - Leaf moves
+     - Rule replaced
+   * - ``bgp-ipv4-256k`` in one VRF
+     - 262,144
+     - 216,647
+     - 8, 23,296 (71 %)
+     - 381
+     - 0
+     - refused at 42,124
+   * - ``bgp-ipv4-256k`` as 4,096 VRFs of 64
+     - 262,144
+     - 464,086
+     - 2, 31,644 (97 %)
+     - 8
+     - 0
+     - placed
+   * - ``hosts-ipv6``
+     - 65,536
+     - 324,816
+     - 3, 27,968 (85 %)
+     - 34
+     - 126
+     - refused at 18,115
+   * - ``customers-ipv6``
+     - 65,536
+     - 37,684
+     - 7, 20,900 (64 %)
+     - 87
+     - 0
+     - placed
+   * - ``aggregates-ipv6``
+     - 65,536
+     - 37,056
+     - 5, 21,412 (65 %)
+     - 82
+     - 0
+     - placed
+   * - 131,072 /24s after small tables in banks 0 to 15
+     - 131,072
+     - 134,233
+     - 8, 28,744 (88 %)
+     - 100
+     - 0
+     - placed
+   * - 131,072 IPv4 and 32,768 IPv6 over 1,024 VRFs
+     - 163,840
+     - 273,645
+     - 0, 21,812 (67 %)
+     - 929
+     - 29
+     - refused at 48,753
+
+Every required profile that the model can replay is placed in full, and no command of them needs a restart. The rule replaced is the earliest bank with 4,096 free units, as the model runs it. Its refusals of the one-VRF IPv4 table and of the host routes fall within about 0.5 percent of the first no-memory that ``make capacity`` measured on the RTL (routes 42,124 and 18,023), which is why we trust the model for the comparison.
+
+.. list-table:: Windows of the dense levels, placement model (``make placement``)
+   :header-rows: 1
+   :widths: 28 12 26 34
+
+   * - Profile
+     - Level
+     - Banks holding the level
+     - Internal groups by window width
+   * - ``bgp-ipv4-256k`` in one VRF
+     - 2
+     - 5 to 18
+     - 402 of 13 or 14 banks, none below 7
+   * - ``bgp-ipv4-256k`` as 4,096 VRFs of 64
+     - 1
+     - 4 to 8
+     - every one of 5 banks or more, 1,676 of 7
+   * - ``hosts-ipv6``
+     - 2
+     - 2 to 4
+     - 20 of 2 banks, 44 of 3
+   * - ``hosts-ipv6``
+     - 3
+     - 4 to 7
+     - 1 of 2 banks, the rest 3 to 5
+   * - ``customers-ipv6``
+     - 7
+     - 7 to 11
+     - 256 of 5 banks
+   * - ``aggregates-ipv6``
+     - 5
+     - 5 to 9
+     - 256 of 5 banks
+   * - 131,072 /24s after small tables
+     - 2
+     - 5 to 18
+     - 128 of 14 banks
+   * - IPv4 and IPv6 over 1,024 VRFs, IPv6
+     - 7
+     - 7 to 9
+     - 16 of 3 banks, 745 of 4, 317 of 5
+
+Notes on the profiles:
+
+- In the one-VRF BGP table bank 8 is where the level-2 groups of the level-1 nodes in bank 4 open, and they leave it as they grow. The 381 moves are about one insert in 700, and the largest reads 89 nodes.
+- The 4,096-VRF table fills 71 percent of node memory, mostly with leaves. Banks 0 to 3 hold standalone level-0 nodes and fill to 97 percent. Each level-0 list reserves 16 units in its bank, so its conversion finds a block before the stages of its children.
+- In the host routes the level-1 nodes are bitmap nodes, so their level-2 nodes open their level-3 lists two stages on, and IPv6 leaf arrays start two stages after their node. Every level-2 group therefore keeps a window of two or three banks, and the 34 moves are those groups leaving full banks.
+- The customer and aggregate profiles spend no spare stage above their dense level, so the level with 32,768 units of lists keeps all five banks of its window, as the first review required.
+- In the early-bank load three VRFs of six IPv6 /128 pairs put a chain of 16 lists in each of banks 0 to 15, and 10.0.0.0/8 with 10.1.2.0/24 add a small IPv4 table. The large table is 131,072 /24s, four in every /17 below 0.0.0.0/1. Each level-2 group reaches 1,024 units, and 100 of them move out of bank 8, the largest reading 163 nodes.
+- In the mixed load, VRF v holds routes 128v to 128v+127 of ``bgp-ipv4-256k`` in load order and the 32 /64 routes of four customers of ``customers-ipv6`` (the routes 64v to 64v+31 of that profile in address order), all shuffled together.
+
+Two loads are not placed by the model:
+
+- ``capacity_second_vrf`` (a second copy of ``bgp-ipv4-16k`` after 10,000 churn commands in a first) needs deletes, which the model does not replay. The two tables take 35,130 units, about 5 percent of node memory. Its three refusals under the rule replaced were conversions of full level-2 lists in a bank of split tails, with no move for a conversion. Under the new rule those groups have windows of at least seven banks and a conversion moves the parent's internal group.
+- ``capacity_ipv6_pairs`` needs skip nodes, which are not specified here. Without them a variant of the mixed load with 32 scattered /64s per VRF is refused at route 117,451 of 163,840 with 20 stages and at 118,841 with 21, because its chains of single-entry IPv6 lists fill stages 1 to 10 whatever the limits. It is not one of the required loads.
+
+Review cases
+~~~~~~~~~~~~
+
+The failing cases of the review of the first version of this rule (Design review) are replayed by the same model, ``make placement``, with the rule below.
+
+.. list-table:: Review cases, placement model (``make placement``)
+   :header-rows: 1
+   :widths: 10 60 30
+
+   * - Finding
+     - Load
+     - Result
+   * - F1
+     - 64 IPv6 VRFs of 18 routes (2001::/16, 2002::/16 and sixteen /32s), then ``customers-ipv6`` to route 64,384, or ``aggregates-ipv6`` in full, in VRF 300
+     - all placed
+   * - F2
+     - 3,640 such IPv6 VRFs, one after another
+     - all 65,520 placed
+   * - F3
+     - 128 IPv4 VRFs of 17 /16s, the 4,096-VRF profile in VRFs 128 to 4,095, then a conversion in each of the 128
+     - all placed, no conversion refused
+   * - F4
+     - 20,480 IPv6 hosts under 256 level-1 lists that convert after their groups opened
+     - all placed
+   * - F5
+     - 12 IPv6 level-1 bitmap groups in bank 2, banks 1 and 3 to 19 pre-filled, then 7 IPv4 VRFs of 4,352 /16s and the rest of the IPv6 routes
+     - all placed
+   * - F6
+     - A split that moves both groups of a level-1 bitmap node, when bank 5 holds the only 1,024-unit block outside the reserve and the internal group's first choice takes part of it
+     - placed with one restart, both groups in bank 5
 
 Placement of nodes in stages
 ----------------------------
 
-A node must sit in a later stage than its parent. A node at level L that can still get list or bitmap children is placed no later than stage 16+L for IPv4 and L+4 for IPv6, so a legal stage always exists for every level that can still lie below it. Leaf arrays may sit in any stage after their parent.
+A node must sit in a later stage than its parent. A node at level L that can still get list or bitmap children is placed no later than the limit of its level, stage 16+L for IPv4 and L+4 for IPv6, so a legal stage always exists for every level that can still lie below it. Leaf arrays may sit in any stage after their node.
 
-- A node's first leaf array goes to the emptiest bank after the node's own stage.
-- A node's first list or bitmap array goes to the earliest legal bank that has at least 4,096 free units, or to the emptiest legal bank if none has.
-- A copied array stays in its bank while that bank has room for it. While a node has children of a group, every array of that group shares one stage.
-- When the copy of an array for an insert is refused in its bank, the whole group moves. A leaf group may move to any bank after the node. An internal group may move to any bank after the node, within the limit of its level and before the smallest child stage of the nodes in it, which the engine reads. Every array of the group is copied with its own edit, and the commit writes the node's new stage and bases.
-- A standalone leaf under a root pointer goes to the emptiest bank, and a standalone level-0 node to the earliest bank with at least 4,096 free units.
+The RTL does not yet place by the rule of this section. It places a node's first list or bitmap array in the earliest bank of its range with 4,096 free units (the emptiest when none has), a first leaf array in the emptiest bank after its node, and a standalone level-0 node like a first list array. A copy that its group's bank refuses moves the group to the earliest bank of its window, at most one group per command. The capacity loads of the README were measured with that rule.
 
-Placing internal nodes early keeps deep levels free for the nodes below them, so one small early table cannot push a large later one into the last few banks.
+Groups and windows
+~~~~~~~~~~~~~~~~~~
 
-The free units that the placement rules count include the tails of split blocks, and a tail only serves arrays smaller than the one it was cut from. A bank whose arrays have grown just past a power of two can therefore refuse their next copy while about a third of it is free (see Limits in the allocator section). The copy is then served by moving the group as described above.
+The arrays of a node form two groups, and every array of a group sits in the group's one stage: the leaf group (the leaf arrays) and the internal group (the list and bitmap arrays). A group grows in its own bank, and when its bank refuses a copy it moves whole to another bank of its window.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Group of node N
+     - Window
+   * - Leaf group
+     - N's stage + 1 to 19
+   * - Internal group, holding nodes of level l
+     - N's stage + 1 to the lower of limit(l) and the smallest child stage of the nodes in the group minus 1
+
+The smallest child stage counts the leaf and internal stages of every node in the group that has children of that kind. Once skip nodes exist, a skip node with k skipped levels and its target in stage t counts as a child in stage t-k+1, so a move never takes the stages that a later split of the skip needs.
+
+A group whose window is one bank can only grow where it is. The rule keeps windows wide where the stage limits allow it, and keeps a bank from filling with arrays that cannot leave.
+
+Headroom and reservations
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every bank keeps three figures for placement. The allocator section gives the counters behind them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Figure
+     - Definition
+   * - Usable headroom U
+     - Free units in blocks of order 6 (64 units) or more, less one reserve block of 1,024 units, and zero when that is negative. Tails below order 6 and the reserve never count.
+   * - Reservation R
+     - The units of every IPv6 list or bitmap array in the bank, plus 16 units for every level-0 list node in the bank, of either family
+   * - Spare S
+     - U - R, which can be negative
+
+A block of n units that adds r units to the reservation is admitted by a bank when S >= n + r. So a bank keeps enough usable headroom for every IPv6 internal array in it to be copied once, and for every level-0 list in it to convert. IPv6 internal groups are the ones that reserve, because their windows are narrow. IPv4 groups and all leaf groups reserve nothing, and their windows are wide.
+
+Two kinds of request are covered by a reservation and are never admission-tested: the copy of an IPv6 list or bitmap array in its own bank, and the bitmap node of a level-0 conversion in the list's own bank. Every other request is admission-tested, including the copy of a leaf array or an IPv4 internal array in its own bank. When that copy is not admitted, its group moves to an admitting bank of its window, so wide groups leave a bank whose headroom is reserved instead of taking it.
+
+Rules
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 18 48
+
+   * - Block
+     - Policy
+     - Stages, preferred first
+   * - IPv4 node's first list or bitmap array
+     - ``PLACE_EARLY``
+     - node stage + 4 to limit(child level), then from node stage + 1
+   * - IPv6 node's first list or bitmap array
+     - ``PLACE_EARLY``
+     - node stage + 2 if the node's parent is a bitmap node, else node stage + 1, then the other of the two, each within limit(child level)
+   * - Level re-created by a split of a skip node (once skip nodes exist)
+     - ``PLACE_EARLY``
+     - node stage + 1 to t minus the number of levels still skipped below it
+   * - A node's first leaf array
+     - ``PLACE_EMPTY``
+     - node stage + g to 19, then from node stage + 1
+   * - Standalone level-0 node
+     - ``PLACE_EARLY``
+     - 0 to limit(0)
+   * - Bitmap node of a level-0 conversion
+     - own bank, then ``PLACE_EARLY``
+     - the list's own stage, then 0 to the lower of limit(0) and each child stage of the node minus 1
+   * - Standalone leaf under a root pointer
+     - ``PLACE_EMPTY``
+     - 0 to 19
+   * - Copy of an array of a group that holds elements
+     - exact
+     - the group's stage, admission-tested unless covered
+   * - Group that moves
+     - ``PLACE_ROOM``
+     - the group's window without its own stage
+
+The gap g of leaf arrays is 4 for IPv4 and 2 for IPv6. The policies are:
+
+- ``PLACE_EARLY`` takes the earliest admitting bank from the preferred stage, then the earliest admitting bank from the low stage.
+- ``PLACE_EMPTY`` takes the admitting bank with the most free units from the preferred stage, then from the low stage.
+- ``PLACE_ROOM`` takes the admitting bank with the largest spare.
+- When no bank admits, all three take the bank with the largest spare that can hold the block.
+- Ties go to the lower stage.
+
+The IPv6 first list or bitmap array has two candidate stages only, and the fallback to the largest spare over the whole range is the one place that can spend more than one spare stage.
+
+IPv4 has 16 stages to spare on a path of four levels. A gap of 4 at levels 0 to 2 puts a level-3 group no later than stage 12 for a level-0 node in stage 0, well within the limit, and gives every IPv4 group a window of several banks. Leaf arrays keep the gap as well, because a leaf array right after its node would cap the window of the group that holds the node at that node's own stage, and at level 0 it would leave a conversion only the stages before it. The banks a gap skips take the level-0 nodes and leaves of other tables, IPv6 nodes, and the groups that move into them.
+
+IPv6 has only four spare stages on a path of sixteen levels, and a fixed gap per level fails one profile or another. Spent on levels 1 to 6 it pins levels 7 to 14 to one bank each, and spent nowhere it leaves the level-2 groups of 64K random /128s with one bank. We spend one where a group will be large. A node whose parent is a bitmap node sits in a group of up to 256 nodes, and that group keeps at least two banks only if the node's own children start two stages on. IPv6 leaf arrays start two stages on for the same reason, and they cost no stage on the path because nothing is placed below a leaf.
+
+Moves
+~~~~~
+
+A copied array asks for its group's stage exactly. When that bank refuses it, the group moves with ``PLACE_ROOM`` to another bank of its window, and every other array of the group follows with its own edit. One command may move both groups of one node, and a restart gives back every block of the command and places the refused group first (update engine section, Moving a copied array). A non-covered copy that no other bank of its window can take is made in its own bank when it fits there. No-memory is answered only when no bank of some array's window can take it.
+
+Stage count
+~~~~~~~~~~~
+
+We keep 20 stages and the latency of 46 cycles. With 20 stages the placement model places in full every required IPv6 profile that does not depend on skip nodes. The one IPv6 load that does not fit, 32 scattered /64s per VRF, does not fit with a 21st stage either, because its chains of single-entry lists fill the early banks whatever the limits. Skip nodes remove those chains, so a 21st stage would cost two cycles of latency for no profile.
 
 Unit interfaces
 ---------------
@@ -232,9 +482,9 @@ Each memory has its own arbiter among the update engine, the array copier and th
 Allocator
 ~~~~~~~~~
 
-An ``alloc_req_t`` asks for ``size`` units in one bank of the range ``stage_lo`` to ``stage_hi``, or for ``size`` entries in the result memory. The allocator chooses the bank by the policy, takes the smallest power-of-two block that holds the request and answers with one ``alloc_rsp_t``, in request order. The unused tail goes back to the free lists in the background. ``ok`` is clear only when no bank in the range has a large enough block after every tail and free that the allocator has taken for those memories has reached its lists, so a refusal does not depend on timing. Frees still held in the reclamation queue are not counted, which is why the engine waits for the allocator to go idle before its one retry. Result memory requests are rounded up to pairs. ``from_reserve`` is set in an answer whose block could be granted only because the request had ``reserve_ok`` set, and the engine then puts the array back so that the reserve is whole again before its next command.
+An ``alloc_req_t`` asks for ``size`` units in one bank of the range ``stage_lo`` to ``stage_hi``, or for ``size`` entries in the result memory. ``stage_pref`` is the preferred low stage, ``stage_mask`` leaves out the banks that a moving group has already tried, ``resv`` gives the units that the block adds to its bank's reservation, and ``covered`` marks a request that the admission test leaves out. The answer's ``admitted`` bit says whether the bank chosen admitted the request. The allocator chooses the bank by the policy, takes the smallest power-of-two block that holds the request and answers with one ``alloc_rsp_t``, in request order. The unused tail goes back to the free lists in the background. ``ok`` is clear only when no bank in the range has a large enough block after every tail and free that the allocator has taken for those memories has reached its lists, so a refusal does not depend on timing. Frees still held in the reclamation queue are not counted, which is why the engine waits for the allocator to go idle before its one retry. Result memory requests are rounded up to pairs. ``from_reserve`` is set in an answer whose block could be granted only because the request had ``reserve_ok`` set, and the engine then puts the array back so that the reserve is whole again before its next command.
 
-A ``free_req_t`` returns a range that was allocated earlier, or a slice of one, which the allocator splits into aligned power-of-two blocks and merges with free buddies. A deferred free is held in the reclamation queue for at least the pipeline latency after it was queued, so the engine queues a block only once the commit that unlinked it has been performed. A free that is not deferred, for blocks that were never published, goes straight back. A full queue holds off ``free_req`` and never drops a block.
+A ``free_req_t`` returns a range that was allocated earlier, or a slice of one, with the reservation units it held (``resv``), which the allocator splits into aligned power-of-two blocks and merges with free buddies. A deferred free is held in the reclamation queue for at least the pipeline latency after it was queued, so the engine queues a block only once the commit that unlinked it has been performed. A free that is not deferred, for blocks that were never published, goes straight back. A full queue holds off ``free_req`` and never drops a block.
 
 Array copier
 ~~~~~~~~~~~~
