@@ -89,9 +89,10 @@ package pys_lpm_pkg;
     MEM_RESULT = 2'd2
   } mem_e;
 
-  typedef enum logic {
-    PLACE_EARLY = 1'b0,  // earliest legal bank with headroom, else emptiest
-    PLACE_EMPTY = 1'b1   // emptiest legal bank
+  typedef enum logic [1:0] {
+    PLACE_EARLY = 2'd0,  // earliest admitting bank from stage_pref, then from stage_lo
+    PLACE_EMPTY = 2'd1,  // admitting bank with the most free units, same order
+    PLACE_ROOM  = 2'd2   // admitting bank with the most spare, for moves
   } place_e;
 
   typedef enum logic [1:0] {
@@ -255,18 +256,24 @@ package pys_lpm_pkg;
   localparam int unsigned AllocMems = NumStages + 1;  // banks 0 to 19, then the result memory
   localparam int unsigned AllocAddrW = 19;  // unit address or result index
   localparam int unsigned AllocSizeW = 16;  // units or result entries
+  localparam int unsigned ResvW = 11;  // reserved units of one block, 0 to 1,024
 
   typedef struct packed {
     mem_e                  mem;
     logic [StageW-1:0]     stage_lo;
     logic [StageW-1:0]     stage_hi;
+    logic [StageW-1:0]     stage_pref;  // preferred low stage of the policy
+    logic [NumStages-1:0]  stage_mask;  // banks left out, already tried by a move
     place_e                policy;
     logic [AllocSizeW-1:0] size;
+    logic [ResvW-1:0]      resv;        // units the block adds to its bank's reservation
+    logic                  covered;     // admitted by every bank that fits
     logic                  reserve_ok;
   } alloc_req_t;
 
   typedef struct packed {
     logic                  from_reserve;  // granted only because reserve_ok was set
+    logic                  admitted;      // the chosen bank admitted the request
     logic                  ok;
     logic [StageW-1:0]     stage;
     logic [AllocAddrW-1:0] addr;
@@ -287,6 +294,7 @@ package pys_lpm_pkg;
     logic [StageW-1:0]     stage;
     logic [AllocAddrW-1:0] addr;
     logic [AllocSizeW-1:0] size;
+    logic [ResvW-1:0]      resv;      // units the block took from its bank's reservation
     logic                  deferred;  // hold for one pipeline latency
   } free_req_t;
 
