@@ -8,7 +8,7 @@ YOSYS ?= yosys
 UNIT_TESTS := lookup copy alloc cmd engine regs
 UNIT_RUNS := $(addprefix unit-,$(UNIT_TESTS))
 
-.PHONY: all lint test test-unit $(UNIT_RUNS) test-top elab formal mutants model synth capacity coverage clean
+.PHONY: all lint test test-unit $(UNIT_RUNS) test-top elab formal mutants model synth capacity placement coverage clean
 
 all: lint elab test
 
@@ -49,6 +49,9 @@ model:
 
 capacity:
 	$(MAKE) -C dv BUILD=$(BUILD)/top capacity
+
+placement:
+	$(MAKE) -C dv BUILD=$(BUILD)/top placement
 
 coverage:
 	$(MAKE) -C dv BUILD=$(BUILD)/coverage UNIT_TESTS="$(UNIT_TESTS)" coverage
