@@ -59,7 +59,7 @@ The plan was reviewed before design work by reviewers who had no part in it and 
      - Directed test passes. ``capacity_hosts`` fails, first no-memory at route 18,023 of 65,536
    * - 32,768 IPv6 /64 regions, each holding two /128 hosts that first differ at bit 126, need a list node at each of levels 8 to 15 per pair, about 8 MiB against 3 MiB of banks those levels may use.
      - IPv6 capacity missed
-     - None yet. A skip node that lets an internal node stand for a run of single-child levels would fix it.
+     - Skip nodes, which let one node stand for a run of single-child levels, are specified and not built (Skip nodes and 2-unit lists, below).
      - Top-level test ``review_ipv6_pairs`` (cost per pair, projected), ``capacity_ipv6_pairs`` in ``make capacity``
      - Open. ``review_ipv6_pairs`` fails and is listed as a known failure
    * - An early small table puts a level-0 node in the emptiest bank (16), which confines a later large IPv4 table's levels 1 to 3 to banks 17 to 19 and fails at about 32K routes.
@@ -74,7 +74,7 @@ The plan was reviewed before design work by reviewers who had no part in it and 
      - Passes
    * - 8,192 /17 regions holding two /24s each cost a 32-byte list and two results per pair, 18.5 bytes per prefix against a target of 16.
      - Density missed for clustered pairs
-     - None yet. A 2-unit list for up to four entries would bring such pairs to about 10.5 bytes per prefix.
+     - 2-unit lists for up to four entries, specified and not built, bring such pairs to about 10.5 bytes per prefix.
      - Top-level test ``review_pair_density`` (projected), ``capacity_pair_density`` in ``make capacity``
      - Open. ``review_pair_density`` measures 18.76 bytes per prefix, fails and is listed as a known failure
 
@@ -311,4 +311,49 @@ The first placement rule of the specification (an IPv4 gap, admission by usable 
      - Incomplete specification and model
      - The model follows the bank order of the specification, copies every removal that is not at the end of its array, frees old blocks after the command, and models restarts. The placement table has a row for re-created levels (gap 1, up to t minus the levels still skipped).
      - ``make placement``
-     - Model done. The row for re-created levels waits for skip nodes.
+     - Model done. The row for re-created levels had the wrong bounds and was replaced after the review of skip nodes (below). It waits for skip nodes.
+
+Skip nodes and 2-unit lists
+---------------------------
+
+The specification of skip nodes and 2-unit lists (node formats, walk stage, update engine and shape check) was reviewed before its RTL in the same way, with small programs that replay the cases. Every row below was fixed in the specification, and none of it is built yet. The review found no fault in the bit layouts, the lookup of a skip node, splits at every level, merges, the widening and narrowing rules, the reserve restore, root replacement or the density figures, and the decode estimate still waits for the synthesis of the built stage.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 10 30 20 10
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+     - Status
+   * - IPv4, one VRF, only routes in 10.0.0.0/8, so X (the level-1 node for 10.0.0.0/9) sits below a level-0 skip. Insert 10.1.1.0/24, 10.1.2.0/24, 10.2.1.0/24, 10.2.2.0/24, then 10.33.1.0/24 to 10.33.5.0/24 (X's list array widens), then 10.64.1.0/24 to 10.77.1.0/24. X converts and every quarter took X's 4-unit flag, so quarter 0 held two small lists at 4 units on a fresh load, and the shape check would fail a correct design. Replaying ``bgp-ipv4-16k``, 79 of 191 conversions started from a 4-unit array and left 98 quarters with 222 small lists at 4 units, 444 units above the 15,859 of the canonical trie.
+     - Unclear specification, density figure too low
+     - A conversion from a 4-unit array reads it (at most 4 rows) and gives each quarter whose lists are all small a narrowing copy of its slice, at most four copies in the list's internal stage. A copy the bank cannot fit is left out, which never moves a group or causes no-memory.
+     - Top-level test of this case with the shape check after every command, and ``density_bgp`` with the shape check after the load
+     - Specified, not built
+   * - The same X, loaded with the three small lists and the 14 leaves (X converts from a 2-unit array), then 10.33.3.0/24 to 10.33.5.0/24 (quarter 1 widens), then 10.74.1.0/24 to 10.77.1.0/24 deleted. The bitmap node stays in the gap with 13 entries, so H = 1 and E = 0, and the churned table is 8 units above the fresh one where the bound said exactly 12.
+     - Unclear specification, a test that fails a correct design
+     - The bound is 12 H + 2 E - 2 F units, where F counts the small lists in 2-unit quarters of bitmap nodes in the gap whose fresh list array is 4-unit, and E and F are defined per list.
+     - ``churn_fresh_ipv4`` and ``churn_fresh_ipv6`` with H, E and F from the shape model, and a directed top-level test of this case
+     - Specified, not built
+   * - 10.1.2.0/24 and 10.1.2.128/25 give a level-0 skip (k = 2) in stage s and a 2-unit level-2 target T in stage t, with T's leaf array in stage u > t. Inserting 10.1.2.64/26 and 10.1.2.192/26 gives T a list child, so it must be rebuilt at 4 units, and no stage range was given for it. Under the chain-node rule T could land at or after u, and a lookup of 10.1.2.100 would return the /24 instead of the /26, or at s+1, which breaks s+k <= t. Asking for t alone would answer no-memory in a full bank.
+     - Data corruption or false no-memory
+     - One rule for every target rebuilt in a new block (widened, narrowed, converted or shrunk): its own stage first, then ``PLACE_EMPTY`` from s+k to the lowest of its level's limit and each child stage minus 1, and no-memory (or the fallback of a delete) only when that range refuses it.
+     - Top-level test of this case with T's own bank full, lookups of 10.1.2.100 under traffic, and the same for a narrowed target and a shrunk bitmap target
+     - Specified, not built
+   * - Empty IPv6 VRF. Insert 2001:db8::1/128 and 2001:db8::2/128: the level-0 skip (k = 15) went to stage 0 and its target, by the chain-node row, to stage 1. Inserting 2001:db8:0:2::1/128 diverges at level 7, whose node then needed a stage from 7 to -7, so every later route diverging inside that skip got no-memory. The placement rows also gave the re-created node a lower bound of node stage + 1 and an upper bound one stage too high when a lower skip exists, and said nothing about where in s+k to its limit a target goes.
+     - False no-memory
+     - The placement tables now carry the skip's needs: a target in s+k to limit(L+k), preferring the later of s+k and limit(L+k) - 1 so the group holding the skip keeps its window, the re-created node in s+j to t-(k-j), and the lower skip in the new node's stage + 1 to t-(k-j-1). The chain-node rows no longer place anything below a skip.
+     - Top-level test of this case, then a route diverging at every level of the skip, ``capacity_ipv6_pairs``, and ``make placement`` once the model replays skip nodes
+     - Specified, not built
+   * - The text said that a split under a 2-unit list needs the last two rows of the insert table (widening and conversion), where it needs the leaf split row and the widening row. It said that a merge never needs memory, against the bitmap-node merge two paragraphs later, and the node-kind table still turned a bitmap node with one list or bitmap child into a list.
+     - Unclear specification
+     - The sentences name the right rows, only the merge of a list node is said to need no memory, and the node-kind table gives the merge once skip nodes are built.
+     - Nothing to run. The text is corrected.
+     - Specified, not built
+   * - The pass rule of ``review_ipv6_pairs`` compared 6 units per pair for 32,768 pairs (196,608 units) with the 393,216 units of stages 8 to 19, a margin of two. The binding limit is level 8, whose 131,072 units of skip nodes may only use banks 8 to 12.
+     - A check too weak to catch a capacity miss
+     - The test projects each level and passes when the level-8 and level-7 nodes fit banks 8 to 12 less their reserves (158,720 units, 87.7 percent needed) and the level-15 nodes fit banks 15 to 19.
+     - ``review_ipv6_pairs``
+     - Specified, not built

@@ -366,7 +366,7 @@ Skip nodes and 2-unit lists add the assertions below, which are specified and no
      - A skip node has a count of 1 to 15 and the level plus the count is at most the last level of the family
    * - ``skip_target_a``
      - stage
-     - The target of a skip node at stage ``Stage`` has code list or bitmap and a stage from ``Stage`` + k to 19, and a 2-unit target has code list
+     - The target of a skip node at level L in stage ``Stage`` has code list or bitmap and a stage from ``Stage`` + k to the limit of level L+k (16+L+k for IPv4, L+k+4 for IPv6), and a 2-unit target has code list
    * - ``skip_bytes_a``
      - stage
      - The stored key bytes outside the skipped levels are zero

@@ -158,12 +158,14 @@ A skip node at level L holds the key bytes of levels L to L+k-1 in their own byt
 
 A skip node is a 4-unit element. It sits in a 4-unit list array of its parent or under a root pointer, and an array that holds one is never 2-unit. Its target is a single node in a block of its own (a 2-unit or 4-unit list or a bitmap node) and belongs to no array of the parent.
 
-What a skip node needs of placement:
+A skip node in stage s has its target in a stage t with s+k <= t <= limit(L+k), where limit(l) is the stage limit of level l (Placement of nodes in stages). The placement rules keep this as follows:
 
-- With the skip node in stage s, its target lies in a stage t with s+k <= t, and t lies within the stage limit of level L+k.
+- A new target, and a target rebuilt in a new block, goes in a stage from s+k to the lower of limit(L+k) and each of its child stages minus 1. A rebuilt target prefers its old stage, and a new one the last two stages of its level.
 - The window of the group that holds the skip node counts it as a child in stage t-k+1, so a move of that group keeps s+k <= t.
-- A split of the skip at level L+j re-creates levels in the stages between s and t. The new list node at level L+j goes in a stage from s+j to t-(k-j), and the shorter skip node below it in a stage from the new node's stage + 1 to t-(k-j-1). Both ranges are never empty because s+k <= t. Both lie within the limits of their levels, because the limit of level L+j is at least the limit of level L plus j up to stage 19, and s lies within the limit of level L.
+- A split at level L+j places the new list node N in a stage n from s+j to t-(k-j), and the lower skip node S2 in a stage from n+1 to t-(k-j-1). Both ranges are never empty, because s+k <= t. The upper skip (count j) then has s+j <= n, and S2 (count k-j-1) lies at most k-j-1 stages before t. Both lie within the limits of their levels, because the limits grow by one stage per level in both families (16+l and l+4, never above 19), so t <= limit(L+k) gives t-(k-j) <= limit(L+j).
 - A merge keeps s+k <= t without any move, because every node and skip node of the merged run already took at least one stage per level.
+
+Every rule therefore leaves a legal stage for every level that a later split can re-create.
 
 .. list-table:: Bitmap node (``bitmap_node_t``, 1024 bits)
    :header-rows: 1
@@ -209,7 +211,7 @@ Element sizes are 1 unit for an IPv4 leaf, 4 units for an IPv6 leaf, 2 or 4 unit
 
 A list is small when it holds at most four entries and no list or bitmap child. A list array is 2-unit when every element in it is a small list, and 4-unit when one element is a skip node or a list that is not small. That is the size a table loaded by inserts alone has, and the update engine keeps it except for the hysteresis described there, which can leave an array of small lists at 4 units after deletes. A small list in a 4-unit array is stored in 4-unit form with entries 4 to 15 empty. All lists of one array have the same size, so the rank still counts elements.
 
-Keeping lists with list or bitmap children out of 2-unit arrays means that a delete which leaves a node with no prefix and one list or bitmap child always finds that node in a 4-unit slot, where the skip node that replaces it fits. A merge therefore never needs memory.
+Keeping lists with list or bitmap children out of 2-unit arrays means that a delete which leaves a list node with no prefix and one list or bitmap child always finds that node in a 4-unit slot, where the skip node that replaces it fits. The merge of a list node therefore needs no memory. A bitmap node that merges takes one new 4-unit element (update engine section, Merge on delete).
 
 The next hops of a node's prefixes form one array in the result memory, in increasing bitmap position. The prefix at position p has its next hop at ``result_base + rank``, where rank is the number of the node's prefixes at positions below p. For a bitmap node that is the popcount of internal bitmap bits 1 to p-1.
 
@@ -280,7 +282,9 @@ The table gives the node memory and result entries of the canonical trie of each
      - 30,752 units, 17.52 bytes per prefix
      - listed limit
 
-In the pair table each /9 block is one level-1 bitmap node (16 units) whose four quarter arrays hold 64 small lists of 2 units, 528 units and 256 result pairs for 512 routes, which is 10.75 bytes per prefix before the level-0 node. In the IPv6 pair table each pair costs a skip node at level 8 with k = 7 (4 units), a 2-unit list at level 15 and one result pair, 53 bytes for two routes. The 512 level-7 nodes are bitmap nodes of 64 skip nodes each. Levels 8 to 15 hold 196,608 units against the 393,216 units of stages 8 to 19. The level-8 skip nodes alone take 131,072 units, which is 80 percent of banks 8 to 12, the only banks that the level-8 limit allows, so their placement is the tight part of this profile.
+In the pair table each /9 block is one level-1 bitmap node (16 units) whose four quarter arrays hold 64 small lists of 2 units, 528 units and 256 result pairs for 512 routes, which is 10.75 bytes per prefix before the level-0 node. In the IPv6 pair table each pair costs a skip node at level 8 with k = 7 (4 units), a 2-unit list at level 15 and one result pair, 53 bytes for two routes. The 512 level-7 nodes are bitmap nodes of 64 skip nodes each. The binding limit is level 8. Its skip nodes may only use banks 8 to 12, which hold 158,720 units after one 1,024-unit reserve block each. The 131,072 units of level-8 skip nodes and the 8,192 units of level-7 bitmap nodes, which may share those banks, fill 87.7 percent of them. The level-15 lists take 65,536 units of banks 15 to 19 (41 percent), and levels 8 to 15 together take half of stages 8 to 19.
+
+``review_ipv6_pairs`` loads 1,024 pairs and projects the units of each level to 32,768 pairs. It passes when the projected level-8 and level-7 nodes fit in 158,720 units (banks 8 to 12 less their reserves) and the projected level-15 nodes fit in the same figure for banks 15 to 19.
 
 The mixed table is a limit of the per-array size flag, and we keep it. The six-entry list makes its array of 14 lists 4-unit, so each /9 block costs a 4-unit level-1 list, 56 units of lists and 16 result pairs, 17.5 bytes per prefix against the 16-byte target. A table of that shape exceeds the density target. The BGP-like target does not depend on it. A density run of this table is to report its figure beside ``density_bgp``.
 
@@ -481,7 +485,7 @@ Every bank keeps three figures for placement. The allocator section gives the co
    * - Usable headroom U
      - Free units in blocks of order 6 (64 units) or more, less one reserve block of 1,024 units, and zero when that is negative. Tails below order 6 and the reserve never count.
    * - Reservation R
-     - The units of every IPv6 list or bitmap array in the bank, plus 16 units for every level-0 list node in the bank, of either family
+     - The units of every IPv6 list or bitmap array in the bank, plus 16 units for every level-0 list node in the bank, of either family. Once skip nodes are built, an IPv6 skip target counts as an array of one element, and a standalone level-0 skip node as a level-0 list node, because a split at its first level overwrites it with a list in place.
    * - Spare S
      - U - R, which can be negative
 
@@ -505,9 +509,18 @@ Rules
    * - IPv6 node's first list or bitmap array
      - ``PLACE_EARLY``
      - node stage + 2 if the node's parent is a bitmap node, else node stage + 1, then the other of the two, each within limit(child level)
-   * - Level re-created by a split of a skip node (once skip nodes exist)
+   * - Target of a new skip node (once skip nodes are built)
+     - ``PLACE_EMPTY``
+     - the later of s+k and limit(L+k) - 1 to limit(L+k), then from s+k
+   * - Skip target rebuilt in a new block (once skip nodes are built)
+     - own bank, then ``PLACE_EMPTY``
+     - the target's own stage, then as for a new target, up to the lower of limit(L+k) and each child stage of the target minus 1
+   * - Node N re-created at level L+j by a split of a skip node (once skip nodes are built)
      - ``PLACE_EARLY``
-     - node stage + 1 to t minus the number of levels still skipped below it
+     - s+j to t-(k-j)
+   * - Lower skip node S2 of that split (once skip nodes are built)
+     - ``PLACE_EARLY``
+     - N's stage + 1 to t-(k-j-1)
    * - A node's first leaf array
      - ``PLACE_EMPTY``
      - node stage + g to 19, then from node stage + 1
@@ -540,6 +553,10 @@ The IPv6 first list or bitmap array has two candidate stages only, and the fallb
 IPv4 has 16 stages to spare on a path of four levels. A gap of 4 at levels 0 to 2 puts a level-3 group no later than stage 12 for a level-0 node in stage 0, well within the limit, and gives every IPv4 group a window of several banks. Leaf arrays keep the gap as well, because a leaf array right after its node would cap the window of the group that holds the node at that node's own stage, and at level 0 it would leave a conversion only the stages before it. The banks a gap skips take the level-0 nodes and leaves of other tables, IPv6 nodes, and the groups that move into them.
 
 IPv6 has only four spare stages on a path of sixteen levels, and a fixed gap per level fails one profile or another. Spent on levels 1 to 6 it pins levels 7 to 14 to one bank each, and spent nowhere it leaves the level-2 groups of 64K random /128s with one bank. We spend one where a group will be large. A node whose parent is a bitmap node sits in a group of up to 256 nodes, and that group keeps at least two banks only if the node's own children start two stages on. IPv6 leaf arrays start two stages on for the same reason, and they cost no stage on the path because nothing is placed below a leaf.
+
+The rows marked for skip nodes apply once they are built. In those rows s, k and L are the stage, count and level of the skip node that holds the target or that is split, and t is the stage of its target. The chain of a split of a leaf is then a skip node and its target. The skip node goes where the top of today's chain goes (into the node's list array, or as a standalone level-0 node), and the target by its own row. A skip node counts as a child in stage t-k+1 wherever a range is bounded by child stages. The placement model does not replay skip nodes yet, so no load has checked these rows.
+
+A skip target prefers the last two stages of its level. In the last one the group that holds the skip node keeps its whole window. In the one before, that group keeps all of its window but one bank and the target's own internal group keeps two banks. ``PLACE_EMPTY`` spreads the targets over both. A split spends the stages between s and t from the bottom instead (a gap of 1), because that leaves S2 and any later split of the upper or the lower skip the most stages. The group that holds the upper skip can then only move to banks before its own. Admission can also send a target below its preferred stages. In the IPv6 pair profile stages 18 and 19 cannot hold all 32,768 level-15 targets, and the placement model must show that the level-8 groups whose targets land earlier still have room to grow.
 
 Moves
 ~~~~~

@@ -253,8 +253,10 @@ Deletes undo what inserts built, so that a table reached through any mix of inse
      - The list becomes a bitmap node (conversion, above)
    * - Delete leaves a node with one entry, a prefix or a leaf child
      - Collapse into a leaf
-   * - Delete leaves a bitmap node with 2 to 12 entries, or with one list or bitmap child
+   * - Delete leaves a bitmap node with 2 to 12 entries
      - The bitmap node becomes a list
+   * - Delete leaves a bitmap node with one list or bitmap child and no prefix
+     - The bitmap node becomes a list. Once skip nodes are built, it merges into a skip node instead (Merge on delete).
    * - Delete leaves a bitmap node with 13 to 16 entries
      - It stays a bitmap node
 
@@ -295,15 +297,21 @@ A node left as it was keeps its kind until a later delete removes one of its own
 Churned tables
 ~~~~~~~~~~~~~~
 
-The bound below counts 2-unit lists, which are specified and not built yet. Until they are, E is zero.
+The bound below counts 2-unit lists, which are specified and not built yet. Until they are, E and F are zero.
 
-Take a table reached through any sequence of commands in which no shrink, collapse, merge or narrowing was left out for lack of memory and no command got no-memory, and the same routes loaded fresh by inserts alone. The two tables have the same nodes, skip nodes, leaves and result entries (counted in pairs). Two differences are allowed. A node holding 13 to 16 entries can be a bitmap node in the churned table and a list in the fresh one. A list array (or a skip target) whose elements are all small lists, one at least with exactly four entries, can be 4-unit in the churned table and 2-unit in the fresh one. With H such nodes and E lists in such arrays in the churned table:
+Take a table reached through any sequence of commands in which no shrink, collapse, merge or narrowing was left out for lack of memory and no command got no-memory, and the same routes loaded fresh by inserts alone. The two tables have the same nodes, skip nodes, leaves and result entries (counted in pairs). The differences allowed come from the two hysteresis gaps:
+
+- A node holding 13 to 16 entries can be a bitmap node in the churned table and a list in the fresh one. H counts these nodes.
+- A list array (or a skip target) whose elements are all small lists, one at least with exactly four entries, can be 4-unit in the churned table where the fresh one is 2-unit. E counts the lists stored at 4 units in the churned table and at 2 units in the fresh one.
+- A bitmap node of the first kind keeps an array per quarter, and the fresh list keeps one array for all of its lists. A quarter whose lists are all small can be 2-unit while the fresh array is 4-unit, because a list in another quarter is not small. F counts the lists stored at 2 units in the churned table and at 4 units in the fresh one, which happens only there.
+
+Then:
 
 - leaves, skip nodes and result pairs are equal;
 - bitmap nodes are H more and list nodes H fewer;
-- node memory is 12 H + 2 E units (96 H + 16 E bytes) more.
+- node memory is exactly 12 H + 2 E - 2 F units (96 H + 16 E - 16 F bytes) more.
 
-A fresh load is not affected by either gap, because it only grows nodes, and a conversion that takes a list out of an array narrows it on the fresh rule.
+A fresh load is not affected by either gap, because it only grows nodes. A conversion sizes each quarter on the fresh rule and a conversion that takes a list out of an array narrows it on the same rule (Skip nodes and 2-unit lists, Inserts).
 
 Skip nodes and 2-unit lists
 ---------------------------
@@ -320,7 +328,7 @@ After every commit a table has the canonical form of the trie geometry in the sp
 - a list array is 2-unit exactly when every element in it is a small list (at most four entries and no list or bitmap child), except for the arrays that the hysteresis below keeps at 4 units;
 - node kinds follow the thresholds above.
 
-The exceptions are the ones a delete leaves when memory is short: a shrink, a collapse, a bitmap merge or a narrowing left out for lack of memory, each of which leaves the node or array as it was.
+The exceptions are the ones left when memory is short: a shrink, a collapse, a bitmap merge or a narrowing of a delete, and a narrowing of a quarter at a conversion, each left out for lack of memory, which leaves the node or array as it was.
 
 Walk through a skip node
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -341,7 +349,7 @@ Inserts
      - Anchor
      - Status
    * - Leaf with another prefix, chain of two or more levels
-     - The chain becomes a skip node from the level below the node to the level above the split level, whose target is the bottom node of the split. The bottom node holds two entries and no list child, so it is a 2-unit list with ``target_small`` set. The skip node enters the node's list array, widening it when it is 2-unit, or stands alone under a root pointer.
+     - The chain becomes a skip node from the level below the node to the level above the split level, whose target is the bottom node of the split. The bottom node holds two entries and no list child, so it is a 2-unit list with ``target_small`` set. The skip node enters the node's list array, widening it when it is 2-unit, or stands alone under a root pointer. The target is placed after it (Placement).
      - Node, or root entry under a root pointer
      - inserted
    * - Leaf with another prefix, chain of one level
@@ -353,17 +361,19 @@ Inserts
      - The skip node
      - inserted
    * - Fifth entry of a list in a 2-unit array, or a first list or bitmap child of such a list (a split of one of its leaves)
-     - The array is copied at 4 units with the list replaced by its new form (``EDIT_REPLACE``). A list that is a 2-unit skip target is written to a new 4-unit block instead, and the skip node gets the new target with ``target_small`` clear.
+     - The array is copied at 4 units with the list replaced by its new form (``EDIT_REPLACE``). A list that is a 2-unit skip target is rebuilt as a 4-unit target instead (Targets in new blocks).
      - The array's node, or the skip node
      - inserted
    * - A full list that is a skip target
-     - The conversion builds the bitmap node as a new standalone block, in a stage from s+k to the lower of the limit of its level and its children's stages minus 1, which the list's own stage satisfies. The skip node gets the new target.
+     - The conversion builds the bitmap node as a target in a new block (Targets in new blocks)
      - The skip node
      - inserted
 
-A split under a 2-unit list X needs both of the last two rows: X gets a list child, so X's own array is widened and X is written into it in 4-unit form with its new list base and leaf base.
+A split of a leaf of a 2-unit list X takes the leaf split row and the widening row together. X gets a list child (the skip node or the bottom node), so X's own array is widened and X is written into it in 4-unit form with its new list base and leaf base.
 
-A conversion that takes a list out of a 4-unit array narrows that array when every element left in it is a small list. The engine reads the rows of the array for this check (below). This is the rule of a fresh load, which only ever grows lists, so a table loaded by inserts alone has every array at its canonical size.
+A conversion sizes each quarter of the bitmap node B on the rule of a fresh load. When the list array of the converted list X is 2-unit, every quarter gets the 2-unit flag. When it is 4-unit, the engine reads it (``StSiblingRead``, at most 4 rows, because X has at most 16 entries) and finds the quarters whose lists are all small. Each such quarter gets a narrowing copy of its slice of X's array in a new block, and its flag and base point to the copy. The other quarters keep their 4-unit slices. The copies, at most four, are asked for exactly in X's internal stage, which becomes B's. A copy that the bank cannot fit is left out for lack of memory, and its quarter keeps its 4-unit slice, so a narrowing never moves a group and never causes no-memory. The narrowed slices of X's old array are freed after the commit, deferred.
+
+A conversion that takes a list out of a 4-unit array of its parent narrows that array when every element left in it is a small list, with the same read. A table loaded by inserts alone therefore has every array at its canonical size.
 
 Split of a skip node
 ~~~~~~~~~~~~~~~~~~~~
@@ -376,7 +386,19 @@ Let S be the skip node at level L in stage s with count k and target T in stage 
 - when j = k-1, no S2. T itself is then N's only list or bitmap child, with N's internal stage t, N's base at T's address and ``list_small`` equal to the ``target_small`` of S. T is neither copied nor moved;
 - N's leaf array of one leaf, or its result array of one entry.
 
-The commit overwrites S in place with S1, or with N when j = 0, in one 4-unit write. S is therefore the anchor, and neither its parent nor T changes. N goes in a stage from s+j to t-(k-j) (stage s when j = 0, in place of S), S2 in a stage from N's stage + 1 to t-(k-j-1), and N's leaf array anywhere after N's stage. A split takes at most three blocks (N, S2 and the leaf or result array), all new, copies nothing and frees nothing. A refused block follows the no-memory rule, because none of them is a copy in the stage of an existing group.
+The commit overwrites S in place with S1, or with N when j = 0, in one 4-unit write. S is therefore the anchor, and neither its parent nor T changes. N goes in a stage from s+j to t-(k-j) (stage s when j = 0, in place of S), S2 in a stage from N's stage + 1 to t-(k-j-1), both from the bottom of their ranges (Placement), and N's leaf array anywhere after N's stage. A split takes at most three blocks (N, S2 and the leaf or result array), all new, copies nothing and frees nothing. A refused block follows the no-memory rule, because none of them is a copy in the stage of an existing group.
+
+Targets in new blocks
+~~~~~~~~~~~~~~~~~~~~~
+
+A skip target T in stage t is rebuilt in a new block T' when it changes size or kind: a 2-unit list that widens, a 4-unit list that narrows, a full list that converts and a bitmap node that shrinks. The same rule places T' in every case. It is asked for before any new array of its own, in at most two requests:
+
+#. T's own stage, exactly. A range of one bank takes the bank whenever it fits the block.
+#. When that bank cannot fit it, ``PLACE_EMPTY`` from s+k to the lowest of limit(L+k) and each child stage of T minus 1, preferring the later of s+k and limit(L+k) - 1 as a new target does.
+
+Every stage of that range keeps s+k <= t' and puts T' before its arrays, and t lies in it, so the second request is refused only when no legal bank can hold T'. A new first array of T' (the list array of a list that gets its first list child, for example) is then placed after T' like any first array. The skip node is the anchor and gets the new target, with ``target_small`` for its size, in its one write. T's old block is freed after the commit, deferred.
+
+In an insert, a refusal of the second request follows the no-memory rule. In a delete (a narrowing or a shrink of T), both requests are made without the reserve and a refusal falls back to the plain delete, as for a shrink, so a delete never answers no-memory for a target.
 
 Merge on delete
 ~~~~~~~~~~~~~~~
@@ -411,7 +433,7 @@ A list array narrows in a delete when, after the delete, it holds no skip node a
 - edits a list of a 4-unit array and leaves it with at most three entries and no list or bitmap child, or
 - removes an element from a 4-unit array.
 
-It then reads the rows of the array (``StSiblingRead``), at most 4 under a list node and 16 under a quarter of a bitmap node, and checks every element. When the array qualifies, its copy is a narrowing copy with the delete's edit, and its node is the anchor. A 2-unit skip target narrows on the same condition into a new 2-unit block, with the skip node as anchor. A delete that narrows asks for all of its blocks without ``reserve_ok``, and a refusal falls back to the plain delete as for a shrink, so the reserve restore never meets a resized array.
+It then reads the rows of the array (``StSiblingRead``), at most 4 under a list node and 16 under a quarter of a bitmap node, and checks every element. When the array qualifies, its copy is a narrowing copy with the delete's edit, and its node is the anchor. A 4-unit skip target narrows on the same condition into a new 2-unit block, placed as under Targets in new blocks, with the skip node as anchor. A delete that narrows asks for all of its blocks without ``reserve_ok``, and a refusal falls back to the plain delete as for a shrink, so the reserve restore never meets a resized array.
 
 An array that widened at a fifth entry narrows only when its largest list has come down to three, so a route inserted and deleted again at the boundary rebuilds the array once and not on every pass. A skip node is always a 4-unit element, and an array that holds one never narrows.
 
@@ -429,9 +451,9 @@ Existing operations
    * - Group move
      - Skip nodes of a moving internal group are copied as 4-unit elements and keep their targets, which do not move. The move unit counts a skip node as a child in stage t-k+1 when it computes the range. Every array keeps its element size, and the commit writes the same flags with the new bases.
    * - List to bitmap conversion
-     - The bitmap node takes the list's flag in all four quarters, and its quarter list bases point into the list's array. A skip target converts as in the table of inserts.
+     - Each quarter of the bitmap node takes the size of its own lists, and its list base points into the list's array or to the narrowing copy of its slice (Inserts). A skip target converts into a new block as under Targets in new blocks.
    * - Bitmap to list shrink
-     - The list takes the size of the place it goes to: the parent's list array (widened when the list is not small and the array is 2-unit), a new block of its own size as a skip target with the skip node as anchor, or 4 units under a root pointer. Its own list array follows the shrink rule above.
+     - The list takes the size of the place it goes to: the parent's list array (widened when the list is not small and the array is 2-unit), a new block of its own size placed as under Targets in new blocks when it is a skip target, with the skip node as anchor, or 4 units under a root pointer. Its own list array follows the shrink rule above.
    * - Collapse into a leaf
      - Skip nodes of the chain are freed with it. A bitmap node collapses like a list.
    * - Reserve restore
@@ -442,9 +464,9 @@ Existing operations
 Allocation and cost
 ~~~~~~~~~~~~~~~~~~~
 
-A split of a leaf now builds a skip node and the bottom node, or the bottom node alone, where it built a chain of up to 16 list nodes. The largest insert with the new formats is a split of a leaf of a 2-unit list X that sits in a 2-unit quarter array of a bitmap node W. It takes six blocks: W's widened quarter array, X's new list array holding the skip node, X's leaf array without the old leaf, the bottom node and the bottom node's leaf and result arrays. When W's internal group moves, seven other arrays of the group are added, 13 blocks in all, so the allocation log of 28 entries keeps its size. A split of a skip node takes at most three blocks, a merge of a list node none, and a narrowing one.
+A split of a leaf now builds a skip node and the bottom node, or the bottom node alone, where it built a chain of up to 16 list nodes. The largest insert with the new formats is a split of a leaf of a 2-unit list X that sits in a 2-unit quarter array of a bitmap node W. It takes six blocks: W's widened quarter array, X's new list array holding the skip node, X's leaf array without the old leaf, the bottom node and the bottom node's leaf and result arrays. When W's internal group moves, seven other arrays of the group are added, 13 blocks in all, so the allocation log of 28 entries keeps its size. A conversion takes up to four more blocks for its narrowing copies, 16 in all with both groups moved. A split of a skip node takes at most three blocks, a rebuilt target one, a merge of a list node none, and a narrowing one.
 
-The largest split of a skip node (k = 15 at level 0, the new prefix a leaf at a middle level) costs a root read, a read of the skip node, three allocations, three direct writes, the fence and the commit, with no copy. We estimate about 60 cycles with lookups in 74.4 percent of cycles, against the 113 cycles of the slowest command in the engine's cost run today. The widening of a quarter array of 64 lists copies 256 units, about 35 cycles in one bank. A narrowing check adds at most 16 row reads to the deletes that trigger it. These figures are estimates, to be replaced by the cost run and ``measure_updates`` once the design is built.
+The largest split of a skip node (k = 15 at level 0, the new prefix a leaf at a middle level) costs a root read, a read of the skip node, three allocations, three direct writes, the fence and the commit, with no copy. We estimate about 60 cycles with lookups in 74.4 percent of cycles, against the 113 cycles of the slowest command in the engine's cost run today. The widening of a quarter array of 64 lists copies 256 units, about 35 cycles in one bank. A narrowing check adds at most 16 row reads to the deletes that trigger it, and the check of a conversion from a 4-unit array at most 4. These figures are estimates, to be replaced by the cost run and ``measure_updates`` once the design is built.
 
 Internal errors
 ~~~~~~~~~~~~~~~
@@ -460,7 +482,9 @@ The reference model's shape check compares the table in memory with the canonica
 - for a skip node its count, its stored bytes, which must be zero outside the skipped levels, and the path of its target;
 - that no list or bitmap node has no prefix and a single list or bitmap child, that no skip node targets a skip node, and that list entries are packed;
 - the element size of every list array and skip target against the size rule, allowing 4 units for an array kept in the hysteresis band (every element a small list and at least one with exactly four entries), which the model follows through the commands as it follows bitmap nodes in the gap;
-- the stage rule of every skip node (s+k <= t), that no skip node sits in a 2-unit array, and that no list under a root pointer is 2-unit.
+- the stage rule of every skip node (s+k <= t <= limit(L+k)), that no skip node sits in a 2-unit array, and that no list under a root pointer is 2-unit.
+
+The random tests that run the shape check keep memory below the point where a request is refused, so none of the exceptions of the canonical form occurs in them.
 
 The model counts the new changes besides the existing ones: a skip node created, split, merged and removed, an array widened, narrowed and kept in the band.
 
@@ -475,7 +499,9 @@ The top-level tests for these formats check every lookup against the reference m
 - IPv4 skip nodes;
 - a skip node placed in a 2-unit array (the case of the review's 2-unit array row), and a shrink over quarters of mixed element size;
 - random IPv6 traffic with clustered prefixes, so skip nodes form, split and merge under lookups;
-- list arrays widened and narrowed, and ``node_transitions`` and the churned-table tests extended to skip nodes and 2-unit lists.
+- list arrays widened and narrowed, and ``node_transitions`` and the churned-table tests extended to skip nodes and 2-unit lists. The churned-table tests check the bound under Churned tables exactly, with H, E and F counted by the shape model;
+- the cases of the design review of these formats: a conversion from a 4-unit list array whose quarter 0 holds only small lists, a churned bitmap node with a 2-unit quarter beside a widened one, a 2-unit skip target that widens with its leaf array in the next stages and its own bank full, and an IPv6 skip at level 0 (k = 15) split at level 7 after its target was placed;
+- ``review_ipv6_pairs`` with the pass rule of the specification (Memory arithmetic), which measures the level-8 skip nodes against banks 8 to 12.
 
 Placement
 ---------
@@ -506,10 +532,35 @@ The rule and the figures behind it are in the specification (Placement of nodes 
      - node stage + 1, none, limit(child level)
      - size
      - no
-   * - Level re-created by a split of a skip node (with skip nodes)
+   * - Target of a new skip node (with skip nodes)
+     - ``PLACE_EMPTY``
+     - s+k, the later of s+k and limit(L+k) - 1, limit(L+k)
+     - size for IPv6, else 0
+     - no
+   * - Skip target rebuilt in a new block (with skip nodes), first request
+     - exact
+     - the target's own stage
+     - size for IPv6, else 0
+     - no
+   * - The same when its own stage cannot fit it
+     - ``PLACE_EMPTY``
+     - s+k, the later of s+k and limit(L+k) - 1, the lowest of limit(L+k) and each child stage of the target minus 1
+     - size for IPv6, else 0
+     - no
+   * - Node N re-created at level L+j by a split of a skip node (with skip nodes)
      - ``PLACE_EARLY``
-     - node stage + 1, node stage + 1, t minus the levels still skipped
-     - as above
+     - s+j, s+j, t-(k-j)
+     - size for IPv6, else 0
+     - no
+   * - Lower skip node S2 of that split (with skip nodes)
+     - ``PLACE_EARLY``
+     - N's stage + 1, N's stage + 1, t-(k-j-1)
+     - size for IPv6, else 0
+     - no
+   * - Narrowing copy of a quarter slice in a conversion (with 2-unit lists)
+     - exact
+     - the converted list's internal stage
+     - size for IPv6, else 0
      - no
    * - A node's first leaf array, and the leaf array of the split node
      - ``PLACE_EMPTY``
@@ -554,12 +605,14 @@ The rule and the figures behind it are in the specification (Placement of nodes 
 
 The gap g is 4 for IPv4 and 2 for IPv6, and ``stage_pref`` is capped at ``stage_hi`` + 1, which leaves the preferred range empty. The limit of level l is 16 + l for IPv4 and l + 4 for IPv6, capped at 19. A leaf array and the list and bitmap arrays of a node use two stages, kept while the group has children. Deletes set ``reserve_ok`` in their requests, except for the blocks of a collapse or a shrink.
 
-An IPv6 first list or bitmap array is asked for in two requests at most. The first covers node stage + 1 and node stage + 2 with ``PLACE_EARLY``, and when its answer comes from a bank that does not admit it (``admitted`` clear in the answer), the engine gives the block back at once and asks again over the whole range with ``PLACE_ROOM``. The level re-created by a skip split uses the target stage t of the skip that is split, which the walk holds.
+An IPv6 first list or bitmap array is asked for in two requests at most. The first covers node stage + 1 and node stage + 2 with ``PLACE_EARLY``, and when its answer comes from a bank that does not admit it (``admitted`` clear in the answer), the engine gives the block back at once and asks again over the whole range with ``PLACE_ROOM``.
+
+In the rows for skip nodes, s, k and L are the stage, count and level of the skip node that holds the target or that is split, and t is the stage of its target, all of which the walk holds. With skip nodes the chain of a split of a leaf is a skip node and its target. The skip node takes the request of the top of today's chain (the node's list array, or a standalone level-0 node), and the target is asked for after it. No request then uses the chain-node part of the rows above, because the bottom node of a chain of one level enters the node's list array as the top of a chain does. Wherever a range is bounded by child stages, a skip node counts as a child in stage t-k+1, so a standalone level-0 skip node made by a merge goes in 0 to the lower of limit(0) and t-k.
 
 Reservations
 ~~~~~~~~~~~~
 
-The allocator keeps the reserved units of each bank from the requests it grants and the frees it takes. Every block request carries ``resv`` as in the table, and every free carries the ``resv`` of the range it returns: its size for an IPv6 list or bitmap array or a slice of one, 16 for a level-0 list node, and 0 otherwise. A slice of a converted node's arrays carries the share of the slice. The engine needs no message of its own for reservations, because a reservation changes only when a block is taken or freed.
+The allocator keeps the reserved units of each bank from the requests it grants and the frees it takes. Every block request carries ``resv`` as in the table, and every free carries the ``resv`` of the range it returns: its size for an IPv6 list or bitmap array or a slice of one, 16 for a level-0 list node, and 0 otherwise. A slice of a converted node's arrays carries the share of the slice. With skip nodes, an IPv6 skip target counts as a list or bitmap array of one element, and a standalone level-0 skip node as a level-0 list node, because a split at its first level overwrites it with a list in place. The engine needs no message of its own for reservations, because a reservation changes only when a block is taken or freed.
 
 Moving a copied array
 ~~~~~~~~~~~~~~~~~~~~~
