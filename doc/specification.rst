@@ -293,11 +293,13 @@ These are estimates. The measured figures are in the README, and the ones still 
 Capacity profiles
 ~~~~~~~~~~~~~~~~~
 
-Every capacity profile must load in full through the update path. The figures below come from the placement model (``make placement``), which replays each load in its order through the placement rule of the next section on buddy allocators with exact-size arrays, the reserve and group moves. The model builds the trie that the specification builds for each table loaded fresh. It frees a command's old blocks only after the command, copies an array for every removal that is not at its end, moves both groups of a node in one command and restarts the moves of a command as the update engine does. It has no lookups, no deletes and no reclamation delay, so its figures are estimates that the loads of ``make capacity`` must confirm. A bank holds 32,768 units.
+Every capacity profile must load in full through the update path. The figures below come from the placement model (``make placement``), which replays each load in its order through the placement rule of the next section on buddy allocators with exact-size arrays, the reserve and group moves. The model builds the canonical trie of this section for each table loaded fresh, with skip nodes and 2-unit lists, and places their blocks by the rows of the placement rules marked for skip nodes. Loaded alone, the three IPv4 tables of the arithmetic above take exactly the node units given there, in both formats (15,859, 24,026 and 16,912 units, and 17,565, 25,766 and 33,296 in the earlier formats), which checks the model's canonical form. It frees a command's old blocks only after the command, copies an array for every removal that is not at its end, moves both groups of a node in one command and restarts the moves of a command as the update engine does. It has no lookups, no deletes and no reclamation delay, so it never merges or narrows on a delete, and its figures are estimates that the loads of ``make capacity`` must confirm. A bank holds 32,768 units.
+
+The model keeps the earlier formats selectable (``--old-formats``), and ``make placement`` runs both. The earlier-format figures below are those of that run. ``make placement`` exits non-zero when a required load is not placed in full with 20 stages under the rule of the next section, in either format.
 
 .. list-table:: Summary, placement model (``make placement``)
    :header-rows: 1
-   :widths: 30 11 11 16 10 10 12
+   :widths: 24 9 10 14 8 8 15 12
 
    * - Profile
      - Routes
@@ -305,58 +307,74 @@ Every capacity profile must load in full through the update path. The figures be
      - Fullest bank
      - Internal moves
      - Leaf moves
-     - Rule replaced
+     - Earlier formats, node units and fullest bank
+     - Rule replaced, earlier formats
    * - ``bgp-ipv4-256k`` in one VRF
      - 262,144
-     - 216,647
-     - 8, 23,296 (71 %)
-     - 381
-     - 0
+     - 216,543
+     - 8, 22,939 (70 %)
+     - 307
+     - 13
+     - 216,647, bank 8 (71 %)
      - refused at 42,124
    * - ``bgp-ipv4-256k`` as 4,096 VRFs of 64
      - 262,144
-     - 464,086
-     - 2, 31,644 (97 %)
-     - 8
+     - 428,986
+     - 1, 31,620 (96 %)
      - 0
+     - 0
+     - 464,086, bank 2 (97 %)
      - placed
    * - ``hosts-ipv6``
      - 65,536
-     - 324,816
-     - 3, 27,968 (85 %)
-     - 34
-     - 126
+     - 323,846
+     - 3, 27,884 (85 %)
+     - 32
+     - 57
+     - 324,816, bank 3 (85 %)
      - refused at 18,115
    * - ``customers-ipv6``
      - 65,536
-     - 37,684
-     - 7, 20,900 (64 %)
-     - 87
+     - 37,644
+     - 11, 15,860 (48 %)
      - 0
+     - 13
+     - 37,684, bank 7 (64 %)
      - placed
    * - ``aggregates-ipv6``
      - 65,536
-     - 37,056
-     - 5, 21,412 (65 %)
-     - 82
+     - 37,000
+     - 8, 22,168 (68 %)
+     - 8
      - 0
+     - 37,056, bank 5 (65 %)
      - placed
    * - 131,072 /24s after small tables in banks 0 to 15
      - 131,072
-     - 134,233
-     - 8, 28,744 (88 %)
-     - 100
-     - 0
+     - 67,725
+     - 8, 29,696 (91 %)
+     - 70
+     - 5
+     - 134,233, bank 8 (88 %)
      - placed
    * - 131,072 IPv4 and 32,768 IPv6 over 1,024 VRFs
      - 163,840
-     - 273,645
-     - 0, 21,812 (67 %)
-     - 929
-     - 29
+     - 223,751
+     - 5, 22,914 (70 %)
+     - 252
+     - 65
+     - 273,645, bank 0 (67 %)
      - refused at 48,753
+   * - 32,768 IPv6 /128 pairs after their aggregates
+     - 65,536
+     - refused at route 15,858 (49,596 units then)
+     - 12, 31,712 (97 %)
+     - 0
+     - 0
+     - not replayed, 1,056,824 units by the arithmetic above
+     - not replayed
 
-Every required profile that the model can replay is placed in full, and no command of them needs a restart. The rule replaced is the earliest bank with 4,096 free units, as the model runs it. Its refusals of the one-VRF IPv4 table and of the host routes fall within about 0.5 percent of the first no-memory that ``make capacity`` measured on the RTL (routes 42,124 and 18,023), which is why we trust the model for the comparison.
+Every required profile but the IPv6 pairs is placed in full with skip nodes and 2-unit lists, and none needs a restart. The IPv6 pairs are refused at route 15,858 of 65,536, so ``make placement`` fails. The rule replaced is the earliest bank with 4,096 free units, as the model runs it. Its refusals of the one-VRF IPv4 table and of the host routes fall within about 0.5 percent of the first no-memory that ``make capacity`` measured on the RTL (routes 42,124 and 18,023), which is why we trust the model for the comparison.
 
 .. list-table:: Windows of the dense levels, placement model (``make placement``)
    :header-rows: 1
@@ -368,55 +386,61 @@ Every required profile that the model can replay is placed in full, and no comma
      - Internal groups by window width
    * - ``bgp-ipv4-256k`` in one VRF
      - 2
-     - 5 to 18
-     - 402 of 13 or 14 banks, none below 7
+     - 2 to 18
+     - 442 of 7 to 17 banks, 148 of them of 17
    * - ``bgp-ipv4-256k`` as 4,096 VRFs of 64
      - 1
-     - 4 to 8
-     - every one of 5 banks or more, 1,676 of 7
+     - 1 and 4 to 8, 16 and 17
+     - every one of 5 banks or more, 1,342 of 7
    * - ``hosts-ipv6``
      - 2
-     - 2 to 4
-     - 20 of 2 banks, 44 of 3
+     - 2 to 6
+     - 18 of 2 banks, 44 of 3, 2 of 5
    * - ``hosts-ipv6``
      - 3
      - 4 to 7
-     - 1 of 2 banks, the rest 3 to 5
+     - 4 of 1 bank, 5 of 2, the rest 3 to 5
    * - ``customers-ipv6``
      - 7
-     - 7 to 11
-     - 256 of 5 banks
+     - 7, 10 and 11
+     - 122 of 1 bank, 110 of 2, 24 of 5
    * - ``aggregates-ipv6``
      - 5
-     - 5 to 9
-     - 256 of 5 banks
+     - 8 and 9
+     - 80 of 1 bank, 176 of 2
    * - 131,072 /24s after small tables
      - 2
      - 5 to 18
      - 128 of 14 banks
    * - IPv4 and IPv6 over 1,024 VRFs, IPv6
      - 7
-     - 7 to 9
-     - 16 of 3 banks, 745 of 4, 317 of 5
+     - 7, 8, 10 and 11
+     - 222 of 1 bank, 614 of 2, 151 of 4, 53 of 5
+   * - IPv6 pairs, at the refusal
+     - 8 (skip nodes)
+     - 12
+     - 124 of 1 bank
 
 Notes on the profiles:
 
-- In the one-VRF BGP table bank 8 is where the level-2 groups of the level-1 nodes in bank 4 open, and they leave it as they grow. The 381 moves are about one insert in 700, and the largest reads 89 nodes.
-- The 4,096-VRF table fills 71 percent of node memory, mostly with leaves. Banks 0 to 3 hold standalone level-0 nodes and fill to 97 percent. Each level-0 list reserves 16 units in its bank, so its conversion finds a block before the stages of its children.
-- In the host routes the level-1 nodes are bitmap nodes, so their level-2 nodes open their level-3 lists two stages on, and IPv6 leaf arrays start two stages after their node. Every level-2 group therefore keeps a window of two or three banks, and the 34 moves are those groups leaving full banks.
-- The customer and aggregate profiles spend no spare stage above their dense level, so the level with 32,768 units of lists keeps all five banks of its window, as the first review required.
-- In the early-bank load three VRFs of six IPv6 /128 pairs put a chain of 16 lists in each of banks 0 to 15, and 10.0.0.0/8 with 10.1.2.0/24 add a small IPv4 table. The large table is 131,072 /24s, four in every /17 below 0.0.0.0/1. Each level-2 group reaches 1,024 units, and 100 of them move out of bank 8, the largest reading 163 nodes.
+- Skip nodes and 2-unit lists change the one-VRF IPv4 table little, because its regions are dense. The 4,096-VRF table saves 35,100 units, and the early-bank table halves, because each of its level-2 regions holds four /24s in a 2-unit list.
+- In the one-VRF BGP table the 307 moves are about one insert in 850, and the largest reads 102 nodes.
+- The 4,096-VRF table fills 65 percent of node memory, mostly with leaves. Banks 0 to 3 hold standalone level-0 nodes and fill to 96 percent. Each level-0 list reserves 16 units in its bank, so its conversion finds a block before the stages of its children.
+- In the host routes the level-1 nodes are bitmap nodes, so their level-2 nodes open their level-3 lists two stages on, and IPv6 leaf arrays start two stages after their node. Every level-2 group keeps a window of two banks or more.
+- A new skip target goes to the last two stages of its level. In the customer and aggregate profiles the targets of the skip nodes above the dense level take those stages, so the dense level loses most of its window. The level-7 lists of the customer profile keep five banks in 24 of 256 groups, against every group without skip nodes, and the level-5 lists of the aggregate profile keep at most two. Both still load, with the dense level in two or three banks.
+- In the early-bank load three VRFs of six IPv6 /128 pairs and a small IPv4 table (10.0.0.0/8 with 10.1.2.0/24) go first. In the earlier formats each pair is a chain of 16 lists through banks 0 to 15. With skip nodes it is a skip node and a target, so the early banks stay nearly empty. The large table is 131,072 /24s, four in every /17 below 0.0.0.0/1. Its 70 moves read at most 166 nodes.
 - In the mixed load, VRF v holds routes 128v to 128v+127 of ``bgp-ipv4-256k`` in load order and the 32 /64 routes of four customers of ``customers-ipv6`` (the routes 64v to 64v+31 of that profile in address order), all shuffled together.
+- The IPv6 pairs load 2000::/3, 2001::/16, 2001:db8::/32 and 2001:db8::/48 first, then ::1/128 and ::2/128 of 2001:db8:0:2i::/64 for i from 0 to 32,767 in that order, as ``capacity_ipv6_pairs`` sends them. The targets of the level-2 and level-4 skip nodes above the pairs take the last stages of levels 3 and 5 (stages 6 and 9), so the level-6 and level-7 nodes sit at their limits (stages 10 and 11) and every level-8 skip node lands in bank 12. Its 7,928 level-15 targets all land in bank 19, each exactly k stages after its skip node, so every level-8 group has a window of one bank, and bank 12 refuses the first copy that its full groups need.
 
-Two loads are not placed by the model:
+Two loads are not placed in full by the model:
 
-- ``capacity_second_vrf`` (a second copy of ``bgp-ipv4-16k`` after 10,000 churn commands in a first) needs deletes, which the model does not replay. The two tables take 35,130 units, about 5 percent of node memory. Its three refusals under the rule replaced were conversions of full level-2 lists in a bank of split tails, with no move for a conversion. Under the new rule those groups have windows of at least seven banks and a conversion moves the parent's internal group.
-- ``capacity_ipv6_pairs`` needs skip nodes, which are specified under Node formats and not built, and which the placement model does not replay. Its arithmetic is in the table of the canonical trie above. Without skip nodes a variant of the mixed load with 32 scattered /64s per VRF is refused at route 117,451 of 163,840 with 20 stages and at 118,841 with 21, because its chains of single-entry IPv6 lists fill stages 1 to 10 whatever the limits. It is not one of the required loads.
+- ``capacity_second_vrf`` (a second copy of ``bgp-ipv4-16k`` after 10,000 churn commands in a first) needs deletes, which the model does not replay. The two tables take 35,130 units in the earlier formats, about 5 percent of node memory. Its three refusals under the rule replaced were conversions of full level-2 lists in a bank of split tails, with no move for a conversion. Under the new rule those groups have windows of at least seven banks and a conversion moves the parent's internal group.
+- ``capacity_ipv6_pairs`` is refused at route 15,858 as above. With a 21st stage it is refused at the same route, because every limit moves one stage later with the targets. The variant of the mixed load with 32 scattered /64s per VRF is refused at route 130,674 of 163,840 with skip nodes (130,458 with 21 stages), and at 117,451 with 20 stages and 118,841 with 21 in the earlier formats, because the level-0 list groups of its IPv6 tables are pinned in bank 2. It is not one of the required loads.
 
 Review cases
 ~~~~~~~~~~~~
 
-The failing cases of the review of the first version of this rule (Design review) are replayed by the same model, ``make placement``, with the rule below.
+The failing cases of the review of the first version of this rule (Design review) are replayed by the same model, ``make placement``, with the rule below, in both formats. The results are the same in both except for F6.
 
 .. list-table:: Review cases, placement model (``make placement``)
    :header-rows: 1
@@ -442,7 +466,7 @@ The failing cases of the review of the first version of this rule (Design review
      - all placed
    * - F6
      - A split that moves both groups of a level-1 bitmap node, when bank 5 holds the only 1,024-unit block outside the reserve and the internal group's first choice takes part of it
-     - placed with one restart, both groups in bank 5
+     - placed with one restart, both groups in bank 5, in the earlier formats. With skip nodes the level-1 node is the target of a level-0 skip node, its groups start in banks 5 and 7, and the split is refused because no bank of the leaf group's window (5 to 19) takes its 248-unit copy.
 
 Placement of nodes in stages
 ----------------------------
@@ -554,9 +578,9 @@ IPv4 has 16 stages to spare on a path of four levels. A gap of 4 at levels 0 to 
 
 IPv6 has only four spare stages on a path of sixteen levels, and a fixed gap per level fails one profile or another. Spent on levels 1 to 6 it pins levels 7 to 14 to one bank each, and spent nowhere it leaves the level-2 groups of 64K random /128s with one bank. We spend one where a group will be large. A node whose parent is a bitmap node sits in a group of up to 256 nodes, and that group keeps at least two banks only if the node's own children start two stages on. IPv6 leaf arrays start two stages on for the same reason, and they cost no stage on the path because nothing is placed below a leaf.
 
-The rows marked for skip nodes apply once they are built. In those rows s, k and L are the stage, count and level of the skip node that holds the target or that is split, and t is the stage of its target. The chain of a split of a leaf is then a skip node and its target. The skip node goes where the top of today's chain goes (into the node's list array, or as a standalone level-0 node), and the target by its own row. A skip node counts as a child in stage t-k+1 wherever a range is bounded by child stages. The placement model does not replay skip nodes yet, so no load has checked these rows.
+The rows marked for skip nodes apply once they are built. In those rows s, k and L are the stage, count and level of the skip node that holds the target or that is split, and t is the stage of its target. The chain of a split of a leaf is then a skip node and its target. The skip node goes where the top of today's chain goes (into the node's list array, or as a standalone level-0 node), and the target by its own row. A skip node counts as a child in stage t-k+1 wherever a range is bounded by child stages. The placement model replays these rows for inserts (Capacity profiles).
 
-A skip target prefers the last two stages of its level. In the last one the group that holds the skip node keeps its whole window. In the one before, that group keeps all of its window but one bank and the target's own internal group keeps two banks. ``PLACE_EMPTY`` spreads the targets over both. A split spends the stages between s and t from the bottom instead (a gap of 1), because that leaves S2 and any later split of the upper or the lower skip the most stages. The group that holds the upper skip can then only move to banks before its own. Admission can also send a target below its preferred stages. In the IPv6 pair profile stages 18 and 19 cannot hold all 32,768 level-15 targets, and the placement model must show that the level-8 groups whose targets land earlier still have room to grow.
+A skip target prefers the last two stages of its level. In the last one the group that holds the skip node keeps its whole window. In the one before, that group keeps all of its window but one bank and the target's own internal group keeps two banks. ``PLACE_EMPTY`` spreads the targets over both. A split spends the stages between s and t from the bottom instead (a gap of 1), because that leaves S2 and any later split of the upper or the lower skip the most stages. The group that holds the upper skip can then only move to banks before its own. Admission can also send a target below its preferred stages. In the IPv6 pair profile stages 18 and 19 cannot hold all 32,768 level-15 targets, and the placement model must show that the level-8 groups whose targets land earlier still have room to grow. It does not show it yet. The targets above the pairs take the last stages of levels 3 and 5, the level-8 skip nodes all land in bank 12 with windows of one bank, and the load is refused at route 15,858 (Capacity profiles).
 
 Moves
 ~~~~~
@@ -566,7 +590,7 @@ A copied array asks for its group's stage exactly. When that bank refuses it, th
 Stage count
 ~~~~~~~~~~~
 
-We keep 20 stages and the latency of 46 cycles. With 20 stages the placement model places in full every required IPv6 profile that does not depend on skip nodes. The one IPv6 load that does not fit, 32 scattered /64s per VRF, does not fit with a 21st stage either, because its chains of single-entry lists fill the early banks whatever the limits. Skip nodes remove those chains, so a 21st stage would cost two cycles of latency for no profile.
+We keep 20 stages and the latency of 46 cycles. With 20 stages the placement model places in full every required IPv6 profile except the IPv6 pairs, in both formats. The pairs are refused at the same route with a 21st stage, because the skip targets above them take the last stages of their levels whatever the limits. The variant of the mixed load with 32 scattered /64s per VRF does not fit with a 21st stage either. A 21st stage would therefore cost two cycles of latency for no profile.
 
 Unit interfaces
 ---------------

@@ -54,10 +54,15 @@ $(PLACEMENT_MODEL): $(PLACEMENT_SOURCES) $(HEADERS)
 	mkdir -p $(BUILD)
 	$(CXX) -std=c++17 -O2 -Wall -Wextra -I$(DV)/model -I$(DV)/tests -o $@ $(PLACEMENT_SOURCES)
 
+# The model exits non-zero when a required load is not placed in full under the specified rule
 placement: $(PLACEMENT_MODEL)
-	$(PLACEMENT_MODEL) | tee $(BUILD)/placement.log
-	$(PLACEMENT_MODEL) --today | tee $(BUILD)/placement_today.log
-	$(PLACEMENT_MODEL) --stages-21 hosts customers aggregates mixed_sparse | tee $(BUILD)/placement_21.log
+	rm -f $(BUILD)/placement.status
+	{ $(PLACEMENT_MODEL); echo $$? >> $(BUILD)/placement.status; } | tee $(BUILD)/placement.log
+	{ $(PLACEMENT_MODEL) --old-formats; echo $$? >> $(BUILD)/placement.status; } | tee $(BUILD)/placement_old_formats.log
+	$(PLACEMENT_MODEL) --today --old-formats | tee $(BUILD)/placement_today.log
+	$(PLACEMENT_MODEL) --stages-21 --old-formats hosts customers aggregates mixed_sparse | tee $(BUILD)/placement_21.log
+	$(PLACEMENT_MODEL) --stages-21 mixed_sparse ipv6_pairs | tee -a $(BUILD)/placement_21.log
+	! grep -qv '^0$$' $(BUILD)/placement.status
 
 # COVERAGE
 # Line and branch coverage of the unit testbenches and the top-level test list, outside CI. Each

@@ -26,6 +26,8 @@ constexpr int kIpv6LeafGap = 2;
 constexpr uint32_t kLevel0Reservation = 16;  // the bitmap node of a level-0 list's conversion
 
 bool g_windows = true;  // the specified rule, else the rule it replaces
+bool g_skips = true;    // skip nodes and 2-unit lists, else 4-unit lists and chains of them
+bool g_proposed_targets = false;  // the target and lower skip placement proposed for the IPv6 pairs
 
 // BUDDY BANK
 struct Bank {
@@ -111,6 +113,8 @@ enum Code { kLeafArray = 0, kListArray = 1, kBitmapArray = 2 };
 struct Array {
   int64_t addr = -1;
   uint32_t count = 0;
+  uint32_t element = 0;  // units per element
+  uint32_t units() const { return count * element; }
 };
 
 struct Node {
@@ -123,8 +127,13 @@ struct Node {
   std::map<int, Route> leaves;
   int internal_stage = -1, leaf_stage = -1;
   Array arrays[3][4];
-  int own_stage = -1;  // level 0 only
+  int own_stage = -1;  // level 0 and skip targets only
   int64_t own_addr = -1;
+  uint32_t own_units = 4;
+  int index = 0;  // in the parent
+  int skip = 0;   // count of skipped levels of a skip node
+  u128 skip_key = 0;
+  Node* target = nullptr;
   int entries() const { return prefixes + static_cast<int>(children.size() + leaves.size()); }
 };
 
@@ -140,13 +149,15 @@ std::map<std::tuple<uint32_t, uint32_t, uint32_t>, Root> roots;
 
 struct Refused {};
 struct Result {
-  uint64_t first_refusal = 0;
+  bool refused = false;
+  uint64_t first_refusal = 0;  // zero for a route loaded before the profile
   std::string reason;
   uint64_t internal_moves = 0, leaf_moves = 0, largest_move = 0, restarts = 0;
 } result;
 uint64_t route_number = 0;
 
 [[noreturn]] void refuse(const std::string& reason) {
+  result.refused = true;
   result.first_refusal = route_number;
   result.reason = reason;
   throw Refused();
@@ -162,7 +173,27 @@ int limit(uint32_t family, int level) {
   int spare_stages = g_stages - 16 + (family == kIpv6 ? 0 : 12);
   return std::min(g_stages - 1, level + spare_stages);
 }
-int stage_of(const Node* node) { return node->level == 0 ? node->own_stage : node->parent->internal_stage; }
+bool standalone(const Node* node) { return !node->parent || node->parent->skip; }
+int stage_of(const Node* node) { return standalone(node) ? node->own_stage : node->parent->internal_stage; }
+
+// A skip node with k levels and its target in stage t stands for a child in stage t-k+1
+int child_stage(const Node* skip) { return skip->target->own_stage - skip->skip + 1; }
+
+bool small_list(const Node* node) {
+  return !node->skip && !node->bitmap && node->entries() <= 4 && node->children.empty();
+}
+
+// Element size of a fresh load
+uint32_t list_element(const Node* node, int q) {
+  if (!g_skips) return 4;
+  for (const auto& child : node->children)
+    if ((!node->bitmap || child.first / 64 == q) && !child.second->bitmap && !small_list(child.second)) return 4;
+  return 2;
+}
+
+uint32_t default_element(const Node* node, int code, int q) {
+  return code == kListArray ? list_element(node, q) : element_units(code, node->family);
+}
 int quarter(const Node* node, int index) { return node->bitmap ? index / 64 : 0; }
 
 bool has_group(const Node* node, bool internal) {
@@ -175,6 +206,11 @@ bool has_group(const Node* node, bool internal) {
 int smallest_child_stage(const Node* node) {
   int stage = g_stages;
   for (const auto& child : node->children) {
+    // A new skip node's array is placed before its target
+    if (child.second->skip) {
+      if (child.second->target) stage = std::min(stage, child_stage(child.second));
+      continue;
+    }
     if (has_group(child.second, true)) stage = std::min(stage, child.second->internal_stage);
     if (has_group(child.second, false)) stage = std::min(stage, child.second->leaf_stage);
   }
@@ -244,16 +280,16 @@ int place_early(int preferred, int low, int high, uint32_t size, int64_t reserva
 }
 
 // Emptiest admitting bank from the preferred stage, then from the low stage
-int place_empty(int preferred, int low, int high, uint32_t size) {
+int place_empty(int preferred, int low, int high, uint32_t size, int64_t reservation = 0) {
   for (int start : {preferred, low}) {
     int best = -1;
     for (int stage = std::max(start, 0); stage <= high; ++stage)
-      if ((!g_windows || admits(stage, 0, size)) && banks[stage].fits(size) &&
+      if ((!g_windows || admits(stage, reservation, size)) && banks[stage].fits(size) &&
           (best < 0 || banks[stage].free_units > banks[best].free_units))
         best = stage;
     if (best >= 0 || !g_windows) return best;
   }
-  return place_room(low, high, size, 0);
+  return place_room(low, high, size, reservation);
 }
 
 // The rule being replaced: earliest bank with 4,096 free units, else the emptiest
@@ -292,12 +328,16 @@ int place_level0(int high, uint32_t size) {
 // GROUP MOVES
 struct Sizes {
   uint32_t count[3][4];
+  uint32_t element[3][4];
 };
 
 Sizes sizes_of(const Node* node) {
   Sizes sizes;
   for (int code = 0; code < 3; ++code)
-    for (int q = 0; q < 4; ++q) sizes.count[code][q] = node->arrays[code][q].count;
+    for (int q = 0; q < 4; ++q) {
+      sizes.count[code][q] = node->arrays[code][q].count;
+      sizes.element[code][q] = node->arrays[code][q].element;
+    }
   return sizes;
 }
 
@@ -323,7 +363,7 @@ void free_old_arrays(const Move& move) {
   for (int code = move.internal ? 1 : 0; code < (move.internal ? 3 : 1); ++code)
     for (int q = 0; q < 4; ++q) {
       const Array& array = move.old_arrays[code][q];
-      uint32_t units = array.count * element_units(code, node->family);
+      uint32_t units = array.units();
       if (array.count) release(move.old_stage, array.addr, units, reservation_of(node, code, units));
     }
 }
@@ -335,7 +375,7 @@ void undo(const Move& move) {
   for (int code = move.internal ? 1 : 0; code < (move.internal ? 3 : 1); ++code)
     for (int q = 0; q < 4; ++q) {
       Array& array = node->arrays[code][q];
-      uint32_t units = array.count * element_units(code, node->family);
+      uint32_t units = array.units();
       if (array.count) release_now(stage, array.addr, units, reservation_of(node, code, units));
       array = move.old_arrays[code][q];
     }
@@ -401,14 +441,14 @@ bool place_group(Node* node, bool internal, const Sizes& sizes, std::vector<Move
 
     std::vector<int64_t> taken;
     for (const auto& member : members) {
-      uint32_t units = sizes.count[member.first][member.second] * element_units(member.first, node->family);
+      uint32_t units = sizes.count[member.first][member.second] * sizes.element[member.first][member.second];
       int64_t addr = allocate(stage, units, reservation_of(node, member.first, units));
       if (addr < 0) break;
       taken.push_back(addr);
     }
     if (taken.size() < members.size()) {
       for (size_t i = 0; i < taken.size(); ++i) {
-        uint32_t units = sizes.count[members[i].first][members[i].second] * element_units(members[i].first, node->family);
+        uint32_t units = sizes.count[members[i].first][members[i].second] * sizes.element[members[i].first][members[i].second];
         release_now(stage, taken[i], units, reservation_of(node, members[i].first, units));
       }
       // The bank stays open when the moves given back held blocks in it
@@ -429,6 +469,7 @@ bool place_group(Node* node, bool internal, const Sizes& sizes, std::vector<Move
       Array& array = node->arrays[members[i].first][members[i].second];
       array.addr = taken[i];
       array.count = sizes.count[members[i].first][members[i].second];
+      array.element = sizes.element[members[i].first][members[i].second];
     }
     if (internal) {
       banks[old].groups--;
@@ -460,16 +501,17 @@ bool move_group(Node* node, bool internal, const Sizes& sizes) {
 }
 
 // ARRAY EDITS
-// Array (code, q) of node takes delta elements. A removal at the end of the array frees its last element in
-// place, and every other edit is a copy.
-void change(Node* node, int code, int q, int delta, bool at_end = true) {
+// Array (code, q) of node takes delta elements of the given size, the array's own size when zero. A removal at
+// the end of the array frees its last element in place, and every other edit is a copy.
+void change(Node* node, int code, int q, int delta, bool at_end = true, uint32_t element = 0) {
   Array& array = node->arrays[code][q];
-  uint32_t element = element_units(code, node->family);
+  if (!element) element = array.count ? array.element : default_element(node, code, q);
+  bool resize = array.count && element != array.element;
   bool internal = code != kLeafArray;
   int group_stage = internal ? node->internal_stage : node->leaf_stage;
   uint32_t count = array.count + delta;
 
-  if (delta < 0 && (at_end || count == 0 || !g_windows)) {
+  if (delta < 0 && !resize && (at_end || count == 0 || !g_windows)) {
     release(group_stage, array.addr + count * element, element, reservation_of(node, code, element));
     array.count = count;
     if (!count) array.addr = -1;
@@ -489,6 +531,7 @@ void change(Node* node, int code, int q, int delta, bool at_end = true) {
     if (stage < 0) refuse(internal ? "first list or bitmap array" : "first leaf array");
     array.addr = allocate(stage, count * element, reservation_of(node, code, count * element));
     array.count = count;
+    array.element = element;
     if (internal) {
       node->internal_stage = stage;
       banks[stage].groups++;
@@ -502,9 +545,10 @@ void change(Node* node, int code, int q, int delta, bool at_end = true) {
   auto copy_in_place = [&]() {
     int64_t addr = allocate(group_stage, count * element, reservation_of(node, code, count * element));
     if (addr < 0) return false;
-    if (array.count) release(group_stage, array.addr, array.count * element, reservation_of(node, code, array.count * element));
+    if (array.count) release(group_stage, array.addr, array.units(), reservation_of(node, code, array.units()));
     array.addr = addr;
     array.count = count;
+    array.element = element;
     return true;
   };
   bool covered = !g_windows || reserving(node, internal);
@@ -512,6 +556,7 @@ void change(Node* node, int code, int q, int delta, bool at_end = true) {
 
   Sizes sizes = sizes_of(node);
   sizes.count[code][q] = count;
+  sizes.element[code][q] = element;
   if (move_group(node, internal, sizes)) return;
   if (!covered && copy_in_place()) return;
   int low = stage_of(node) + 1;
@@ -519,8 +564,77 @@ void change(Node* node, int code, int q, int delta, bool at_end = true) {
   refuse(std::string(node->family == kIpv6 ? "IPv6 " : "IPv4 ") + (internal ? "internal" : "leaf") +
          " group of a level-" + std::to_string(node->level) + (node->bitmap ? " bitmap" : " list") +
          " node in bank " + std::to_string(group_stage) + ", window " + std::to_string(low) + " to " +
-         std::to_string(high) + ", array " + (delta < 0 ? "shrinking" : "growing") + " to " +
+         std::to_string(high) + ", array " + (delta < 0 ? "shrinking" : resize ? "widening" : "growing") + " to " +
          std::to_string(count * element) + " units");
+}
+
+// A narrowing is made in the array's own bank or left out, so it never moves a group
+void narrow(Node* node, int q) {
+  Array& array = node->arrays[kListArray][q];
+  if (!g_skips || !array.count || array.element == 2 || list_element(node, q) != 2) return;
+  uint32_t units = array.count * 2;
+  int64_t addr = allocate(node->internal_stage, units, reservation_of(node, kListArray, units));
+  if (addr < 0) return;
+  release(node->internal_stage, array.addr, array.units(), reservation_of(node, kListArray, array.units()));
+  array.addr = addr;
+  array.element = 2;
+}
+
+// SKIP TARGETS
+int lowest_child_stage(const Node* node) {
+  int stage = g_stages;
+  if (has_group(node, true)) stage = std::min(stage, node->internal_stage);
+  if (has_group(node, false)) stage = std::min(stage, node->leaf_stage);
+  return stage;
+}
+
+bool at_last_level(const Node* node) { return node->level == last_level(node->family); }
+
+// A last-level target reserves nothing under the proposed rule, because nothing is placed below it
+uint32_t target_reservation(const Node* target, uint32_t units) {
+  if (!g_windows || target->family != kIpv6 || (g_proposed_targets && at_last_level(target))) return 0;
+  return units;
+}
+
+// New target prefers the last two stages of its level, a rebuilt one its own bank first. The proposed rule
+// places a target above the last level from s+k and one at the last level in the latest admitting bank.
+void place_target(Node* target, uint32_t units, bool rebuilt) {
+  const Node* skip = target->parent;
+  int low = stage_of(skip) + skip->skip;
+  int high = std::min(limit(target->family, target->level), lowest_child_stage(target) - 1);
+  uint32_t reservation = target_reservation(target, units);
+  int stage = -1;
+  if (rebuilt && banks[target->own_stage].fits(units)) stage = target->own_stage;
+
+  if (stage < 0 && g_proposed_targets && !at_last_level(target)) stage = place_early(low, low, high, units, reservation);
+  if (stage < 0 && g_proposed_targets) {
+    for (int candidate = high; candidate >= low && stage < 0; --candidate)
+      if (admits(candidate, reservation, units) && banks[candidate].fits(units)) stage = candidate;
+    if (stage < 0) stage = place_room(low, high, units, reservation);
+  }
+  if (stage < 0) {
+    int preferred = std::max(low, limit(target->family, target->level) - 1);
+    stage = place_empty(preferred, low, high, units, reservation);
+  }
+  if (stage < 0) refuse(rebuilt ? "rebuilt skip target" : "skip target");
+
+  int64_t addr = allocate(stage, units, reservation);
+  if (rebuilt) release(target->own_stage, target->own_addr, target->own_units, target_reservation(target, target->own_units));
+  target->own_stage = stage;
+  target->own_addr = addr;
+  target->own_units = units;
+}
+
+// A list that stops being small widens the array that holds it, or is rebuilt at 4 units as a skip target
+void fit(Node* node) {
+  if (!g_skips || node->skip || node->bitmap || !node->parent) return;
+  if (node->parent->skip) {
+    if (!small_list(node) && node->own_units == 2) place_target(node, 4, true);
+    return;
+  }
+  int q = quarter(node->parent, node->index);
+  Array& array = node->parent->arrays[kListArray][q];
+  if (array.element < list_element(node->parent, q)) change(node->parent, kListArray, q, 0, true, 4);
 }
 
 uint32_t key_byte(u128 key, int level) {
@@ -546,7 +660,7 @@ Node* make_node(uint32_t family, uint32_t vrf, int level, Node* parent) {
 void convert_if_full(Node* node) {
   if (node->bitmap || node->entries() <= 16) return;
 
-  if (node->level == 0) {
+  if (!node->parent) {
     int high = limit(node->family, 0);
     if (has_group(node, true)) high = std::min(high, node->internal_stage - 1);
     if (has_group(node, false)) high = std::min(high, node->leaf_stage - 1);
@@ -562,17 +676,20 @@ void convert_if_full(Node* node) {
     release(node->own_stage, node->own_addr, 4, g_windows ? kLevel0Reservation : 0);
     node->own_stage = stage;
     node->own_addr = addr;
+    node->own_units = 16;
+  } else if (node->parent->skip) {
+    place_target(node, 16, true);
   } else {
     Node* parent = node->parent;
-    int index = 0;
-    for (const auto& child : parent->children)
-      if (child.second == node) index = child.first;
+    int index = node->index;
     int q = quarter(parent, index);
     bool at_end = true;
     for (const auto& child : parent->children)
       if (child.first > index && quarter(parent, child.first) == q && !child.second->bitmap) at_end = false;
     change(parent, kBitmapArray, q, +1);
     change(parent, kListArray, q, -1, at_end);
+    node->bitmap = true;
+    narrow(parent, q);
   }
 
   // The arrays of a list become per-quarter slices of the same blocks
@@ -589,10 +706,14 @@ void convert_if_full(Node* node) {
     for (int q = 0; q < 4; ++q) {
       node->arrays[code][q].count = counts[q];
       node->arrays[code][q].addr = counts[q] ? addr : -1;
-      addr += counts[q] * element_units(code, node->family);
+      node->arrays[code][q].element = whole.element;
+      addr += counts[q] * whole.element;
     }
   }
   node->bitmap = true;
+
+  // Narrowed quarter slices
+  for (int q = 0; q < 4; ++q) narrow(node, q);
 }
 
 // INSERT
@@ -602,6 +723,7 @@ void split(Node* node, const Route& first, const Route& second) {
       key_byte(first.prefix, level) == key_byte(second.prefix, level)) {
     int index = key_byte(first.prefix, level);
     Node* child = make_node(node->family, node->vrf, level + 1, node);
+    child->index = index;
     node->children[index] = child;
     change(node, kListArray, 0, +1);
     split(child, first, second);
@@ -620,6 +742,122 @@ void split(Node* node, const Route& first, const Route& second) {
   if (leaves) change(node, kLeafArray, 0, leaves);
 }
 
+// Level at which two routes part
+int split_level(const Route& first, const Route& second, int level) {
+  while (!held_inside(first, level) && !held_inside(second, level) &&
+         key_byte(first.prefix, level) == key_byte(second.prefix, level))
+    ++level;
+  return level;
+}
+
+// A new skip node takes the place of the chain's top, and its target is placed after it
+Node* attach_target(Node* skip, int level) {
+  Node* bottom = make_node(skip->family, skip->vrf, level, skip);
+  skip->target = bottom;
+  bottom->index = static_cast<int>(key_byte(skip->skip_key, level - 1));
+  place_target(bottom, 2, false);
+  return bottom;
+}
+
+// Leaf split
+void split_leaf(Node* node, int index, Route stored, const Route& route) {
+  int level = node->level;
+  int bottom_level = g_skips ? split_level(stored, route, level + 1) : level + 1;
+  node->leaves.erase(index);
+  bool at_end = true;
+  for (const auto& other : node->leaves)
+    if (other.first > index && quarter(node, other.first) == quarter(node, index)) at_end = false;
+
+  Node* bottom = nullptr;
+  if (bottom_level == level + 1) {
+    bottom = make_node(node->family, node->vrf, level + 1, node);
+    bottom->index = index;
+    node->children[index] = bottom;
+    change(node, kListArray, quarter(node, index), +1);
+  } else {
+    Node* skip = make_node(node->family, node->vrf, level + 1, node);
+    skip->index = index;
+    skip->skip = bottom_level - level - 1;
+    skip->skip_key = route.prefix;
+    node->children[index] = skip;
+    change(node, kListArray, quarter(node, index), +1, true, 4);
+    bottom = attach_target(skip, bottom_level);
+  }
+  split(bottom, stored, route);
+  change(node, kLeafArray, quarter(node, index), -1, at_end);
+  fit(node);
+}
+
+// Divergence inside a skip node
+int divergence(const Node* skip, const Route& route) {
+  for (int j = 0; j < skip->skip; ++j) {
+    int level = skip->level + j;
+    if (held_inside(route, level) || key_byte(route.prefix, level) != key_byte(skip->skip_key, level)) return j;
+  }
+  return -1;
+}
+
+void split_skip(Node* skip, int j, const Route& route) {
+  int k = skip->skip, level = skip->level + j, s = stage_of(skip);
+  Node* target = skip->target;
+  int t = target->own_stage;
+  uint32_t stored_byte = key_byte(skip->skip_key, level);
+
+  // Upper skip node, or N in place
+  Node* node = skip;
+  if (j >= 1) {
+    node = make_node(skip->family, skip->vrf, level, skip);
+    node->index = static_cast<int>(key_byte(skip->skip_key, level - 1));
+    node->own_units = 4;
+    uint32_t reservation = skip->family == kIpv6 && g_windows ? 4 : 0;
+    int stage = place_early(s + j, s + j, t - (k - j), 4, reservation);
+    if (stage < 0) refuse("node of a skip split");
+    node->own_stage = stage;
+    node->own_addr = allocate(stage, 4, reservation);
+    skip->skip = j;
+    skip->target = node;
+  } else {
+    skip->skip = 0;
+    skip->target = nullptr;
+  }
+
+  // Lower skip node, or the old target
+  if (j <= k - 2) {
+    Node* lower = make_node(node->family, node->vrf, level + 1, node);
+    lower->index = static_cast<int>(stored_byte);
+    lower->skip = k - j - 1;
+    lower->skip_key = skip->skip_key;
+    lower->target = target;
+    target->parent = lower;
+    node->children[stored_byte] = lower;
+    uint32_t reservation = reservation_of(node, kListArray, 4);
+    int low = stage_of(node) + 1, high = t - (k - j - 1);
+    int stage = g_proposed_targets ? place_room(low, high, 4, reservation) : place_early(low, low, high, 4, reservation);
+    if (stage < 0) refuse("lower skip node of a skip split");
+    node->arrays[kListArray][0] = {allocate(stage, 4, reservation), 1, 4};
+    node->internal_stage = stage;
+    banks[stage].groups++;
+  } else {
+    target->parent = node;
+    target->index = static_cast<int>(stored_byte);
+    node->children[stored_byte] = target;
+    int code = target->bitmap ? kBitmapArray : kListArray;
+    node->arrays[code][0] = {target->own_addr, 1, target->own_units};
+    banks[t].reserved += reservation_of(node, code, target->own_units) - target_reservation(target, target->own_units);
+    node->internal_stage = t;
+    banks[t].groups++;
+    target->own_stage = -1;
+    target->own_addr = -1;
+  }
+
+  if (held_inside(route, level)) {
+    node->prefixes++;
+  } else {
+    node->leaves[key_byte(route.prefix, level)] = route;
+    change(node, kLeafArray, 0, +1);
+  }
+}
+
 void insert_route(const Route& route) {
   uint32_t family = route.family;
   Root& root = roots[{family, route.vrf, key_bit(route.prefix, 0)}];
@@ -633,13 +871,21 @@ void insert_route(const Route& route) {
     return;
   }
 
+  // Split of a root leaf
   if (root.has_leaf) {
     Node* node = make_node(family, route.vrf, 0, nullptr);
     int stage = place_level0(limit(family, 0), 4);
     if (stage < 0) refuse("standalone level-0 node");
     node->own_stage = stage;
     node->own_addr = allocate(stage, 4, g_windows ? kLevel0Reservation : 0);
-    split(node, root.leaf, route);
+    int bottom_level = g_skips ? split_level(root.leaf, route, 0) : 0;
+    if (bottom_level > 0) {
+      node->skip = bottom_level;
+      node->skip_key = route.prefix;
+      split(attach_target(node, bottom_level), root.leaf, route);
+    } else {
+      split(node, root.leaf, route);
+    }
     release(root.stage, root.addr, leaf_units(family), 0);
     root.has_leaf = false;
     root.node = node;
@@ -648,10 +894,21 @@ void insert_route(const Route& route) {
 
   Node* node = root.node;
   while (true) {
+    if (node->skip) {
+      int j = divergence(node, route);
+      if (j >= 0) {
+        split_skip(node, j, route);
+        return;
+      }
+      node = node->target;
+      continue;
+    }
+
     int level = node->level;
     if (held_inside(route, level)) {
       node->prefixes++;
       convert_if_full(node);
+      fit(node);
       return;
     }
     int index = key_byte(route.prefix, level);
@@ -671,18 +928,10 @@ void insert_route(const Route& route) {
         node->leaves[index] = route;
       }
       change(node, kLeafArray, quarter(node, index), +1);
+      fit(node);
       return;
     }
-    Route stored = leaf->second;
-    Node* top = make_node(family, route.vrf, level + 1, node);
-    node->leaves.erase(leaf);
-    bool at_end = true;
-    for (const auto& other : node->leaves)
-      if (other.first > index && quarter(node, other.first) == quarter(node, index)) at_end = false;
-    node->children[index] = top;
-    change(node, kListArray, quarter(node, index), +1);
-    split(top, stored, route);
-    change(node, kLeafArray, quarter(node, index), -1, at_end);
+    split_leaf(node, index, leaf->second, route);
     return;
   }
 }
@@ -705,9 +954,16 @@ void print_row(const char* label, const std::vector<int64_t>& values) {
   printf("\n");
 }
 
+uint32_t node_size(const Node* node) {
+  if (node->bitmap) return 16;
+  if (node->skip) return 4;
+  if (standalone(node)) return node->own_units;
+  return node->parent->arrays[kListArray][quarter(node->parent, node->index)].element;
+}
+
 void report_levels(uint32_t family) {
-  std::map<int, std::vector<int64_t>> node_units, leaf_units_by_level;
-  std::map<int, std::map<int, int>> windows;
+  std::map<int, std::vector<int64_t>> node_units, skip_units, leaf_units_by_level;
+  std::map<int, std::map<int, int>> windows, slack;
   std::vector<Node*> stack;
   for (auto& root : roots)
     if (root.second.node && std::get<0>(root.first) == family) stack.push_back(root.second.node);
@@ -717,9 +973,18 @@ void report_levels(uint32_t family) {
   while (!stack.empty()) {
     Node* node = stack.back();
     stack.pop_back();
+    if (node->skip) {
+      auto& units = skip_units[node->level];
+      units.resize(g_stages);
+      units[stage_of(node)] += 4;
+      if (!node->target) continue;  // left by a refused insert
+      slack[node->level][node->target->own_stage - stage_of(node) - node->skip]++;
+      stack.push_back(node->target);
+      continue;
+    }
     auto& units = node_units[node->level];
     units.resize(g_stages);
-    units[stage_of(node)] += node->bitmap ? 16 : 4;
+    units[stage_of(node)] += node_size(node);
     if (!node->leaves.empty()) {
       auto& leaves = leaf_units_by_level[node->level + 1];
       leaves.resize(g_stages);
@@ -733,12 +998,21 @@ void report_levels(uint32_t family) {
     for (const auto& child : node->children) stack.push_back(child.second);
   }
 
-  for (auto& level : node_units) {
-    std::string label = "level " + std::to_string(level.first) + " nodes";
-    print_row(label.c_str(), level.second);
-    if (!windows[level.first].empty()) {
+  for (int level = 0; level <= last_level(family); ++level) {
+    if (node_units.count(level)) {
+      std::string label = "level " + std::to_string(level) + " nodes";
+      print_row(label.c_str(), node_units[level]);
+    }
+    if (skip_units.count(level)) {
+      std::string label = "level " + std::to_string(level) + " skips";
+      print_row(label.c_str(), skip_units[level]);
+      printf("  %-14s", "  slack");
+      for (const auto& width : slack[level]) printf(" %d stages x %d,", width.first, width.second);
+      printf("\n");
+    }
+    if (!windows[level].empty()) {
       printf("  %-14s", "  windows");
-      for (const auto& width : windows[level.first]) printf(" %d banks x %d,", width.first, width.second);
+      for (const auto& width : windows[level]) printf(" %d banks x %d,", width.first, width.second);
       printf("\n");
     }
   }
@@ -749,7 +1023,7 @@ void report_levels(uint32_t family) {
 }
 
 void report(const std::string& name, size_t routes) {
-  if (result.first_refusal)
+  if (result.refused)
     printf("%s: first refusal at route %llu of %zu (%s)\n", name.c_str(),
            static_cast<unsigned long long>(result.first_refusal), routes, result.reason.c_str());
   else
@@ -758,12 +1032,18 @@ void report(const std::string& name, size_t routes) {
          static_cast<unsigned long long>(result.internal_moves), static_cast<unsigned long long>(result.largest_move),
          static_cast<unsigned long long>(result.leaf_moves), static_cast<unsigned long long>(result.restarts));
   std::vector<int64_t> stages, used, usable, reserved;
+  int64_t total = 0;
+  int fullest = 0;
   for (int stage = 0; stage < g_stages; ++stage) {
     stages.push_back(stage);
     used.push_back(kBankUnits - banks[stage].free_units);
     usable.push_back(banks[stage].usable());
     reserved.push_back(banks[stage].reserved);
+    total += used.back();
+    if (used.back() > used[fullest]) fullest = stage;
   }
+  printf("  node units %lld, fullest bank %d with %lld (%.0f %%)\n", static_cast<long long>(total), fullest,
+         static_cast<long long>(used[fullest]), 100.0 * used[fullest] / kBankUnits);
   print_row("bank", stages);
   print_row("units used", used);
   print_row("usable", usable);
@@ -772,7 +1052,12 @@ void report(const std::string& name, size_t routes) {
   report_levels(kIpv6);
 }
 
-void load(const std::string& name, const std::vector<Route>& routes, const std::vector<Route>& before = {}) {
+int missed_loads = 0;  // required loads that the specified rule does not place
+
+bool specified_rule() { return g_windows && g_stages == 20 && !g_proposed_targets; }
+
+void load(const std::string& name, const std::vector<Route>& routes, const std::vector<Route>& before = {},
+          bool required = false) {
   for (Bank& bank : banks) bank = Bank();
   roots.clear();
   result = Result();
@@ -784,6 +1069,7 @@ void load(const std::string& name, const std::vector<Route>& routes, const std::
       insert(route);
     }
   } catch (Refused&) {
+    if (required && specified_rule()) missed_loads++;
   }
   report(name, routes.size());
 }
@@ -839,6 +1125,35 @@ std::vector<Route> mixed_table(const std::vector<Route>& bgp, bool whole_custome
   return routes;
 }
 
+// The aggregates 2000::/3, 2001::/16, 2001:db8::/32 and 2001:db8::/48 go first, then ::1/128 and ::2/128 of
+// 2001:db8:0:2i::/64 for every pair i, as the capacity test sends them
+std::vector<Route> aggregates_above_pairs() {
+  u128 base = static_cast<u128>(0x20010db8u) << 96;
+  return {{kIpv6, 131, static_cast<u128>(0x2000u) << 112, 3, 1},
+          {kIpv6, 131, static_cast<u128>(0x2001u) << 112, 16, 1},
+          {kIpv6, 131, base, 32, 1},
+          {kIpv6, 131, base, 48, 1}};
+}
+
+std::vector<Route> host_pairs() {
+  std::vector<Route> routes;
+  for (uint32_t i = 0; i < 32768; ++i) {
+    u128 region = (static_cast<u128>(0x20010db8u) << 96) | (static_cast<u128>(2 * i) << 64);
+    routes.push_back({kIpv6, 131, region | 1, 128, 2 * i + 1});
+    routes.push_back({kIpv6, 131, region | 2, 128, 2 * i + 2});
+  }
+  return routes;
+}
+
+std::vector<Route> pair_density_table() {
+  std::vector<Route> routes;
+  for (uint32_t block = 0; block < 32; ++block)
+    for (uint32_t region = 0; region < 256; ++region)
+      for (uint32_t third : {1u, 65u})
+        routes.push_back({kIpv4, 1, static_cast<u128>((block << 23) | (region << 15) | (third << 8)) << 96, 24, 1});
+  return routes;
+}
+
 // REVIEW CASES
 u128 ipv4_key(uint32_t address) { return static_cast<u128>(address) << 96; }
 u128 ipv6_key(uint64_t high, uint64_t low = 0) { return (static_cast<u128>(high) << 64) | low; }
@@ -865,6 +1180,7 @@ bool load_part(const std::string& name, const std::vector<Route>& routes) {
   } catch (Refused&) {
     printf("  %s: refused at route %llu of %zu (%s)\n", name.c_str(), static_cast<unsigned long long>(route_number),
            routes.size(), result.reason.c_str());
+    if (specified_rule()) missed_loads++;
     return false;
   }
   printf("  %s: all %zu routes placed\n", name.c_str(), routes.size());
@@ -882,8 +1198,8 @@ void review_cases(const std::vector<Route>& bgp) {
   }
   std::vector<Route> customers = ipv6_customer_table("customers-ipv6", 300);
   customers.resize(64384);
-  load("F1, customers-ipv6 after 64 small IPv6 VRFs", customers, small);
-  load("F1, aggregates-ipv6 after 64 small IPv6 VRFs", ipv6_aggregate_table("aggregates-ipv6", 300), small);
+  load("F1, customers-ipv6 after 64 small IPv6 VRFs", customers, small, true);
+  load("F1, aggregates-ipv6 after 64 small IPv6 VRFs", ipv6_aggregate_table("aggregates-ipv6", 300), small, true);
 
   // F2
   std::vector<Route> sequential;
@@ -891,7 +1207,7 @@ void review_cases(const std::vector<Route>& bgp) {
     std::vector<Route> routes = small_ipv6_vrf(vrf, 0x38);
     sequential.insert(sequential.end(), routes.begin(), routes.end());
   }
-  load("F2, 3,640 small IPv6 VRFs one after another", sequential);
+  load("F2, 3,640 small IPv6 VRFs one after another", sequential, {}, true);
 
   // F3
   std::vector<Route> early, rest;
@@ -905,7 +1221,7 @@ void review_cases(const std::vector<Route>& bgp) {
     route.vrf = static_cast<uint32_t>(i / 64);
     rest.push_back(route);
   }
-  load("F3, 128 IPv4 VRFs of 17 /16s, then the 4,096-VRF profile in the rest", rest, early);
+  load("F3, 128 IPv4 VRFs of 17 /16s, then the 4,096-VRF profile in the rest", rest, early, true);
   int refused = 0;
   for (uint32_t vrf = 0; vrf < 128; ++vrf) {
     try {
@@ -915,13 +1231,14 @@ void review_cases(const std::vector<Route>& bgp) {
     }
   }
   printf("  late level-0 conversions: 128, refused %d\n", refused);
+  if (refused && specified_rule()) missed_loads++;
 
   // F4
   std::vector<Route> hosts;
   for (uint64_t j = 0; j < 40; ++j)
     for (uint64_t i = 0; i < 256; ++i)
       for (uint64_t k = 0; k < 2; ++k) hosts.push_back({kIpv6, 0, spread_host(i, j, k), 128, 1});
-  load("F4, level-1 lists that convert after their groups opened", hosts);
+  load("F4, level-1 lists that convert after their groups opened", hosts, {}, true);
 
   // F5: IPv6 bitmap groups in bank 2, the other banks pre-filled through the backdoor, then IPv4 tables
   for (Bank& bank : banks) bank = Bank();
@@ -960,7 +1277,8 @@ void restart_case() {
     for (uint64_t index = 0; index < 63; ++index) insert({kIpv6, 0, host(level0 | ((q * 64 + index) << 47), 1), 128, 1});
   for (uint64_t index : {63ull, 127ull})
     for (uint64_t k = 0; k < 2; ++k) insert({kIpv6, 0, host(level0 | (index << 47) | (k << 39), 2), 128, 1});
-  Node* node = roots[{kIpv6, 0u, 0u}].node->children.begin()->second;
+  Node* top = roots[{kIpv6, 0u, 0u}].node;
+  Node* node = top->skip ? top->target : top->children.begin()->second;
 
   // Fill every bank but the reserve, leaving tails below 64 units, and banks 2 and 3 to the last unit
   int64_t kept = -1;
@@ -978,6 +1296,7 @@ void restart_case() {
            node->leaf_stage, static_cast<unsigned long long>(result.restarts));
   } catch (Refused&) {
     printf("  split refused (%s)\n", result.reason.c_str());
+    if (specified_rule()) missed_loads++;
   }
 }
 
@@ -991,29 +1310,44 @@ int main(int argc, char** argv) {
       g_windows = false;
     else if (argument == "--stages-21")
       g_stages = 21;
+    else if (argument == "--old-formats")
+      g_skips = false;
+    else if (argument == "--proposed-targets")
+      g_proposed_targets = true;
     else
       wanted.push_back(argument);
   }
   auto selected = [&wanted](const std::string& name) {
     return wanted.empty() || std::find(wanted.begin(), wanted.end(), name) != wanted.end();
   };
-  printf("rule: %s, %d stages\n", g_windows ? "group windows and reservations" : "earliest bank with 4,096 free units",
-         g_stages);
+  printf("rule: %s, %d stages, %s%s\n",
+         g_windows ? "group windows and reservations" : "earliest bank with 4,096 free units", g_stages,
+         g_skips ? "skip nodes and 2-unit lists" : "4-unit lists without skip nodes",
+         g_proposed_targets ? ", proposed target placement" : "");
 
   std::vector<Route> bgp = BgpTableMaker("bgp-ipv4-256k", 262144).table(1);
-  if (selected("ipv4")) load("bgp-ipv4-256k in one VRF", bgp);
+  if (selected("ipv4")) load("bgp-ipv4-256k in one VRF", bgp, {}, true);
   if (selected("ipv4_vrfs")) {
     std::vector<Route> routes = bgp;
     for (size_t i = 0; i < routes.size(); ++i) routes[i].vrf = static_cast<uint32_t>(i / 64);
-    load("bgp-ipv4-256k as 4,096 VRFs of 64", routes);
+    load("bgp-ipv4-256k as 4,096 VRFs of 64", routes, {}, true);
   }
-  if (selected("hosts")) load("hosts-ipv6", ipv6_host_table("hosts-ipv6", 65536, 1));
-  if (selected("customers")) load("customers-ipv6", ipv6_customer_table("customers-ipv6", 1));
-  if (selected("aggregates")) load("aggregates-ipv6", ipv6_aggregate_table("aggregates-ipv6", 1));
-  if (selected("early_bank")) load("131,072 /24s after small tables", quad_table(145), early_tables());
-  if (selected("mixed")) load("mixed, four customers per VRF", mixed_table(bgp, true));
+  if (selected("hosts")) load("hosts-ipv6", ipv6_host_table("hosts-ipv6", 65536, 1), {}, true);
+  if (selected("customers")) load("customers-ipv6", ipv6_customer_table("customers-ipv6", 1), {}, true);
+  if (selected("aggregates")) load("aggregates-ipv6", ipv6_aggregate_table("aggregates-ipv6", 1), {}, true);
+  if (selected("early_bank")) load("131,072 /24s after small tables", quad_table(145), early_tables(), true);
+  if (selected("mixed")) load("mixed, four customers per VRF", mixed_table(bgp, true), {}, true);
   if (selected("mixed_sparse")) load("mixed, 32 scattered /64s per VRF", mixed_table(bgp, false));
+  if (selected("arithmetic")) {
+    load("bgp-ipv4-16k", BgpTableMaker("bgp-ipv4-16k", 16384).table(1));
+    load("even-ipv4-16k", even_ipv4_table("even-ipv4-16k", 16384, 1));
+    load("32 /9 blocks of 256 /17 regions with two /24s", pair_density_table());
+  }
+  if (g_skips && selected("ipv6_pairs"))
+    load("32,768 IPv6 /128 pairs after their aggregates", host_pairs(), aggregates_above_pairs(), true);
   if (g_windows && selected("restart")) restart_case();
   if (g_windows && selected("review")) review_cases(bgp);
-  return 0;
+
+  if (missed_loads) printf("%d required loads not placed in full\n", missed_loads);
+  return missed_loads ? 1 : 0;
 }
