@@ -246,7 +246,7 @@ The revision of the plan after the first capacity loads (group windows, IPv6 pat
      - Capacity missed, false no-memory
      - No fixed IPv6 gap. A spare stage is spent only where the group holding the node is a bitmap node's group or the next bank does not admit, and the rule is derived from every profile with the placement model. A 21st stage is not needed by any profile that the model can replay.
      - ``capacity_ipv6_pairs`` with the aggregates above the pairs loaded first, ``capacity_customers``, ``capacity_hosts``, and the figures of ``make placement``
-     - Specified, not built. The model places the customer and host profiles in full. The pairs need skip nodes.
+     - Specified, not built. The model places the customer, host and pair profiles in full, the pairs only under the skip rows changed after the review of skip nodes (below).
    * - A level-0 list array with 2-unit elements (a list of two /16s) receives a skip node for a /32 pair, or a bitmap node whose quarters have 2-unit and 4-unit list arrays shrinks to one list by quarter copies. One element is read at the wrong size.
      - Data corruption
      - A skip node is always a 4-unit element and its array is never narrowed. A shrink that meets mixed element sizes rebuilds the small lists in 4-unit form with engine writes, charged to the delete's budget and reserve.
@@ -311,12 +311,12 @@ The first placement rule of the specification (an IPv4 gap, admission by usable 
      - Incomplete specification and model
      - The model follows the bank order of the specification, copies every removal that is not at the end of its array, frees old blocks after the command, and models restarts. The placement table has a row for re-created levels (gap 1, up to t minus the levels still skipped).
      - ``make placement``
-     - Model done. The row for re-created levels had the wrong bounds and was replaced after the review of skip nodes (below). It waits for skip nodes.
+     - Model done. The row for re-created levels had the wrong bounds and was replaced after the review of skip nodes (below). The model replays it for inserts, and the RTL waits for skip nodes.
 
 Skip nodes and 2-unit lists
 ---------------------------
 
-The specification of skip nodes and 2-unit lists (node formats, walk stage, update engine and shape check) was reviewed before its RTL in the same way, with small programs that replay the cases. Every row below was fixed in the specification, and none of it is built yet. The review found no fault in the bit layouts, the lookup of a skip node, splits at every level, merges, the widening and narrowing rules, the reserve restore, root replacement or the density figures, and the decode estimate still waits for the synthesis of the built stage.
+The specification of skip nodes and 2-unit lists (node formats, walk stage, update engine and shape check) was reviewed before its RTL in the same way, with small programs that replay the cases. Every row below was fixed in the specification, and none of it is built yet. The review found no fault in the bit layouts, the lookup of a skip node, splits at every level, merges, the widening and narrowing rules, the reserve restore, root replacement or the density figures, and the decode estimate still waits for the synthesis of the built stage. The last row was found afterwards by the placement model, and its fix has not been reviewed.
 
 .. list-table::
    :header-rows: 1
@@ -341,12 +341,12 @@ The specification of skip nodes and 2-unit lists (node formats, walk stage, upda
      - Data corruption or false no-memory
      - One rule for every target rebuilt in a new block (widened, narrowed, converted or shrunk): its own stage first, then ``PLACE_EMPTY`` from s+k to the lowest of its level's limit and each child stage minus 1, and no-memory (or the fallback of a delete) only when that range refuses it.
      - Top-level test of this case with T's own bank full, lookups of 10.1.2.100 under traffic, and the same for a narrowed target and a shrunk bitmap target
-     - Specified, not built
+     - Specified, not built. The second request now follows the rule of a new target (last row).
    * - Empty IPv6 VRF. Insert 2001:db8::1/128 and 2001:db8::2/128: the level-0 skip (k = 15) went to stage 0 and its target, by the chain-node row, to stage 1. Inserting 2001:db8:0:2::1/128 diverges at level 7, whose node then needed a stage from 7 to -7, so every later route diverging inside that skip got no-memory. The placement rows also gave the re-created node a lower bound of node stage + 1 and an upper bound one stage too high when a lower skip exists, and said nothing about where in s+k to its limit a target goes.
      - False no-memory
      - The placement tables now carry the skip's needs: a target in s+k to limit(L+k), preferring the later of s+k and limit(L+k) - 1 so the group holding the skip keeps its window, the re-created node in s+j to t-(k-j), and the lower skip in the new node's stage + 1 to t-(k-j-1). The chain-node rows no longer place anything below a skip.
-     - Top-level test of this case, then a route diverging at every level of the skip, ``capacity_ipv6_pairs``, and ``make placement`` once the model replays skip nodes
-     - Specified, not built
+     - Top-level test of this case, then a route diverging at every level of the skip, ``capacity_ipv6_pairs``, and ``make placement``
+     - Specified, not built. The target preference and the policy of the lower skip were replaced after the review (last row).
    * - The text said that a split under a 2-unit list needs the last two rows of the insert table (widening and conversion), where it needs the leaf split row and the widening row. It said that a merge never needs memory, against the bitmap-node merge two paragraphs later, and the node-kind table still turned a bitmap node with one list or bitmap child into a list.
      - Unclear specification
      - The sentences name the right rows, only the merge of a list node is said to need no memory, and the node-kind table gives the merge once skip nodes are built.
@@ -357,3 +357,8 @@ The specification of skip nodes and 2-unit lists (node formats, walk stage, upda
      - The test projects each level and passes when the level-8 and level-7 nodes fit banks 8 to 12 less their reserves (158,720 units, 87.7 percent needed) and the level-15 nodes fit banks 15 to 19.
      - ``review_ipv6_pairs``
      - Specified, not built
+   * - The IPv6 pair profile under the reviewed skip rows, replayed by the placement model after the review. The targets of the skip nodes above the pairs took the last stages of levels 3 and 5, so every level-8 skip node landed in bank 12 and every level-15 target in bank 19, exactly k stages after its skip. All 124 level-8 groups had a window of one bank, and the load was refused at route 15,858 of 65,536. Review case F6 was refused as well, and the dense levels of the customer and aggregate profiles lost most of their windows.
+     - Capacity missed
+     - A new target above the last level of its family is placed like the node N of a split, with ``PLACE_EARLY`` from s+k. A target at the last level goes to the latest admitting bank from limit(L+k) down to s+k and reserves nothing, because nothing is placed below it. S2 of a split is placed with ``PLACE_ROOM`` over N's stage + 1 to t-(k-j-1). A last-level target that widens or converts in a full bank moves within s+k to limit(L+k), and no-memory is answered only when no bank of that range can hold it.
+     - ``make placement``, then ``capacity_ipv6_pairs``
+     - Found by the placement model after the review. The changed rows are specified, not yet reviewed, and not built. The model places every required load and review case with 20 stages, and rebuilds no last-level target in any profile.

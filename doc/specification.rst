@@ -160,7 +160,7 @@ A skip node is a 4-unit element. It sits in a 4-unit list array of its parent or
 
 A skip node in stage s has its target in a stage t with s+k <= t <= limit(L+k), where limit(l) is the stage limit of level l (Placement of nodes in stages). The placement rules keep this as follows:
 
-- A new target, and a target rebuilt in a new block, goes in a stage from s+k to the lower of limit(L+k) and each of its child stages minus 1. A rebuilt target prefers its old stage, and a new one the last two stages of its level.
+- A new target, and a target rebuilt in a new block, goes in a stage from s+k to the lower of limit(L+k) and each of its child stages minus 1. A rebuilt target prefers its old stage. A new one above the last level of its family goes as early as admission allows, and one at the last level as late (Placement of nodes in stages).
 - The window of the group that holds the skip node counts it as a child in stage t-k+1, so a move of that group keeps s+k <= t.
 - A split at level L+j places the new list node N in a stage n from s+j to t-(k-j), and the lower skip node S2 in a stage from n+1 to t-(k-j-1). Both ranges are never empty, because s+k <= t. The upper skip (count j) then has s+j <= n, and S2 (count k-j-1) lies at most k-j-1 stages before t. Both lie within the limits of their levels, because the limits grow by one stage per level in both families (16+l and l+4, never above 19), so t <= limit(L+k) gives t-(k-j) <= limit(L+j).
 - A merge keeps s+k <= t without any move, because every node and skip node of the merged run already took at least one stage per level.
@@ -295,7 +295,7 @@ Capacity profiles
 
 Every capacity profile must load in full through the update path. The figures below come from the placement model (``make placement``), which replays each load in its order through the placement rule of the next section on buddy allocators with exact-size arrays, the reserve and group moves. The model builds the canonical trie of this section for each table loaded fresh, with skip nodes and 2-unit lists, and places their blocks by the rows of the placement rules marked for skip nodes. Loaded alone, the three IPv4 tables of the arithmetic above take exactly the node units given there, in both formats (15,859, 24,026 and 16,912 units, and 17,565, 25,766 and 33,296 in the earlier formats), which checks the model's canonical form. It frees a command's old blocks only after the command, copies an array for every removal that is not at its end, moves both groups of a node in one command and restarts the moves of a command as the update engine does. It has no lookups, no deletes and no reclamation delay, so it never merges or narrows on a delete, and its figures are estimates that the loads of ``make capacity`` must confirm. A bank holds 32,768 units.
 
-The model keeps the earlier formats selectable (``--old-formats``), and ``make placement`` runs both. The earlier-format figures below are those of that run. ``make placement`` exits non-zero when a required load is not placed in full with 20 stages under the rule of the next section, in either format.
+The model keeps the earlier formats selectable (``--old-formats``), and ``make placement`` runs both. The earlier-format figures below are those of that run. It also keeps the skip rows that the current ones replaced (``--late-targets``, new targets in the last two stages of their level and the lower skip of a split placed early), and ``make placement`` replays the IPv6 profiles and the review cases through them. ``make placement`` exits non-zero when a required load is not placed in full with 20 stages under the rule of the next section, in either format.
 
 .. list-table:: Summary, placement model (``make placement``)
    :header-rows: 1
@@ -312,15 +312,15 @@ The model keeps the earlier formats selectable (``--old-formats``), and ``make p
    * - ``bgp-ipv4-256k`` in one VRF
      - 262,144
      - 216,543
-     - 8, 22,939 (70 %)
-     - 307
-     - 13
+     - 8, 22,849 (70 %)
+     - 321
+     - 6
      - 216,647, bank 8 (71 %)
      - refused at 42,124
    * - ``bgp-ipv4-256k`` as 4,096 VRFs of 64
      - 262,144
      - 428,986
-     - 1, 31,620 (96 %)
+     - 1, 31,626 (97 %)
      - 0
      - 0
      - 464,086, bank 2 (97 %)
@@ -330,51 +330,51 @@ The model keeps the earlier formats selectable (``--old-formats``), and ``make p
      - 323,846
      - 3, 27,884 (85 %)
      - 32
-     - 57
+     - 258
      - 324,816, bank 3 (85 %)
      - refused at 18,115
    * - ``customers-ipv6``
      - 65,536
      - 37,644
-     - 11, 15,860 (48 %)
+     - 7, 21,480 (66 %)
+     - 83
      - 0
-     - 13
      - 37,684, bank 7 (64 %)
      - placed
    * - ``aggregates-ipv6``
      - 65,536
      - 37,000
-     - 8, 22,168 (68 %)
-     - 8
+     - 5, 21,324 (65 %)
+     - 84
      - 0
      - 37,056, bank 5 (65 %)
      - placed
    * - 131,072 /24s after small tables in banks 0 to 15
      - 131,072
      - 67,725
-     - 8, 29,696 (91 %)
-     - 70
-     - 5
+     - 8, 31,232 (95 %)
+     - 67
+     - 10
      - 134,233, bank 8 (88 %)
      - placed
    * - 131,072 IPv4 and 32,768 IPv6 over 1,024 VRFs
      - 163,840
      - 223,751
-     - 5, 22,914 (70 %)
-     - 252
-     - 65
+     - 4, 23,791 (73 %)
+     - 143
+     - 58
      - 273,645, bank 0 (67 %)
      - refused at 48,753
    * - 32,768 IPv6 /128 pairs after their aggregates
      - 65,536
-     - refused at route 15,858 (49,596 units then)
-     - 12, 31,712 (97 %)
+     - 204,856
+     - 18, 31,682 (97 %)
      - 0
      - 0
      - not replayed, 1,056,824 units by the arithmetic above
      - not replayed
 
-Every required profile but the IPv6 pairs is placed in full with skip nodes and 2-unit lists, and none needs a restart. The IPv6 pairs are refused at route 15,858 of 65,536, so ``make placement`` fails. The rule replaced is the earliest bank with 4,096 free units, as the model runs it. Its refusals of the one-VRF IPv4 table and of the host routes fall within about 0.5 percent of the first no-memory that ``make capacity`` measured on the RTL (routes 42,124 and 18,023), which is why we trust the model for the comparison.
+Every required profile is placed in full with skip nodes and 2-unit lists, and none needs a restart. Under the replaced skip rows (``--late-targets``) the IPv6 pairs are refused at route 15,858 of 65,536, and the other profiles are placed. The rule replaced is the earliest bank with 4,096 free units, as the model runs it. Its refusals of the one-VRF IPv4 table and of the host routes fall within about 0.5 percent of the first no-memory that ``make capacity`` measured on the RTL (routes 42,124 and 18,023), which is why we trust the model for the comparison.
 
 .. list-table:: Windows of the dense levels, placement model (``make placement``)
    :header-rows: 1
@@ -387,60 +387,62 @@ Every required profile but the IPv6 pairs is placed in full with skip nodes and 
    * - ``bgp-ipv4-256k`` in one VRF
      - 2
      - 2 to 18
-     - 442 of 7 to 17 banks, 148 of them of 17
+     - 442 of 4 to 17 banks, 142 of them of 17
    * - ``bgp-ipv4-256k`` as 4,096 VRFs of 64
      - 1
-     - 1 and 4 to 8, 16 and 17
-     - every one of 5 banks or more, 1,342 of 7
+     - 1 to 8
+     - 11 of 1 bank, 474 of 4, the rest of 5 or more, 1,303 of them of 7
    * - ``hosts-ipv6``
      - 2
-     - 2 to 6
-     - 18 of 2 banks, 44 of 3, 2 of 5
+     - 2 to 4
+     - 36 of 2 banks, 28 of 3
    * - ``hosts-ipv6``
      - 3
      - 4 to 7
-     - 4 of 1 bank, 5 of 2, the rest 3 to 5
+     - 4 of 2 banks, the rest 3 to 5
    * - ``customers-ipv6``
      - 7
-     - 7, 10 and 11
-     - 122 of 1 bank, 110 of 2, 24 of 5
+     - 7 to 11
+     - 256 of 5 banks
    * - ``aggregates-ipv6``
      - 5
-     - 8 and 9
-     - 80 of 1 bank, 176 of 2
+     - 5 to 9
+     - 256 of 5 banks
    * - 131,072 /24s after small tables
      - 2
      - 5 to 18
      - 128 of 14 banks
    * - IPv4 and IPv6 over 1,024 VRFs, IPv6
      - 7
-     - 7, 8, 10 and 11
-     - 222 of 1 bank, 614 of 2, 151 of 4, 53 of 5
-   * - IPv6 pairs, at the refusal
+     - 7 and 8
+     - 736 of 4 banks, 304 of 5
+   * - IPv6 pairs
      - 8 (skip nodes)
-     - 12
-     - 124 of 1 bank
+     - 8 to 12
+     - 17 of 3 banks, 248 of 4, 247 of 5
 
 Notes on the profiles:
 
 - Skip nodes and 2-unit lists change the one-VRF IPv4 table little, because its regions are dense. The 4,096-VRF table saves 35,100 units, and the early-bank table halves, because each of its level-2 regions holds four /24s in a 2-unit list.
-- In the one-VRF BGP table the 307 moves are about one insert in 850, and the largest reads 102 nodes.
-- The 4,096-VRF table fills 65 percent of node memory, mostly with leaves. Banks 0 to 3 hold standalone level-0 nodes and fill to 96 percent. Each level-0 list reserves 16 units in its bank, so its conversion finds a block before the stages of its children.
+- In the one-VRF BGP table the 321 moves are about one insert in 800, and the largest reads 105 nodes.
+- The 4,096-VRF table fills 65 percent of node memory, mostly with leaves. Banks 0 to 3 hold standalone level-0 nodes and fill to 97 percent. Each level-0 list reserves 16 units in its bank, so its conversion finds a block before the stages of its children.
 - In the host routes the level-1 nodes are bitmap nodes, so their level-2 nodes open their level-3 lists two stages on, and IPv6 leaf arrays start two stages after their node. Every level-2 group keeps a window of two banks or more.
-- A new skip target goes to the last two stages of its level. In the customer and aggregate profiles the targets of the skip nodes above the dense level take those stages, so the dense level loses most of its window. The level-7 lists of the customer profile keep five banks in 24 of 256 groups, against every group without skip nodes, and the level-5 lists of the aggregate profile keep at most two. Both still load, with the dense level in two or three banks.
-- In the early-bank load three VRFs of six IPv6 /128 pairs and a small IPv4 table (10.0.0.0/8 with 10.1.2.0/24) go first. In the earlier formats each pair is a chain of 16 lists through banks 0 to 15. With skip nodes it is a skip node and a target, so the early banks stay nearly empty. The large table is 131,072 /24s, four in every /17 below 0.0.0.0/1. Its 70 moves read at most 166 nodes.
+- A new skip target above the last level goes to the earliest admitting bank from s+k. In the customer and aggregate profiles the targets of the skip nodes above the dense level therefore sit right after their skip nodes, and every group of the dense level (the level-7 lists of the customer profile and the level-5 lists of the aggregate profile) keeps all five banks of its window. Under the replaced rows those targets took the last stages of their levels, and the dense level kept five banks in 24 of 256 groups and at most two banks respectively.
+- The same rule leaves some IPv4 groups that hold a skip node with their own bank only, because the target sits k stages after the skip. In the 4,096-VRF table 11 level-0 groups are in that state, and the table still loads without a move.
+- In the early-bank load three VRFs of six IPv6 /128 pairs and a small IPv4 table (10.0.0.0/8 with 10.1.2.0/24) go first. In the earlier formats each pair is a chain of 16 lists through banks 0 to 15. With skip nodes it is a skip node and a target, so the early banks stay nearly empty. The large table is 131,072 /24s, four in every /17 below 0.0.0.0/1. Its 67 moves read at most 159 nodes.
 - In the mixed load, VRF v holds routes 128v to 128v+127 of ``bgp-ipv4-256k`` in load order and the 32 /64 routes of four customers of ``customers-ipv6`` (the routes 64v to 64v+31 of that profile in address order), all shuffled together.
-- The IPv6 pairs load 2000::/3, 2001::/16, 2001:db8::/32 and 2001:db8::/48 first, then ::1/128 and ::2/128 of 2001:db8:0:2i::/64 for i from 0 to 32,767 in that order, as ``capacity_ipv6_pairs`` sends them. The targets of the level-2 and level-4 skip nodes above the pairs take the last stages of levels 3 and 5 (stages 6 and 9), so the level-6 and level-7 nodes sit at their limits (stages 10 and 11) and every level-8 skip node lands in bank 12. Its 7,928 level-15 targets all land in bank 19, each exactly k stages after its skip node, so every level-8 group has a window of one bank, and bank 12 refuses the first copy that its full groups need.
+- The IPv6 pairs load 2000::/3, 2001::/16, 2001:db8::/32 and 2001:db8::/48 first, then ::1/128 and ::2/128 of 2001:db8:0:2i::/64 for i from 0 to 32,767 in that order, as ``capacity_ipv6_pairs`` sends them. The targets of the level-2 and level-4 skip nodes above the pairs sit right after them (stages 3 and 5), so the level-7 nodes are in bank 7 and the level-8 skip nodes spread over banks 8 to 12. The 32,768 level-15 targets go to the latest admitting banks and fill banks 19 and 18 to 97 percent before the last 1,086 go to bank 17. Every level-8 group keeps a window of three banks or more.
+- Under the replaced rows the targets above the pairs took the last stages of levels 3 and 5 (stages 6 and 9), the level-6 and level-7 nodes sat at their limits (stages 10 and 11) and every level-8 skip node landed in bank 12. Its level-15 targets all landed in bank 19, each exactly k stages after its skip node, so all 124 level-8 groups had a window of one bank, and bank 12 refused at route 15,858 the first copy that its full groups needed.
 
-Two loads are not placed in full by the model:
+The model does not place two loads in full:
 
 - ``capacity_second_vrf`` (a second copy of ``bgp-ipv4-16k`` after 10,000 churn commands in a first) needs deletes, which the model does not replay. The two tables take 35,130 units in the earlier formats, about 5 percent of node memory. Its three refusals under the rule replaced were conversions of full level-2 lists in a bank of split tails, with no move for a conversion. Under the new rule those groups have windows of at least seven banks and a conversion moves the parent's internal group.
-- ``capacity_ipv6_pairs`` is refused at route 15,858 as above. With a 21st stage it is refused at the same route, because every limit moves one stage later with the targets. The variant of the mixed load with 32 scattered /64s per VRF is refused at route 130,674 of 163,840 with skip nodes (130,458 with 21 stages), and at 117,451 with 20 stages and 118,841 with 21 in the earlier formats, because the level-0 list groups of its IPv6 tables are pinned in bank 2. It is not one of the required loads.
+- The variant of the mixed load with 32 scattered /64s per VRF is refused at route 128,793 of 163,840 with skip nodes (130,006 with 21 stages), and at 117,451 with 20 stages and 118,841 with 21 in the earlier formats, because the level-0 list groups of its IPv6 tables are pinned in bank 2. It is not one of the required loads.
 
 Review cases
 ~~~~~~~~~~~~
 
-The failing cases of the review of the first version of this rule (Design review) are replayed by the same model, ``make placement``, with the rule below, in both formats. The results are the same in both except for F6.
+The failing cases of the review of the first version of this rule (Design review) are replayed by the same model, ``make placement``, with the rule below, in both formats. The results are the same in both.
 
 .. list-table:: Review cases, placement model (``make placement``)
    :header-rows: 1
@@ -466,7 +468,7 @@ The failing cases of the review of the first version of this rule (Design review
      - all placed
    * - F6
      - A split that moves both groups of a level-1 bitmap node, when bank 5 holds the only 1,024-unit block outside the reserve and the internal group's first choice takes part of it
-     - placed with one restart, both groups in bank 5, in the earlier formats. With skip nodes the level-1 node is the target of a level-0 skip node, its groups start in banks 5 and 7, and the split is refused because no bank of the leaf group's window (5 to 19) takes its 248-unit copy.
+     - placed with one restart, both groups in bank 5. Under the replaced skip rows the level-1 node is the target of a level-0 skip node placed late, its groups start in banks 5 and 7, and the split is refused because no bank of the leaf group's window (5 to 19) takes its 248-unit copy.
 
 Placement of nodes in stages
 ----------------------------
@@ -509,7 +511,7 @@ Every bank keeps three figures for placement. The allocator section gives the co
    * - Usable headroom U
      - Free units in blocks of order 6 (64 units) or more, less one reserve block of 1,024 units, and zero when that is negative. Tails below order 6 and the reserve never count.
    * - Reservation R
-     - The units of every IPv6 list or bitmap array in the bank, plus 16 units for every level-0 list node in the bank, of either family. Once skip nodes are built, an IPv6 skip target counts as an array of one element, and a standalone level-0 skip node as a level-0 list node, because a split at its first level overwrites it with a list in place.
+     - The units of every IPv6 list or bitmap array in the bank, plus 16 units for every level-0 list node in the bank, of either family. Once skip nodes are built, an IPv6 skip target above the last level counts as an array of one element, a target at the last level counts nothing because nothing is placed below it, and a standalone level-0 skip node as a level-0 list node, because a split at its first level overwrites it with a list in place.
    * - Spare S
      - U - R, which can be negative
 
@@ -533,17 +535,20 @@ Rules
    * - IPv6 node's first list or bitmap array
      - ``PLACE_EARLY``
      - node stage + 2 if the node's parent is a bitmap node, else node stage + 1, then the other of the two, each within limit(child level)
-   * - Target of a new skip node (once skip nodes are built)
-     - ``PLACE_EMPTY``
-     - the later of s+k and limit(L+k) - 1 to limit(L+k), then from s+k
+   * - Target of a new skip node above the last level of its family (once skip nodes are built)
+     - ``PLACE_EARLY``
+     - s+k to limit(L+k)
+   * - Target of a new skip node at the last level (once skip nodes are built)
+     - ``PLACE_LATE``
+     - limit(L+k) down to s+k
    * - Skip target rebuilt in a new block (once skip nodes are built)
-     - own bank, then ``PLACE_EMPTY``
-     - the target's own stage, then as for a new target, up to the lower of limit(L+k) and each child stage of the target minus 1
+     - own bank, then as for a new target
+     - the target's own stage, then as for a new target of its level, up to the lower of limit(L+k) and each child stage of the target minus 1
    * - Node N re-created at level L+j by a split of a skip node (once skip nodes are built)
      - ``PLACE_EARLY``
      - s+j to t-(k-j)
    * - Lower skip node S2 of that split (once skip nodes are built)
-     - ``PLACE_EARLY``
+     - ``PLACE_ROOM``
      - N's stage + 1 to t-(k-j-1)
    * - A node's first leaf array
      - ``PLACE_EMPTY``
@@ -569,7 +574,8 @@ The gap g of leaf arrays is 4 for IPv4 and 2 for IPv6. The policies are:
 - ``PLACE_EARLY`` takes the earliest admitting bank from the preferred stage, then the earliest admitting bank from the low stage.
 - ``PLACE_EMPTY`` takes the admitting bank with the most free units from the preferred stage, then from the low stage.
 - ``PLACE_ROOM`` takes the admitting bank with the largest spare.
-- When no bank admits, all three take the bank with the largest spare that can hold the block.
+- ``PLACE_LATE`` takes the latest admitting bank of its range. It is needed only once skip nodes are built, and the allocator does not offer it yet.
+- When no bank admits, all four take the bank with the largest spare that can hold the block.
 - Ties go to the lower stage.
 
 The IPv6 first list or bitmap array has two candidate stages only, and the fallback to the largest spare over the whole range is the one place that can spend more than one spare stage.
@@ -580,7 +586,11 @@ IPv6 has only four spare stages on a path of sixteen levels, and a fixed gap per
 
 The rows marked for skip nodes apply once they are built. In those rows s, k and L are the stage, count and level of the skip node that holds the target or that is split, and t is the stage of its target. The chain of a split of a leaf is then a skip node and its target. The skip node goes where the top of today's chain goes (into the node's list array, or as a standalone level-0 node), and the target by its own row. A skip node counts as a child in stage t-k+1 wherever a range is bounded by child stages. The placement model replays these rows for inserts (Capacity profiles).
 
-A skip target prefers the last two stages of its level. In the last one the group that holds the skip node keeps its whole window. In the one before, that group keeps all of its window but one bank and the target's own internal group keeps two banks. ``PLACE_EMPTY`` spreads the targets over both. A split spends the stages between s and t from the bottom instead (a gap of 1), because that leaves S2 and any later split of the upper or the lower skip the most stages. The group that holds the upper skip can then only move to banks before its own. Admission can also send a target below its preferred stages. In the IPv6 pair profile stages 18 and 19 cannot hold all 32,768 level-15 targets, and the placement model must show that the level-8 groups whose targets land earlier still have room to grow. It does not show it yet. The targets above the pairs take the last stages of levels 3 and 5, the level-8 skip nodes all land in bank 12 with windows of one bank, and the load is refused at route 15,858 (Capacity profiles).
+A skip target above the last level of its family is placed like the node N of a split, as early as its bank admits it from s+k. Its own subtree then keeps the most stages below it, and the groups under it keep their windows. The group that holds the skip node loses the banks from t-k+1 on. A target at the last level goes as late as admission allows, from limit(L+k) down to s+k, so the group that holds the skip node keeps its whole window, and it reserves nothing because nothing is placed below it. S2 of a split goes to the bank with the largest spare between N's stage + 1 and t-(k-j-1), which spreads the skip nodes of many splits over the banks they may use.
+
+The rows these replace (``--late-targets`` in the placement model) put every new target in the last two stages of its level with ``PLACE_EMPTY`` and S2 with ``PLACE_EARLY``. In the IPv6 pair profile the targets above the pairs then took the last stages of levels 3 and 5, every level-8 skip node landed in bank 12 with a window of one bank, and the load was refused at route 15,858 of 65,536 (Capacity profiles).
+
+A target at the last level that widens or converts is rebuilt in a new block, in its own bank when the block fits there and otherwise in the latest bank of its range that admits it. Because it reserves nothing, its own bank can be full at that moment. The insert answers no-memory only when no bank from s+k to limit(L+k) can hold the block (update engine section, Targets in new blocks). The placement model rebuilds no last-level target in any profile (``make placement``), so no load has exercised this case.
 
 Moves
 ~~~~~
@@ -590,7 +600,7 @@ A copied array asks for its group's stage exactly. When that bank refuses it, th
 Stage count
 ~~~~~~~~~~~
 
-We keep 20 stages and the latency of 46 cycles. With 20 stages the placement model places in full every required IPv6 profile except the IPv6 pairs, in both formats. The pairs are refused at the same route with a 21st stage, because the skip targets above them take the last stages of their levels whatever the limits. The variant of the mixed load with 32 scattered /64s per VRF does not fit with a 21st stage either. A 21st stage would therefore cost two cycles of latency for no profile.
+We keep 20 stages and the latency of 46 cycles. With 20 stages the placement model places in full every required profile that it replays, in both formats (the IPv6 pairs with skip nodes only), and a 21st stage places no further load. The variant of the mixed load with 32 scattered /64s per VRF, which is not required, does not fit with a 21st stage either. A 21st stage would therefore cost two cycles of latency for no profile.
 
 Unit interfaces
 ---------------

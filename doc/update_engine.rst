@@ -394,11 +394,13 @@ Targets in new blocks
 A skip target T in stage t is rebuilt in a new block T' when it changes size or kind: a 2-unit list that widens, a 4-unit list that narrows, a full list that converts and a bitmap node that shrinks. The same rule places T' in every case. It is asked for before any new array of its own, in at most two requests:
 
 #. T's own stage, exactly. A range of one bank takes the bank whenever it fits the block.
-#. When that bank cannot fit it, ``PLACE_EMPTY`` from s+k to the lowest of limit(L+k) and each child stage of T minus 1, preferring the later of s+k and limit(L+k) - 1 as a new target does.
+#. When that bank cannot fit it, the policy of a new target of its level over s+k to the lowest of limit(L+k) and each child stage of T minus 1. That is ``PLACE_EARLY`` above the last level of the family and ``PLACE_LATE`` at the last level.
 
 Every stage of that range keeps s+k <= t' and puts T' before its arrays, and t lies in it, so the second request is refused only when no legal bank can hold T'. A new first array of T' (the list array of a list that gets its first list child, for example) is then placed after T' like any first array. The skip node is the anchor and gets the new target, with ``target_small`` for its size, in its one write. T's old block is freed after the commit, deferred.
 
-In an insert, a refusal of the second request follows the no-memory rule. In a delete (a narrowing or a shrink of T), both requests are made without the reserve and a refusal falls back to the plain delete, as for a shrink, so a delete never answers no-memory for a target.
+In an insert, a refusal of the second request follows the no-memory rule. A target at the last level reserves nothing, so its own bank can be full when it widens from 2 to 4 units or converts into a 16-unit bitmap node. The second request then moves it to the latest bank from limit(L+k) down to s+k that admits it, or failing that to the bank of that range with the largest spare that can hold it, and the insert answers no-memory only when no bank of the range can hold the block. Nothing below the target has to move with it, because a last-level node has no children. The placement model rebuilds no last-level target in any of its profiles (``make placement``), so no load has exercised this case.
+
+In a delete (a narrowing or a shrink of T), both requests are made without the reserve and a refusal falls back to the plain delete, as for a shrink, so a delete never answers no-memory for a target.
 
 Merge on delete
 ~~~~~~~~~~~~~~~
@@ -532,20 +534,25 @@ The rule and the figures behind it are in the specification (Placement of nodes 
      - node stage + 1, none, limit(child level)
      - size
      - no
-   * - Target of a new skip node (with skip nodes)
-     - ``PLACE_EMPTY``
-     - s+k, the later of s+k and limit(L+k) - 1, limit(L+k)
+   * - Target of a new skip node above the last level of its family (with skip nodes)
+     - ``PLACE_EARLY``
+     - s+k, s+k, limit(L+k)
      - size for IPv6, else 0
+     - no
+   * - Target of a new skip node at the last level (with skip nodes)
+     - ``PLACE_LATE``
+     - s+k, none, limit(L+k)
+     - 0
      - no
    * - Skip target rebuilt in a new block (with skip nodes), first request
      - exact
      - the target's own stage
-     - size for IPv6, else 0
+     - as for a new target of its level
      - no
    * - The same when its own stage cannot fit it
-     - ``PLACE_EMPTY``
-     - s+k, the later of s+k and limit(L+k) - 1, the lowest of limit(L+k) and each child stage of the target minus 1
-     - size for IPv6, else 0
+     - as for a new target of its level
+     - s+k, s+k, the lowest of limit(L+k) and each child stage of the target minus 1
+     - as for a new target of its level
      - no
    * - Node N re-created at level L+j by a split of a skip node (with skip nodes)
      - ``PLACE_EARLY``
@@ -553,8 +560,8 @@ The rule and the figures behind it are in the specification (Placement of nodes 
      - size for IPv6, else 0
      - no
    * - Lower skip node S2 of that split (with skip nodes)
-     - ``PLACE_EARLY``
-     - N's stage + 1, N's stage + 1, t-(k-j-1)
+     - ``PLACE_ROOM``
+     - N's stage + 1, none, t-(k-j-1)
      - size for IPv6, else 0
      - no
    * - Narrowing copy of a quarter slice in a conversion (with 2-unit lists)
@@ -794,7 +801,7 @@ The engine unit testbench checks ``error_o`` in every cycle. An assertion (``err
 Cost
 ----
 
-Each node on the path costs a bus read, a cycle for its facts and a decode cycle, plus the bus wait when the lookups use that memory. Allocations take one request each, and the build issues one write or copy per cycle. A typical IPv4 insert walks four levels, takes one array and copies it, so it needs well under the 46 cycles of the commit spacing, and back-to-back commands are then bound by the spacing rather than by the engine. The 400-cycle budget per update leaves room for the bus to be granted in only a quarter of the cycles of the root table and the result memory. Moves happen only when a bank refuses a copy, which the placement model puts at one insert in 700 for the BGP-like table and at none for the host routes. Their cost is dominated by the node reads and the copies of an internal group. The worst command moves the internal group of a bitmap node whose 256 children are nearly all bitmap nodes, with lookups in 74.4 percent of cycles all reading both banks. Its leaf group then holds almost nothing, so a second move adds little.
+Each node on the path costs a bus read, a cycle for its facts and a decode cycle, plus the bus wait when the lookups use that memory. Allocations take one request each, and the build issues one write or copy per cycle. A typical IPv4 insert walks four levels, takes one array and copies it, so it needs well under the 46 cycles of the commit spacing, and back-to-back commands are then bound by the spacing rather than by the engine. The 400-cycle budget per update leaves room for the bus to be granted in only a quarter of the cycles of the root table and the result memory. Moves happen only when a bank refuses a copy, which the placement model (``make placement``) puts at about one insert in 800 for the BGP-like table and one in 230 for the host routes, nearly all of them leaf groups there. Their cost is dominated by the node reads and the copies of an internal group. The worst command moves the internal group of a bitmap node whose 256 children are nearly all bitmap nodes, with lookups in 74.4 percent of cycles all reading both banks. Its leaf group then holds almost nothing, so a second move adds little.
 
 .. list-table:: Worst command with moves, estimate
    :header-rows: 1

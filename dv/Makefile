@@ -62,6 +62,7 @@ placement: $(PLACEMENT_MODEL)
 	$(PLACEMENT_MODEL) --today --old-formats | tee $(BUILD)/placement_today.log
 	$(PLACEMENT_MODEL) --stages-21 --old-formats hosts customers aggregates mixed_sparse | tee $(BUILD)/placement_21.log
 	$(PLACEMENT_MODEL) --stages-21 mixed_sparse ipv6_pairs | tee -a $(BUILD)/placement_21.log
+	$(PLACEMENT_MODEL) --late-targets customers aggregates ipv6_pairs restart review | tee $(BUILD)/placement_late_targets.log
 	! grep -qv '^0$$' $(BUILD)/placement.status
 
 # COVERAGE

@@ -27,7 +27,7 @@ constexpr uint32_t kLevel0Reservation = 16;  // the bitmap node of a level-0 lis
 
 bool g_windows = true;  // the specified rule, else the rule it replaces
 bool g_skips = true;    // skip nodes and 2-unit lists, else 4-unit lists and chains of them
-bool g_proposed_targets = false;  // the target and lower skip placement proposed for the IPv6 pairs
+bool g_late_targets = false;    // the replaced skip rows, new targets in the last two stages of their level
 
 // BUDDY BANK
 struct Bank {
@@ -153,6 +153,7 @@ struct Result {
   uint64_t first_refusal = 0;  // zero for a route loaded before the profile
   std::string reason;
   uint64_t internal_moves = 0, leaf_moves = 0, largest_move = 0, restarts = 0;
+  uint64_t last_rebuilt = 0, last_rebuilt_moved = 0;  // last-level targets rebuilt, and those that left their bank
 } result;
 uint64_t route_number = 0;
 
@@ -590,14 +591,14 @@ int lowest_child_stage(const Node* node) {
 
 bool at_last_level(const Node* node) { return node->level == last_level(node->family); }
 
-// A last-level target reserves nothing under the proposed rule, because nothing is placed below it
+// A last-level target reserves nothing, because nothing is placed below it
 uint32_t target_reservation(const Node* target, uint32_t units) {
-  if (!g_windows || target->family != kIpv6 || (g_proposed_targets && at_last_level(target))) return 0;
+  if (!g_windows || target->family != kIpv6 || (!g_late_targets && at_last_level(target))) return 0;
   return units;
 }
 
-// New target prefers the last two stages of its level, a rebuilt one its own bank first. The proposed rule
-// places a target above the last level from s+k and one at the last level in the latest admitting bank.
+// A rebuilt target tries its own bank first. A target above the last level goes early from s+k, and one at
+// the last level to the latest admitting bank. The replaced rows prefer the last two stages of the level.
 void place_target(Node* target, uint32_t units, bool rebuilt) {
   const Node* skip = target->parent;
   int low = stage_of(skip) + skip->skip;
@@ -606,8 +607,8 @@ void place_target(Node* target, uint32_t units, bool rebuilt) {
   int stage = -1;
   if (rebuilt && banks[target->own_stage].fits(units)) stage = target->own_stage;
 
-  if (stage < 0 && g_proposed_targets && !at_last_level(target)) stage = place_early(low, low, high, units, reservation);
-  if (stage < 0 && g_proposed_targets) {
+  if (stage < 0 && !g_late_targets && !at_last_level(target)) stage = place_early(low, low, high, units, reservation);
+  if (stage < 0 && !g_late_targets) {
     for (int candidate = high; candidate >= low && stage < 0; --candidate)
       if (admits(candidate, reservation, units) && banks[candidate].fits(units)) stage = candidate;
     if (stage < 0) stage = place_room(low, high, units, reservation);
@@ -617,6 +618,11 @@ void place_target(Node* target, uint32_t units, bool rebuilt) {
     stage = place_empty(preferred, low, high, units, reservation);
   }
   if (stage < 0) refuse(rebuilt ? "rebuilt skip target" : "skip target");
+
+  if (rebuilt && at_last_level(target)) {
+    result.last_rebuilt++;
+    if (stage != target->own_stage) result.last_rebuilt_moved++;
+  }
 
   int64_t addr = allocate(stage, units, reservation);
   if (rebuilt) release(target->own_stage, target->own_addr, target->own_units, target_reservation(target, target->own_units));
@@ -832,7 +838,7 @@ void split_skip(Node* skip, int j, const Route& route) {
     node->children[stored_byte] = lower;
     uint32_t reservation = reservation_of(node, kListArray, 4);
     int low = stage_of(node) + 1, high = t - (k - j - 1);
-    int stage = g_proposed_targets ? place_room(low, high, 4, reservation) : place_early(low, low, high, 4, reservation);
+    int stage = g_late_targets ? place_early(low, low, high, 4, reservation) : place_room(low, high, 4, reservation);
     if (stage < 0) refuse("lower skip node of a skip split");
     node->arrays[kListArray][0] = {allocate(stage, 4, reservation), 1, 4};
     node->internal_stage = stage;
@@ -1031,6 +1037,9 @@ void report(const std::string& name, size_t routes) {
   printf("  moves: %llu internal groups, largest %llu nodes, %llu leaf groups, %llu restarts\n",
          static_cast<unsigned long long>(result.internal_moves), static_cast<unsigned long long>(result.largest_move),
          static_cast<unsigned long long>(result.leaf_moves), static_cast<unsigned long long>(result.restarts));
+  if (g_skips)
+    printf("  last-level skip targets rebuilt: %llu, %llu of them outside their own bank\n",
+           static_cast<unsigned long long>(result.last_rebuilt), static_cast<unsigned long long>(result.last_rebuilt_moved));
   std::vector<int64_t> stages, used, usable, reserved;
   int64_t total = 0;
   int fullest = 0;
@@ -1054,7 +1063,7 @@ void report(const std::string& name, size_t routes) {
 
 int missed_loads = 0;  // required loads that the specified rule does not place
 
-bool specified_rule() { return g_windows && g_stages == 20 && !g_proposed_targets; }
+bool specified_rule() { return g_windows && g_stages == 20 && !g_late_targets; }
 
 void load(const std::string& name, const std::vector<Route>& routes, const std::vector<Route>& before = {},
           bool required = false) {
@@ -1312,8 +1321,8 @@ int main(int argc, char** argv) {
       g_stages = 21;
     else if (argument == "--old-formats")
       g_skips = false;
-    else if (argument == "--proposed-targets")
-      g_proposed_targets = true;
+    else if (argument == "--late-targets")
+      g_late_targets = true;
     else
       wanted.push_back(argument);
   }
@@ -1323,7 +1332,7 @@ int main(int argc, char** argv) {
   printf("rule: %s, %d stages, %s%s\n",
          g_windows ? "group windows and reservations" : "earliest bank with 4,096 free units", g_stages,
          g_skips ? "skip nodes and 2-unit lists" : "4-unit lists without skip nodes",
-         g_proposed_targets ? ", proposed target placement" : "");
+         g_late_targets ? ", skip targets late in their level" : "");
 
   std::vector<Route> bgp = BgpTableMaker("bgp-ipv4-256k", 262144).table(1);
   if (selected("ipv4")) load("bgp-ipv4-256k in one VRF", bgp, {}, true);

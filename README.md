@@ -66,7 +66,7 @@ make lint elab test formal mutants
 | `make formal` | SymbiYosys proofs of the FIFO, update arbiters, reclamation queue, command intake, node bank and root table |
 | `make mutants` | the drawn one-line RTL faults of `dv/mutants/mutants.tsv`, each applied to a copy and run against its unit test; a survivor with an eqy proof in `formal/eqy` passes only if the proof does, and listed survivors are in `dv/mutants/known_survivors.txt` |
 | `make capacity` | the long loads of `dv/tests/capacity_list.txt` (outside CI, several hours) |
-| `make placement` | the placement model: every capacity load and the cases of the placement review replayed through the specified placement rule with skip nodes and 2-unit lists and in the earlier formats, and the loads through the rule it replaces, on a model of the banks (outside CI, about 45 seconds, fails when a required load is not placed in full) |
+| `make placement` | the placement model: every capacity load and the cases of the placement review replayed through the specified placement rule with skip nodes and 2-unit lists and in the earlier formats, the IPv6 loads and review cases through the skip rows it replaced, and the loads through the rule it replaces, on a model of the banks (outside CI, about 50 seconds, fails when a required load is not placed in full) |
 | `make model` | Murphi models with rumur (outside CI, needs the Debian package `rumur`) |
 | `make synth` | ASAP7 synthesis and timing through the OpenROAD flow (outside CI, needs `FLOW_HOME`, about 2 hours and 17 GB) |
 | `make -C syn gate-reset` | the synthesized netlist in Icarus with the platform's cell models from unknown values, control outputs through reset (outside CI, after `make synth`) |
