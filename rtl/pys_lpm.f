@@ -20,6 +20,7 @@ pys_lpm_alloc_ready.sv
 pys_lpm_alloc_range.sv
 pys_lpm_alloc_port.sv
 pys_lpm_alloc_counts.sv
+pys_lpm_alloc_resv.sv
 pys_lpm_alloc_links.sv
 pys_lpm_alloc_seq.sv
 pys_lpm_alloc_front.sv

@@ -6,6 +6,7 @@ module pys_lpm_alloc_counts
 #(
   parameter bit IsResult = 1'b0,
   parameter int unsigned ReserveOrder = 10,
+  parameter int unsigned UsableOrder = 6,
   localparam int unsigned CountW = ResultPairW + 1
 ) (
   input logic clk_i,
@@ -17,6 +18,7 @@ module pys_lpm_alloc_counts
 
   output logic [CountW-1:0] free_o,
   output logic [CountW-1:0] big_o,     // free units in blocks of the reserve order or more
+  output logic [CountW-1:0] usable_o,  // free units in blocks of the usable order or more
   output logic              pending_o
 );
 
@@ -24,16 +26,19 @@ module pys_lpm_alloc_counts
 
   logic [CountW-1:0] free_q;
   logic [CountW-1:0] big_q;
+  logic [CountW-1:0] usable_q;
   logic              pending_q;
   logic              up_q;
   logic [CountW-1:0] step_q;
   logic              big_step_q;
+  logic              usable_step_q;
 
   // Applied a cycle late to keep the order decode apart from the add
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       free_q    <= MemUnits;
       big_q     <= MemUnits;
+      usable_q  <= MemUnits;
       pending_q <= 1'b0;
     end else begin
       pending_q <= add_i || sub_i;
@@ -42,18 +47,23 @@ module pys_lpm_alloc_counts
         if (big_step_q) begin
           big_q <= up_q ? big_q + step_q : big_q - step_q;
         end
+        if (usable_step_q) begin
+          usable_q <= up_q ? usable_q + step_q : usable_q - step_q;
+        end
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    up_q       <= add_i;
-    step_q     <= CountW'(1) << order_i;
-    big_step_q <= (order_i >= OrderW'(ReserveOrder));
+    up_q          <= add_i;
+    step_q        <= CountW'(1) << order_i;
+    big_step_q    <= (order_i >= OrderW'(ReserveOrder));
+    usable_step_q <= (order_i >= OrderW'(UsableOrder));
   end
 
   assign free_o    = free_q;
   assign big_o     = big_q;
+  assign usable_o  = usable_q;
   assign pending_o = pending_q;
 
   // ASSERTIONS
@@ -61,6 +71,8 @@ module pys_lpm_alloc_counts
   `PYS_ASSERT(spacing_a, add_i || sub_i |-> !pending_q, clk_i, rst_ni)
   `PYS_ASSERT(no_wrap_a, pending_q && !up_q |-> free_q >= step_q, clk_i, rst_ni)
   `PYS_ASSERT(big_within_free_a, big_q <= free_q, clk_i, rst_ni)
+  `PYS_ASSERT(big_within_usable_a, UsableOrder > ReserveOrder || big_q <= usable_q, clk_i, rst_ni)
+  `PYS_ASSERT(usable_within_free_a, usable_q <= free_q, clk_i, rst_ni)
   `PYS_ASSERT(within_memory_a, free_q <= MemUnits, clk_i, rst_ni)
 
 endmodule

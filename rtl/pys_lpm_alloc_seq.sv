@@ -39,6 +39,7 @@ module pys_lpm_alloc_seq
   output logic [NumOrders-1:0] ready_orders_o,
   output logic [   CountW-1:0] free_count_o,
   output logic [   CountW-1:0] big_count_o,     // free units in blocks of the reserve order or more
+  output logic [   CountW-1:0] usable_count_o,  // free units in blocks of order 6 or more
   output logic                 quiet_o,
   output logic                 drained_o,
   output logic                 sweep_done_o,
@@ -250,6 +251,7 @@ module pys_lpm_alloc_seq
     .order_i  (count_order),
     .free_o   (count_q),
     .big_o    (big_q),
+    .usable_o (usable_count_o),
     .pending_o(count_pending)
   );
 
