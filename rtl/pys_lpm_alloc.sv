@@ -47,6 +47,8 @@ module pys_lpm_alloc
   localparam int unsigned BlockAddrW = ResultPairW;
   localparam int unsigned CursorW = BlockAddrW + 2;
   localparam int unsigned FreeEndW = AllocAddrW + 1;
+  localparam int unsigned ReservedW = 20;
+  localparam int unsigned SpareW = 18;
 
   logic                                       reclaim_valid;
   logic                                       reclaim_ready;
@@ -72,6 +74,14 @@ module pys_lpm_alloc
   logic      [   NumMems-1:0][ NumOrders-1:0] ready_orders;
   logic      [   NumMems-1:0][    CountW-1:0] free_count;
   logic      [   NumMems-1:0][    CountW-1:0] big_count;
+  logic      [   NumMems-1:0][    CountW-1:0] usable_count;
+  logic      [ NumStages-1:0][ ReservedW-1:0] reserved;
+  logic      [ NumStages-1:0][    SpareW-1:0] spare;
+  logic                                       grant;
+  logic      [    StageW-1:0]                 grant_stage;
+  logic      [     ResvW-1:0]                 grant_resv;
+  logic                                       free_counted;
+  logic                                       resv_underflow;
   logic      [   NumMems-1:0]                 seq_quiet;
   logic      [   NumMems-1:0]                 seq_drained;
   logic      [   NumMems-1:0]                 seq_swept;
@@ -115,6 +125,26 @@ module pys_lpm_alloc
     .level_o     (reclaim_level_o)
   );
 
+  // RESERVATIONS
+  // Only a free that reaches a bank's lists lowers its count
+  assign free_counted = free_valid_i && free_ready_o && (free_req_i.mem == MEM_BANK)
+                     && (free_req_i.size != '0) && !free_outside;
+
+  pys_lpm_alloc_resv u_resv (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .grant_i       (grant),
+    .grant_stage_i (grant_stage),
+    .grant_resv_i  (grant_resv),
+    .free_i        (free_counted),
+    .free_stage_i  (free_req_i.stage),
+    .free_resv_i   (free_req_i.resv),
+    .usable_count_i(usable_count[NumStages-1:0]),
+    .reserved_o    (reserved),
+    .spare_o       (spare),
+    .underflow_o   (resv_underflow)
+  );
+
   // FRONT END
   pys_lpm_alloc_front u_front (
     .clk_i             (clk_i),
@@ -124,6 +154,10 @@ module pys_lpm_alloc
     .alloc_req_i       (alloc_req_i),
     .alloc_rsp_valid_o (alloc_rsp_valid_o),
     .alloc_rsp_o       (alloc_rsp_o),
+    .spare_i           (spare),
+    .grant_o           (grant),
+    .grant_stage_o     (grant_stage),
+    .grant_resv_o      (grant_resv),
     .queued_i          (free_valid_i && free_ready_o),
     .rc_valid_i        (reclaim_valid),
     .rc_ready_o        (reclaim_ready),
@@ -178,6 +212,7 @@ module pys_lpm_alloc
       .ready_orders_o(ready_orders[m]),
       .free_count_o  (free_count[m]),
       .big_count_o   (big_count[m]),
+      .usable_count_o(usable_count[m]),
       .quiet_o       (seq_quiet[m]),
       .drained_o     (seq_drained[m]),
       .sweep_done_o  (seq_swept[m]),
@@ -205,7 +240,8 @@ module pys_lpm_alloc
     if (!rst_ni) begin
       error_q <= 1'b0;
     end else begin
-      error_q <= (free_valid_i && free_ready_o && free_outside) || (seq_error != '0);
+      error_q <= (free_valid_i && free_ready_o && free_outside) || resv_underflow
+              || (seq_error != '0);
     end
   end
 
@@ -223,7 +259,12 @@ module pys_lpm_alloc
     for (int unsigned b = 0; b < NumStages; b++) begin
       unused_count_bits ^= ^free_count[b][CountW-1:16];
     end
+    unused_count_bits ^= ^usable_count[NumStages];
   end
+
+  // Read by the testbench backdoor only
+  logic unused_reserved;
+  assign unused_reserved = ^reserved;
 
   // TESTBENCH BACKDOOR
 `ifdef PYS_LPM_BACKDOOR
@@ -239,6 +280,7 @@ module pys_lpm_alloc
   export "DPI-C" function pys_lpm_alloc_ready;
   export "DPI-C" function pys_lpm_alloc_ready_units;
   export "DPI-C" function pys_lpm_alloc_allow_error;
+  export "DPI-C" function pys_lpm_alloc_reserved;
 
   // Per-memory views gathered from the sequencers
   logic [NumMems-1:0][NumOrders-1:0][BlockAddrW-1:0] view_head_addr;
@@ -307,6 +349,17 @@ module pys_lpm_alloc
     unit_count = 0;
     if (memory < NumMems) begin
       unit_count = view_ready_held[memory] * ((memory == NumStages) ? 2 : 1);
+    end
+  endfunction
+
+  // Reserved count and spare of one bank
+  function automatic void pys_lpm_alloc_reserved(
+      input int unsigned memory, output int unsigned reserved_units, output int spare_units);
+    reserved_units = 0;
+    spare_units    = 0;
+    if (memory < NumStages) begin
+      reserved_units = 32'(reserved[memory]);
+      spare_units    = 32'($signed(spare[memory]));
     end
   endfunction
 

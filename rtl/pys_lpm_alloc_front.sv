@@ -10,7 +10,8 @@ module pys_lpm_alloc_front
   localparam int unsigned CountW = ResultPairW + 1,
   localparam int unsigned BlockAddrW = ResultPairW,
   localparam int unsigned CursorW = BlockAddrW + 2,
-  localparam int unsigned QueueCountW = 7
+  localparam int unsigned QueueCountW = 7,
+  localparam int unsigned SpareW = 18
 ) (
   input logic clk_i,
   input logic rst_ni,
@@ -21,6 +22,12 @@ module pys_lpm_alloc_front
   input  alloc_req_t alloc_req_i,
   output logic       alloc_rsp_valid_o,
   output alloc_rsp_t alloc_rsp_o,
+
+  // RESERVATIONS
+  input  logic [NumStages-1:0][SpareW-1:0] spare_i,
+  output logic                             grant_o,        // a bank answer with ok set
+  output logic [   StageW-1:0]             grant_stage_o,
+  output logic [    ResvW-1:0]             grant_resv_o,
 
   // RECLAMATION QUEUE
   input  logic      queued_i,    // a free is taken into the queue in this cycle
@@ -72,11 +79,13 @@ module pys_lpm_alloc_front
   logic [MemIdxW-1:0] mem_q, mem_d;
   logic [OrderW-1:0] order_q, order_d;
   logic [AllocSizeW-1:0] need_q, need_d;
-  logic       [    NumMems-1:0] candidates;
-  logic                         take;
-  logic                         place_start;
-  logic                         place_done;
-  logic                         place_ok;
+  logic [NumMems-1:0] candidates;
+  logic               take;
+  logic               place_start;
+  logic               place_done;
+  logic               place_ok;
+  logic               place_admitted;
+  logic admitted_q, admitted_d;
   logic                         place_legal;
   logic       [    MemIdxW-1:0] place_mem;
   logic       [     OrderW-1:0] place_order;
@@ -109,8 +118,10 @@ module pys_lpm_alloc_front
     .order_ready_i(ready_orders_i),
     .free_count_i (free_count_i),
     .big_count_i  (big_count_i),
+    .spare_i      (spare_i),
     .done_o       (place_done),
     .ok_o         (place_ok),
+    .admitted_o   (place_admitted),
     .legal_o      (place_legal),
     .mem_o        (place_mem),
     .order_o      (place_order),
@@ -123,7 +134,9 @@ module pys_lpm_alloc_front
       candidates[ResultMem] = 1'b1;
     end else if (req_q.mem == MEM_BANK) begin
       for (int unsigned b = 0; b < NumStages; b++) begin
-        candidates[b] = (StageW'(b) >= req_q.stage_lo) && (StageW'(b) <= req_q.stage_hi);
+        candidates[b] = (StageW'(b) >= req_q.stage_lo)
+                     && (StageW'(b) <= req_q.stage_hi)
+                     && !req_q.stage_mask[b];
       end
     end
   end
@@ -135,6 +148,7 @@ module pys_lpm_alloc_front
     mem_d             = mem_q;
     order_d           = order_q;
     need_d            = need_q;
+    admitted_d        = admitted_q;
     place_start       = 1'b0;
     answer            = 1'b0;
     answer_ok         = 1'b0;
@@ -160,6 +174,7 @@ module pys_lpm_alloc_front
             mem_d                        = place_mem;
             order_d                      = place_order;
             need_d                       = place_need;
+            admitted_d                   = place_admitted;
             state_d                      = seq_alloc_ready_i[place_mem] ? FrWait : FrDispatch;
           end else if (place_legal && !retry_q) begin
             state_d = FrDrain;
@@ -236,9 +251,9 @@ module pys_lpm_alloc_front
     free_pass = (state_q == FrDrain) ? (older_q != '0) : !retry_q || (state_q == FrIdle);
   end
 
-  // The queue has already acted on deferred
+  // The queue has already acted on deferred, and the reservation was counted when it was taken
   logic unused_deferred;
-  assign unused_deferred = rc_req_i.deferred;
+  assign unused_deferred = ^{rc_req_i.deferred, rc_req_i.resv};
 
   assign seq_free_end_o  = free_cursor + free_left;
   assign seq_free_left_o = free_left;
@@ -252,6 +267,11 @@ module pys_lpm_alloc_front
   // ANSWER
   assign alloc_rsp_o       = rsp_q;
   assign alloc_rsp_valid_o = rsp_valid_q;
+
+  // The request register holds the answered request until the cycle after the answer
+  assign grant_o           = rsp_valid_q && rsp_q.ok && (req_q.mem == MEM_BANK);
+  assign grant_stage_o     = rsp_q.stage;
+  assign grant_resv_o      = req_q.resv;
 
   // CONTROL STATE
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -279,17 +299,20 @@ module pys_lpm_alloc_front
     if (take) begin
       req_q <= alloc_req_i;
     end
-    mem_q   <= mem_d;
-    order_q <= order_d;
-    need_q  <= need_d;
+    mem_q      <= mem_d;
+    order_q    <= order_d;
+    need_q     <= need_d;
+    admitted_q <= admitted_d;
     if (answer) begin
       rsp_q <= '0;
       if (answer_ok && mem_q == ResultMem) begin
         rsp_q.ok           <= 1'b1;
+        rsp_q.admitted     <= admitted_q;
         rsp_q.from_reserve <= seq_answer_cut_i[mem_q];
         rsp_q.addr         <= AllocAddrW'({seq_answer_addr_i[mem_q], 1'b0});
       end else if (answer_ok) begin
         rsp_q.ok           <= 1'b1;
+        rsp_q.admitted     <= admitted_q;
         rsp_q.from_reserve <= seq_answer_cut_i[mem_q];
         rsp_q.stage        <= StageW'(mem_q);
         rsp_q.addr         <= AllocAddrW'(seq_answer_addr_i[mem_q]);
@@ -309,6 +332,12 @@ module pys_lpm_alloc_front
   `PYS_ASSERT(retry_never_misses_a,
               state_q == FrWait && retry_q && seq_answer_valid_i[mem_q] |-> seq_answer_ok_i[mem_q],
               clk_i, rst_ni)
+  `PYS_ASSERT(admitted_with_ok_a, alloc_rsp_valid_o && alloc_rsp_o.admitted |-> alloc_rsp_o.ok,
+              clk_i, rst_ni)
+  `PYS_ASSERT(
+      answer_not_masked_a,
+      grant_o |-> !req_q.stage_mask[grant_stage_o] && grant_stage_o >= req_q.stage_lo && grant_stage_o <= req_q.stage_hi,
+      clk_i, rst_ni)
   `PYS_ASSERT(queue_count_range_a, 32'(queue_count_q) <= 33, clk_i, rst_ni)
   `PYS_ASSERT(older_within_queue_a, older_q <= queue_count_q, clk_i, rst_ni)
   `PYS_COVER(drain_c, state_q == FrDrain, clk_i, rst_ni)

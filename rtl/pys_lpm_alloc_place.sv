@@ -8,6 +8,7 @@ module pys_lpm_alloc_place
   localparam int unsigned MemIdxW = $clog2(NumMems),
   localparam int unsigned NumOrders = 1 << OrderW,
   localparam int unsigned CountW = ResultPairW + 1,
+  localparam int unsigned SpareW = 18,
   parameter int unsigned BankReserveOrder = 10,
   parameter int unsigned ResultReserveOrder = 7
 ) (
@@ -22,21 +23,25 @@ module pys_lpm_alloc_place
   input logic [NumMems-1:0][NumOrders-1:0] order_ready_i,
   input logic [NumMems-1:0][CountW-1:0] free_count_i,
   input  logic [NumMems-1:0][CountW-1:0]    big_count_i,   // free units in blocks of the reserve order or more
+  input logic [NumStages-1:0][SpareW-1:0] spare_i,  // signed
 
   // CHOICE
   output logic                  done_o,
   output logic                  ok_o,
-  output logic                  legal_o,  // size, memory and range can be served
+  output logic                  admitted_o,
+  output logic                  legal_o,     // size, memory and range can be served
   output logic [   MemIdxW-1:0] mem_o,
   output logic [    OrderW-1:0] order_o,
-  output logic [AllocSizeW-1:0] need_o    // units or pairs
+  output logic [AllocSizeW-1:0] need_o       // units or pairs
 );
 
   localparam int unsigned NeedW = AllocSizeW + 1;
   localparam int unsigned BankCountW = BankMaxOrder + 1;
   localparam logic [MemIdxW-1:0] ResultMem = MemIdxW'(NumStages);
-  localparam logic [BankCountW-1:0] EarlyHeadroom = BankCountW'(4096);
   localparam int unsigned MaxNeed = 1 << BankMaxOrder;
+  localparam int unsigned DemandW = NeedW + 1;
+  localparam int unsigned ValueW = BankCountW + 1;
+  localparam logic [SpareW-1:0] SpareOffset = SpareW'(65536);
 
   // Tournament widths, two rounds per cycle
   localparam int unsigned Round1 = (NumStages + 1) / 2;
@@ -48,29 +53,37 @@ module pys_lpm_alloc_place
     $error("pys_lpm_alloc_place expects four rounds to leave two banks");
   end
 
+  typedef enum logic [1:0] {
+    RankNone   = 2'd0,  // does not fit
+    RankFits   = 2'd1,  // fits and does not admit
+    RankAdmits = 2'd2,  // admits, before stage_pref or for PLACE_ROOM
+    RankPref   = 2'd3   // admits at or after stage_pref
+  } rank_e;
+
   typedef struct packed {
-    logic                  valid;
-    logic [MemIdxW-1:0]    bank;
-    logic [BankCountW-1:0] count;
+    rank_e              rank;
+    logic [ValueW-1:0]  value;
+    logic [MemIdxW-1:0] bank;
   } contender_t;
 
-  // The lower bank wins unless the higher one has strictly more free units
+  // The lower bank wins unless the higher one has a strictly larger key
   function automatic contender_t better(input contender_t low, input contender_t high);
-    if (!low.valid || (high.valid && high.count > low.count)) begin
+    if ({high.rank, high.value} > {low.rank, low.value}) begin
       return high;
     end
     return low;
   endfunction
 
   // STEP 1: SIZE AND ORDER
-  logic                    valid1_q;
-  alloc_req_t              req1_q;
-  logic       [ NeedW-1:0] need;
-  logic                    need_legal;
-  logic       [OrderW-1:0] order;
-  logic       [OrderW-1:0] reserve_order;
-  logic       [CountW-1:0] reserve_step;
-  logic       [CountW-1:0] keep_big;
+  logic                     valid1_q;
+  alloc_req_t               req1_q;
+  logic       [  NeedW-1:0] need;
+  logic                     need_legal;
+  logic       [ OrderW-1:0] order;
+  logic       [ OrderW-1:0] reserve_order;
+  logic       [ CountW-1:0] reserve_step;
+  logic       [ CountW-1:0] keep_big;
+  logic       [DemandW-1:0] demand;
 
   // Splitting a block of the reserve order or more costs the size rounded up to
   // that order, and one block of that order must stay free afterwards
@@ -87,6 +100,7 @@ module pys_lpm_alloc_place
       need = NeedW'(req1_q.size);
     end
     need_legal = (need != '0) && (32'(need) <= MaxNeed) && (req1_q.mem != MEM_ROOT);
+    demand     = DemandW'(need) + DemandW'(req1_q.resv);
 
     order      = OrderW'(NumOrders - 1);
     for (int k = NumOrders - 1; k >= 0; k--) begin
@@ -100,7 +114,11 @@ module pys_lpm_alloc_place
   logic                        valid2_q;
   logic                        legal2_q;
   logic                        is_result2_q;
-  logic                        early2_q;
+  place_e                      policy2_q;
+  logic                        covered2_q;
+  logic       [    StageW-1:0] stage_pref2_q;
+  logic       [ NumStages-1:0] stage_mask2_q;
+  logic       [   DemandW-1:0] demand2_q;
   logic       [    StageW-1:0] stage_lo2_q;
   logic       [    StageW-1:0] stage_hi2_q;
   logic       [    OrderW-1:0] order2_q;
@@ -112,8 +130,8 @@ module pys_lpm_alloc_place
   logic       [ NumOrders-1:0] small_mask;  // orders from the request up to below the reserve order
   logic       [   NumMems-1:0] fits;
   logic       [   NumMems-1:0] spares;  // granting keeps the reserve
+  logic       [ NumStages-1:0] admits;
   contender_t [ NumStages-1:0] entrant;
-  logic       [ NumStages-1:0] rich;
   logic                        result_ok;
 
   always_comb begin
@@ -127,20 +145,30 @@ module pys_lpm_alloc_place
                || (big_count_i[m] >= keep_big2_q);
     end
     for (int unsigned b = 0; b < NumStages; b++) begin
-      entrant[b].valid = legal2_q
-                      && !is_result2_q
-                      && (StageW'(b) >= stage_lo2_q)
-                      && (StageW'(b) <= stage_hi2_q)
-                      && fits[b]
-                      && spares[b];
+      admits[b] = covered2_q ||
+          ($signed({spare_i[b][SpareW-1], spare_i[b]}) >= $signed({1'b0, demand2_q}));
       entrant[b].bank = MemIdxW'(b);
-      entrant[b].count = free_count_i[b][BankCountW-1:0];
-      rich[b] = entrant[b].valid && early2_q && (entrant[b].count >= EarlyHeadroom);
+      if (!legal2_q
+          || is_result2_q
+          || (StageW'(b) < stage_lo2_q)
+          || (StageW'(b) > stage_hi2_q)
+          || stage_mask2_q[b]
+          || !fits[b]
+          || !spares[b]) begin
+        entrant[b].rank  = RankNone;
+        entrant[b].value = '0;
+      end else if (admits[b] && policy2_q != PLACE_ROOM) begin
+        entrant[b].rank = (StageW'(b) >= stage_pref2_q) ? RankPref : RankAdmits;
+        entrant[b].value = (policy2_q == PLACE_EMPTY) ? ValueW'(free_count_i[b][BankCountW-1:0]) : '0;
+      end else begin
+        entrant[b].rank  = admits[b] ? RankAdmits : RankFits;
+        entrant[b].value = ValueW'(spare_i[b] + SpareOffset);
+      end
     end
     result_ok = legal2_q && is_result2_q && fits[ResultMem] && spares[ResultMem];
   end
 
-  // STEP 3: EARLIEST RICH BANK AND TWO ROUNDS
+  // STEP 3: TWO ROUNDS
   logic                        valid3_q;
   logic                        legal3_q;
   logic                        is_result3_q;
@@ -148,22 +176,10 @@ module pys_lpm_alloc_place
   logic       [    OrderW-1:0] order3_q;
   logic       [AllocSizeW-1:0] need3_q;
   contender_t [ NumStages-1:0] entrant3_q;
-  logic       [ NumStages-1:0] rich3_q;
-  logic                        rich_found;
-  logic       [   MemIdxW-1:0] rich_bank;
   contender_t [    Round1-1:0] round1;
   contender_t [    Round2-1:0] round2;
 
   always_comb begin
-    rich_found = 1'b0;
-    rich_bank  = '0;
-    for (int b = NumStages - 1; b >= 0; b--) begin
-      if (rich3_q[b]) begin
-        rich_found = 1'b1;
-        rich_bank  = MemIdxW'(b);
-      end
-    end
-
     for (int unsigned i = 0; i < Round1; i++) begin
       round1[i] = (2 * i + 1 < NumStages) ? better(entrant3_q[2*i], entrant3_q[2*i+1]) :
           entrant3_q[2*i];
@@ -180,8 +196,6 @@ module pys_lpm_alloc_place
   logic                        result_ok4_q;
   logic       [    OrderW-1:0] order4_q;
   logic       [AllocSizeW-1:0] need4_q;
-  logic                        rich_found4_q;
-  logic       [   MemIdxW-1:0] rich_bank4_q;
   contender_t [    Round2-1:0] round2_q;
   contender_t [    Round3-1:0] round3;
   contender_t [    Round4-1:0] round4;
@@ -202,8 +216,6 @@ module pys_lpm_alloc_place
   logic                        result_ok5_q;
   logic       [    OrderW-1:0] order5_q;
   logic       [AllocSizeW-1:0] need5_q;
-  logic                        rich_found5_q;
-  logic       [   MemIdxW-1:0] rich_bank5_q;
   contender_t [    Round4-1:0] round4_q;
   contender_t                  best;
 
@@ -213,21 +225,21 @@ module pys_lpm_alloc_place
   assign order_o = order5_q;
   assign need_o  = need5_q;
 
+  // The result memory has no admission test
   always_comb begin
     if (is_result5_q) begin
-      ok_o  = result_ok5_q;
-      mem_o = ResultMem;
-    end else if (rich_found5_q) begin
-      ok_o  = 1'b1;
-      mem_o = rich_bank5_q;
+      ok_o       = result_ok5_q;
+      admitted_o = result_ok5_q;
+      mem_o      = ResultMem;
     end else begin
-      ok_o  = best.valid;
-      mem_o = best.bank;
+      ok_o       = (best.rank != RankNone);
+      admitted_o = best.rank[1];
+      mem_o      = best.bank;
     end
   end
 
   logic unused_bits;
-  assign unused_bits = ^best.count;
+  assign unused_bits = ^best.value;
 
   // CONTROL STATE
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -254,7 +266,11 @@ module pys_lpm_alloc_place
     if (valid1_q) begin
       legal2_q         <= need_legal;
       is_result2_q     <= (req1_q.mem == MEM_RESULT);
-      early2_q         <= (req1_q.policy == PLACE_EARLY);
+      policy2_q        <= req1_q.policy;
+      covered2_q       <= req1_q.covered;
+      stage_pref2_q    <= req1_q.stage_pref;
+      stage_mask2_q    <= req1_q.stage_mask;
+      demand2_q        <= demand;
       stage_lo2_q      <= req1_q.stage_lo;
       stage_hi2_q      <= req1_q.stage_hi;
       order2_q         <= order;
@@ -270,27 +286,22 @@ module pys_lpm_alloc_place
       order3_q     <= order2_q;
       need3_q      <= need2_q;
       entrant3_q   <= entrant;
-      rich3_q      <= rich;
     end
     if (valid3_q) begin
-      legal4_q      <= legal3_q;
-      is_result4_q  <= is_result3_q;
-      result_ok4_q  <= result_ok3_q;
-      order4_q      <= order3_q;
-      need4_q       <= need3_q;
-      rich_found4_q <= rich_found;
-      rich_bank4_q  <= rich_bank;
-      round2_q      <= round2;
+      legal4_q     <= legal3_q;
+      is_result4_q <= is_result3_q;
+      result_ok4_q <= result_ok3_q;
+      order4_q     <= order3_q;
+      need4_q      <= need3_q;
+      round2_q     <= round2;
     end
     if (valid4_q) begin
-      legal5_q      <= legal4_q;
-      is_result5_q  <= is_result4_q;
-      result_ok5_q  <= result_ok4_q;
-      order5_q      <= order4_q;
-      need5_q       <= need4_q;
-      rich_found5_q <= rich_found4_q;
-      rich_bank5_q  <= rich_bank4_q;
-      round4_q      <= round4;
+      legal5_q     <= legal4_q;
+      is_result5_q <= is_result4_q;
+      result_ok5_q <= result_ok4_q;
+      order5_q     <= order4_q;
+      need5_q      <= need4_q;
+      round4_q     <= round4;
     end
   end
 
@@ -302,5 +313,19 @@ module pys_lpm_alloc_place
               rst_ni)
   `PYS_ASSERT(choice_in_range_a, done_o && ok_o && !is_result5_q |-> mem_o < ResultMem, clk_i,
               rst_ni)
+  `PYS_ASSERT(admitted_granted_a, done_o && admitted_o |-> ok_o, clk_i, rst_ni)
+  // The request register holds until the next start, which comes no earlier than done_o
+  `PYS_ASSERT(choice_not_masked_a, done_o && ok_o && !is_result5_q |-> !req1_q.stage_mask[mem_o],
+              clk_i, rst_ni)
+  `PYS_ASSERT(
+      choice_in_stages_a,
+      done_o && ok_o && !is_result5_q |-> StageW'(mem_o) >= req1_q.stage_lo && StageW'(mem_o) <= req1_q.stage_hi,
+      clk_i, rst_ni)
+  `PYS_ASSERT(policy_known_a,
+              valid2_q && legal2_q && !is_result2_q |-> policy2_q != place_e'(2'd3), clk_i, rst_ni)
+  `PYS_COVER(fits_not_admitted_c, done_o && ok_o && !admitted_o, clk_i, rst_ni)
+  `PYS_COVER(masked_bank_c,
+             valid2_q && legal2_q && !is_result2_q && (stage_mask2_q & fits[NumStages-1:0]) != '0,
+             clk_i, rst_ni)
 
 endmodule

@@ -6,7 +6,8 @@ module pys_lpm_alloc_front_equiv
   localparam int unsigned NumOrders = 1 << OrderW,
   localparam int unsigned CountW = ResultPairW + 1,
   localparam int unsigned BlockAddrW = ResultPairW,
-  localparam int unsigned CursorW = BlockAddrW + 2
+  localparam int unsigned CursorW = BlockAddrW + 2,
+  localparam int unsigned SpareW = 18
 ) (
   input logic clk_i,
   input logic rst_ni,
@@ -17,6 +18,12 @@ module pys_lpm_alloc_front_equiv
   input  alloc_req_t alloc_req_i,
   output logic       alloc_rsp_valid_o,
   output alloc_rsp_t alloc_rsp_o,
+
+  // RESERVATIONS
+  input  logic [NumStages-1:0][SpareW-1:0] spare_i,
+  output logic                             grant_o,
+  output logic [   StageW-1:0]             grant_stage_o,
+  output logic [    ResvW-1:0]             grant_resv_o,
 
   // RECLAMATION QUEUE
   input  logic      queued_i,
@@ -90,6 +97,10 @@ module pys_lpm_alloc_front_equiv
     .alloc_req_i       (alloc_req_i),
     .alloc_rsp_valid_o (alloc_rsp_valid_o),
     .alloc_rsp_o       (alloc_rsp_o),
+    .spare_i           (spare_i),
+    .grant_o           (grant_o),
+    .grant_stage_o     (grant_stage_o),
+    .grant_resv_o      (grant_resv_o),
     .queued_i          (queued_i),
     .rc_valid_i        (rc_valid_i),
     .rc_ready_o        (rc_ready_o),
