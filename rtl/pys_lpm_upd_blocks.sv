@@ -121,6 +121,7 @@ module pys_lpm_upd_blocks
                 stage: alloc_rsp_i.stage,
                 addr: alloc_rsp_i.addr,
                 size: alloc_req_q.size,
+                resv: alloc_req_q.resv,
                 deferred: 1'b0
               };
               log_count_q <= log_count_q + 1'b1;

@@ -467,6 +467,7 @@ module pys_lpm_upd_build
   assign unused_fields = ^{cmd_i.malformed, cmd_i.tag, ins_ptr_i.ok, conv_ptr_i.ok, rem_ptr_i.ok,
                            bottom_leaf_ptr_i.ok, bottom_result_ptr_i.ok, bottom_result_ptr_i.stage,
                            bottom_leaf_ptr_i.from_reserve, bottom_result_ptr_i.from_reserve,
+                           bottom_leaf_ptr_i.admitted, bottom_result_ptr_i.admitted,
                            chain_next, bottom_i.leaf_need, bottom_i.result_need, plan_i.status,
                            plan_i.conv_from_prev, plan_i.fix_valid, plan_i.fix, plan_i.path_free,
                            plan_i.path_lo, plan_i.path_hi, plan_i.ins.need, plan_i.conv.need,

@@ -185,8 +185,12 @@ package pys_lpm_upd_pkg;
         mem: MEM_BANK,
         stage_lo: stage_lo,
         stage_hi: stage_hi,
+        stage_pref: stage_lo,
+        stage_mask: '0,
         policy: policy,
         size: size,
+        resv: '0,
+        covered: 1'b1,
         reserve_ok: reserve_ok
     }
     ;
@@ -199,8 +203,12 @@ package pys_lpm_upd_pkg;
         mem: MEM_RESULT,
         stage_lo: '0,
         stage_hi: '0,
+        stage_pref: '0,
+        stage_mask: '0,
         policy: PLACE_EMPTY,
         size: size,
+        resv: '0,
+        covered: 1'b1,
         reserve_ok: reserve_ok
     }
     ;
@@ -226,7 +234,7 @@ package pys_lpm_upd_pkg;
   function automatic free_req_t block(input mem_e mem, input logic [StageW-1:0] stage,
                                       input logic [AllocAddrW-1:0] addr,
                                       input logic [AllocSizeW-1:0] size);
-    return '{mem: mem, stage: stage, addr: addr, size: size, deferred: 1'b1};
+    return '{mem: mem, stage: stage, addr: addr, size: size, resv: '0, deferred: 1'b1};
   endfunction
 
   // Write of count units of a bank, count entries of the result memory, or one root entry

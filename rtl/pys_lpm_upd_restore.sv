@@ -92,7 +92,13 @@ module pys_lpm_upd_restore
       AllocSizeW'(rem_i.elem)
   );
 
-  assign old_ptr_o = '{from_reserve: 1'b0, ok: 1'b1, stage: rem_ptr_i.stage, addr: rem_i.src};
+  assign old_ptr_o = '{
+          from_reserve: 1'b0,
+          admitted: 1'b1,
+          ok: 1'b1,
+          stage: rem_ptr_i.stage,
+          addr: rem_i.src
+      };
 
   // ANSWERS
   logic rsp_write;
