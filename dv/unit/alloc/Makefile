@@ -16,6 +16,7 @@ RTL := $(ROOT)/rtl/pys_lpm_pkg.sv \
        $(ROOT)/rtl/pys_lpm_alloc_range.sv \
        $(ROOT)/rtl/pys_lpm_alloc_port.sv \
        $(ROOT)/rtl/pys_lpm_alloc_counts.sv \
+       $(ROOT)/rtl/pys_lpm_alloc_resv.sv \
        $(ROOT)/rtl/pys_lpm_alloc_links.sv \
        $(ROOT)/rtl/pys_lpm_alloc_seq.sv \
        $(ROOT)/rtl/pys_lpm_alloc_front.sv \

@@ -105,3 +105,30 @@ static void test_internal_errors(Bench& tb) {
   tb.free_range(kResult, p, 1, false);
   tb.audit("after result second free");
 }
+
+// A free whose reservation is larger than its bank's count. The free is
+// performed, the count stops at zero and error_o rises once.
+static void test_reservation_underflow(Bench& tb) {
+  g_test = "internal_errors: reservation below zero";
+  const unsigned bank = 15;
+  AllocRsp block = tb.request(bank_request(bank, bank, bank, kPlaceEarly, 8, 100, true));
+  if (!block.ok || block.stage != bank) {
+    fail("setup expected a block of eight in bank %u, got %u/%u", bank, block.ok, block.stage);
+    return;
+  }
+  unsigned pulses_before = tb.error_pulses;
+  unsigned underflows_before = tb.underflows;
+  allow_internal_error(tb, true);
+  FreeReq f = make_free(kMemBank, bank, block.addr, 8, true);
+  f.resv = 500;
+  tb.free_queue.push_back(f);
+  tb.drain();
+  tb.run(8);
+  allow_internal_error(tb, false);
+  tb.remove_live(bank, block.addr, 8);
+  if (tb.error_pulses - pulses_before != 1 || tb.underflows - underflows_before != 1) {
+    fail("error_o was raised in %u cycles for %u underflows, expected one", tb.error_pulses - pulses_before,
+         tb.underflows - underflows_before);
+  }
+  tb.audit("after a reservation below zero");
+}

@@ -26,7 +26,13 @@ static const unsigned kTopOrder = 15;
 static const unsigned kLookupLatency = 46;
 static const unsigned kReclaimDepth = 32;
 static const unsigned kSweepLimit = 2200;
-static const unsigned kEarlyHeadroom = 4096;
+// Placement counts: usable blocks of order 6 or more, less one reserve block
+static const unsigned kUsableOrder = 6;
+static const long kUsableReserve = 1024;
+static const long kReservationCap = 65535;
+static const unsigned kPlaceEarly = 0;
+static const unsigned kPlaceEmpty = 1;
+static const unsigned kPlaceRoom = 2;
 static const unsigned kHbRows = 2048;
 static const unsigned kReadySlots = 3;
 static const unsigned kReadyOrders[kReadySlots] = {0, 2, 4};
@@ -191,8 +197,12 @@ struct AllocReq {
   unsigned mem = kMemBank;
   unsigned lo = 0;
   unsigned hi = 0;
+  unsigned pref = 0;
+  unsigned mask = 0;
   unsigned policy = 0;
   unsigned size = 0;
+  unsigned resv = 0;
+  bool covered = true;
   bool reserve_ok = false;
 };
 
@@ -201,12 +211,14 @@ struct FreeReq {
   unsigned stage = 0;
   unsigned addr = 0;
   unsigned size = 0;
+  unsigned resv = 0;
   bool deferred = false;
   bool unchecked = false;  // a bad free that the allocator must drop, kept out of the model
 };
 
 struct AllocRsp {
   bool ok = false;
+  bool admitted = false;
   bool from_reserve = false;
   unsigned stage = 0;
   unsigned addr = 0;
@@ -222,6 +234,7 @@ struct Live {
   unsigned memory;  // 0 to 19 banks, 20 results
   unsigned base;    // units or pairs
   unsigned length;  // units or pairs
+  unsigned resv;    // reserved units that its whole free gives back
 };
 
 struct Stats {
@@ -259,6 +272,8 @@ class Bench {
   // reference model
   std::vector<Space> space;
   std::vector<Live> live;
+  std::vector<long> reserved;  // reserved count of every bank
+  unsigned underflows = 0;     // frees whose resv took a count below zero
 
   // drivers
   std::deque<AllocReq> alloc_queue;
@@ -270,6 +285,7 @@ class Bench {
     uint64_t presented;
     bool predict;
     int expect_memory;  // -1 when no block fits
+    bool expect_admitted;
     int expect_order;
     bool expect_ready;  // answered from a ready block at expect_addr
     unsigned expect_addr;
@@ -344,6 +360,7 @@ class Bench {
     }
     space[kResult].reset(kResultPairs);
     live.clear();
+    reserved.assign(kBanks, 0);
     alloc_queue.clear();
     free_queue.clear();
     outstanding.clear();
@@ -364,8 +381,12 @@ class Bench {
       dut->alloc_mem_i = r.mem;
       dut->alloc_stage_lo_i = r.lo;
       dut->alloc_stage_hi_i = r.hi;
+      dut->alloc_stage_pref_i = r.pref;
+      dut->alloc_stage_mask_i = r.mask;
       dut->alloc_policy_i = r.policy;
       dut->alloc_size_i = r.size;
+      dut->alloc_resv_i = r.resv;
+      dut->alloc_covered_i = r.covered;
       dut->alloc_reserve_ok_i = r.reserve_ok;
     } else {
       dut->alloc_valid_i = 0;
@@ -379,6 +400,7 @@ class Bench {
       dut->free_stage_i = f.stage;
       dut->free_addr_i = f.addr;
       dut->free_size_i = f.size;
+      dut->free_resv_i = f.resv;
       dut->free_deferred_i = f.deferred;
     } else {
       dut->free_valid_i = 0;
@@ -587,9 +609,34 @@ class Bench {
     return big - 1 + tail_keeps >= 1;
   }
 
-  // Bank choice by the placement rules. A memory is a candidate when it has a
-  // free block of order k or more, or a ready block of order k or more.
-  int choose(const AllocReq& r, unsigned k, const std::vector<ReadyBlock>& blocks) {
+  // Spare of a bank from its list blocks, with the ready blocks hidden
+  long spare(unsigned memory) const {
+    long usable = 0;
+    for (auto& block : space[memory].blocks()) {
+      if (block.second >= kUsableOrder) {
+        usable += 1l << block.second;
+      }
+    }
+    usable = std::max(0l, usable - kUsableReserve);
+    return usable - std::min(reserved[memory], kReservationCap);
+  }
+
+  // Spare and free units as the allocator counts them, without the ready blocks
+  long visible_spare(unsigned bank) {
+    std::vector<ReadyBlock> blocks = ready_blocks();
+    hide_ready(blocks, "spare");
+    long value = spare(bank);
+    show_ready(blocks);
+    return value;
+  }
+
+  long visible_free(unsigned bank) { return space[bank].free_total - (long)ready_units(bank); }
+
+  // Bank choice by the placement rules. A memory fits when it has a free
+  // block of order k or more, or a ready block of order k or more, within the
+  // reserve rule. A bank admits when it fits and the request is covered or its
+  // spare holds the reservation and the size.
+  int choose(const AllocReq& r, unsigned k, const std::vector<ReadyBlock>& blocks, bool& admitted) {
     auto ready_fits = [&](unsigned memory) {
       for (auto& b : blocks) {
         if (b.memory == memory && b.order >= k) {
@@ -602,29 +649,67 @@ class Bench {
     auto available = [&](unsigned memory) {
       return (space[memory].full[k] > 0 || ready_fits(memory)) && spares(memory);
     };
+    admitted = false;
     if (r.mem == kMemResult) {
-      return available(kResult) ? (int)kResult : -1;
+      admitted = available(kResult);
+      return admitted ? (int)kResult : -1;
     }
-    int best = -1;
-    int early = -1;
+    std::vector<bool> fits(kBanks, false);
+    std::vector<bool> admits(kBanks, false);
+    std::vector<long> spare_of(kBanks, 0);
     for (unsigned b = r.lo; b <= r.hi && b < kBanks; b++) {
-      if (!available(b)) {
-        continue;
+      fits[b] = !(r.mask >> b & 1) && available(b);
+      spare_of[b] = spare(b);
+      admits[b] = fits[b] && (r.covered || spare_of[b] >= (long)r.resv + (long)r.size);
+    }
+    auto most = [&](const std::vector<bool>& take, unsigned from, unsigned to, bool by_spare) {
+      int best = -1;
+      for (unsigned b = from; b <= to && b < kBanks; b++) {
+        if (!take[b]) {
+          continue;
+        }
+        long value = by_spare ? spare_of[b] : space[b].free_total;
+        long held = best < 0 ? 0 : (by_spare ? spare_of[best] : space[best].free_total);
+        if (best < 0 || value > held) {
+          best = b;
+        }
       }
-      if (early < 0 && space[b].free_total >= kEarlyHeadroom) {
-        early = b;
-      }
-      if (best < 0 || space[b].free_total > space[best].free_total) {
-        best = b;
+      return best;
+    };
+    int best = -1;
+    if (r.policy == kPlaceRoom) {
+      best = most(admits, r.lo, r.hi, true);
+    } else {
+      // From the preferred stage first, then the banks before it
+      auto pick = [&](unsigned from, unsigned to) {
+        if (r.policy == kPlaceEmpty) {
+          return most(admits, from, to, false);
+        }
+        for (unsigned b = from; b <= to && b < kBanks; b++) {
+          if (admits[b]) {
+            return (int)b;
+          }
+        }
+        return -1;
+      };
+      unsigned from = std::max(r.lo, r.pref);
+      best = pick(from, r.hi);
+      if (best < 0 && from > r.lo) {
+        best = pick(r.lo, std::min(r.hi, from - 1));
       }
     }
-    return (r.policy == 0 && early >= 0) ? early : best;
+    admitted = best >= 0;
+    if (best < 0) {
+      best = most(fits, r.lo, r.hi, true);
+    }
+    return best;
   }
 
   // Expected answer from the placement rules, the ready blocks and the model state
   void predict(Pending& p) {
     const AllocReq& r = p.req;
     p.expect_memory = -1;
+    p.expect_admitted = false;
     p.expect_order = -1;
     p.expect_ready = false;
     p.giveback = false;
@@ -637,7 +722,8 @@ class Bench {
     unsigned k = order_for(need);
     std::vector<ReadyBlock> blocks = ready_blocks();
     hide_ready(blocks, "predict");
-    int memory = choose(r, k, blocks);
+    bool admitted = false;
+    int memory = choose(r, k, blocks, admitted);
     if (memory >= 0) {
       int slot_order = -1;
       for (auto& b : blocks) {
@@ -664,7 +750,7 @@ class Bench {
       }
       if (held) {
         p.giveback = true;
-        memory = choose(r, k, {});
+        memory = choose(r, k, {}, admitted);
         if (memory >= 0) {
           p.expect_order = space[memory].smallest_order(k);
           p.expect_reserve = r.reserve_ok && !keeps_reserve(r, k, memory, {});
@@ -672,6 +758,7 @@ class Bench {
       }
     }
     p.expect_memory = memory;
+    p.expect_admitted = admitted;
   }
 
   void accept_alloc() {
@@ -705,6 +792,7 @@ class Bench {
     outstanding.pop_front();
     AllocRsp rsp;
     rsp.ok = dut->alloc_rsp_ok_o;
+    rsp.admitted = dut->alloc_rsp_admitted_o;
     rsp.from_reserve = dut->alloc_rsp_from_reserve_o;
     rsp.stage = dut->alloc_rsp_stage_o;
     rsp.addr = dut->alloc_rsp_addr_o;
@@ -730,15 +818,24 @@ class Bench {
       fail("alloc mem %u stages %u..%u size %u reserve_ok %u: from_reserve %u, model expects %u", p.req.mem, p.req.lo,
            p.req.hi, p.req.size, p.req.reserve_ok, rsp.from_reserve, p.expect_reserve);
     }
+    if (rsp.admitted && !rsp.ok) {
+      fail("admitted set on an answer with ok clear");
+    }
     if (p.predict) {
+      if (rsp.ok && rsp.admitted != p.expect_admitted) {
+        fail("alloc stages %u..%u pref %u mask %05x policy %u size %u resv %u covered %u: admitted %u, model expects %u",
+             p.req.lo, p.req.hi, p.req.pref, p.req.mask, p.req.policy, p.req.size, p.req.resv, p.req.covered,
+             rsp.admitted, p.expect_admitted);
+      }
       if (rsp.ok != (p.expect_memory >= 0)) {
         fail("alloc mem %u stages %u..%u policy %u size %u: ok %u, model expects %u", p.req.mem, p.req.lo, p.req.hi,
              p.req.policy, p.req.size, rsp.ok, p.expect_memory >= 0);
         return;
       }
       if (rsp.ok && p.req.mem == kMemBank && (int)rsp.stage != p.expect_memory) {
-        fail("alloc stages %u..%u policy %u size %u: bank %u, model expects %d", p.req.lo, p.req.hi, p.req.policy,
-             p.req.size, rsp.stage, p.expect_memory);
+        fail("alloc stages %u..%u pref %u mask %05x policy %u size %u resv %u covered %u: bank %u, model expects %d",
+             p.req.lo, p.req.hi, p.req.pref, p.req.mask, p.req.policy, p.req.size, p.req.resv, p.req.covered,
+             rsp.stage, p.expect_memory);
       }
     }
     if (!rsp.ok) {
@@ -753,8 +850,8 @@ class Bench {
         fail("result allocation at odd entry %u", rsp.addr);
       }
       base = rsp.addr / 2;
-    } else if (p.req.mem != kMemBank || memory < p.req.lo || memory > p.req.hi) {
-      fail("allocation answered ok outside its range (stage %u)", memory);
+    } else if (p.req.mem != kMemBank || memory < p.req.lo || memory > p.req.hi || (p.req.mask >> memory & 1)) {
+      fail("allocation answered ok outside its range or in a masked bank (stage %u)", memory);
       return;
     }
     Space& s = space[memory];
@@ -794,7 +891,9 @@ class Bench {
       }
       s.owner[u] = kAllocated;
     }
-    live.push_back({memory, base, need});
+    unsigned resv = p.req.mem == kMemBank ? p.req.resv : 0;
+    reserved[memory] += p.req.mem == kMemBank ? resv : 0;
+    live.push_back({memory, base, need, resv});
   }
 
   // FREE CHANNEL
@@ -806,6 +905,18 @@ class Bench {
       return;
     }
     unsigned memory = f.mem == kMemResult ? kResult : f.stage;
+    if (f.mem == kMemBank && f.size != 0) {
+      if ((long)f.resv > reserved[memory]) {
+        underflows++;
+        if (!error_expected) {
+          fail("free of %u in bank %u gives back %u reserved units, the count holds %ld", f.addr, memory, f.resv,
+               reserved[memory]);
+        }
+        reserved[memory] = 0;
+      } else {
+        reserved[memory] -= f.resv;
+      }
+    }
     unsigned base = f.mem == kMemResult ? f.addr / 2 : f.addr;
     unsigned length = f.mem == kMemResult ? (f.size + 1) / 2 : f.size;
     Space& s = space[memory];
@@ -1026,6 +1137,8 @@ class Bench {
       fail("audit at %s while the allocator is busy", where);
       return;
     }
+    // The spare register follows the free counts one cycle after idle_o rises
+    step();
     std::vector<std::set<unsigned>> heads(kMems);
     std::vector<ReadyBlock> blocks = ready_blocks();
     hide_ready(blocks, where);
@@ -1112,6 +1225,14 @@ class Bench {
              s.size);
       }
       if (m < kBanks) {
+        unsigned units = 0;
+        int spare_units = 0;
+        svSetScope(g_alloc_scope);
+        pys_lpm_alloc_reserved(m, &units, &spare_units);
+        if ((long)units != reserved[m] || spare_units != spare(m)) {
+          fail("%s: bank %u reserved %u spare %d, model %ld and %ld", where, m, units, spare_units, reserved[m],
+               spare(m));
+        }
         unsigned port = get_bits(dut->bank_free_units_o, 16 * m, 16);
         if (port != s.free_total) {
           fail("%s: bank_free_units_o[%u] = %u, model %ld", where, m, port, s.free_total);
@@ -1151,6 +1272,10 @@ class Bench {
     r.policy = policy;
     r.size = size;
     r.reserve_ok = reserve_ok;
+    return request(r);
+  }
+
+  AllocRsp request(const AllocReq& r) {
     size_t count = answers.size();
     uint64_t start = cycle;
     alloc_queue.push_back(r);
@@ -1171,6 +1296,7 @@ class Bench {
     f.stage = memory == kResult ? 0 : memory;
     f.addr = memory == kResult ? 2 * base : base;
     f.size = memory == kResult ? result_size(length) : length;
+    f.resv = resv_of(memory, base, length);
     f.deferred = deferred;
     uint64_t start = cycle;
     free_queue.push_back(f);
@@ -1187,7 +1313,17 @@ class Bench {
     return 2 * pairs;
   }
 
-  // Splits the live records around a freed range
+  // A free gives back the reservation of a record only when it frees the whole record
+  unsigned resv_of(unsigned memory, unsigned base, unsigned length) const {
+    for (auto& l : live) {
+      if (l.memory == memory && l.base == base && l.length == length) {
+        return l.resv;
+      }
+    }
+    return 0;
+  }
+
+  // Splits the live records around a freed range. The first piece left keeps the reservation.
   void remove_live(unsigned memory, unsigned base, unsigned length) {
     std::vector<Live> next;
     for (auto& l : live) {
@@ -1195,11 +1331,13 @@ class Bench {
         next.push_back(l);
         continue;
       }
+      unsigned resv = (l.base == base && l.length == length) ? 0 : l.resv;
       if (l.base < base) {
-        next.push_back({memory, l.base, base - l.base});
+        next.push_back({memory, l.base, base - l.base, resv});
+        resv = 0;
       }
       if (l.base + l.length > base + length) {
-        next.push_back({memory, base + length, l.base + l.length - (base + length)});
+        next.push_back({memory, base + length, l.base + l.length - (base + length), resv});
       }
     }
     live = next;
@@ -1225,8 +1363,30 @@ class Bench {
     f.stage = memory == kResult ? 0 : memory;
     f.addr = memory == kResult ? 2 * base : base;
     f.size = memory == kResult ? result_size(length) : length;
+    f.resv = resv_of(memory, base, length);
     f.deferred = chance(0.5);
     return true;
+  }
+
+  // Random placement fields: preferred stage around the range, sometimes a mask,
+  // and reservations large enough to close banks
+  AllocReq random_request(unsigned lo_span) {
+    bool result = chance(0.25);
+    AllocReq r;
+    r.mem = result ? kMemResult : kMemBank;
+    r.lo = rand_below(kBanks);
+    r.hi = std::min<unsigned>(kBanks - 1, r.lo + rand_below(lo_span));
+    if (chance(0.2)) {
+      r.lo = r.hi = 1 + rand_below(3);
+    }
+    r.pref = std::min<unsigned>(31, r.lo + rand_below(r.hi - r.lo + 3));
+    r.mask = chance(0.2) ? (unsigned)rand_below(1u << kBanks) : 0;
+    r.policy = rand_below(3);
+    r.size = random_size(result);
+    r.covered = chance(0.4);
+    r.resv = chance(0.5) ? 0 : (chance(0.8) ? rand_below(1025) : rand_below(2048));
+    r.reserve_ok = chance(0.3);
+    return r;
   }
 
   unsigned random_size(bool result) {
@@ -1328,49 +1488,136 @@ static void fill_bank(Bench& tb, unsigned bank, unsigned keep_free) {
   fail("bank %u did not settle at %u free units", bank, keep_free);
 }
 
+static AllocReq bank_request(unsigned lo, unsigned hi, unsigned pref, unsigned policy, unsigned size, unsigned resv,
+                             bool covered, unsigned mask = 0) {
+  AllocReq r;
+  r.lo = lo;
+  r.hi = hi;
+  r.pref = pref;
+  r.policy = policy;
+  r.size = size;
+  r.resv = resv;
+  r.covered = covered;
+  r.mask = mask;
+  return r;
+}
+
+static void expect_place(const AllocRsp& r, int bank, bool admitted, const char* what) {
+  bool ok = bank >= 0;
+  if (r.ok != ok || (ok && (r.stage != (unsigned)bank || r.admitted != admitted))) {
+    fail("%s: answered ok %u bank %u admitted %u, expected ok %u bank %d admitted %u", what, r.ok, r.stage, r.admitted,
+         ok, bank, admitted);
+  }
+}
+
+// Single units in one bank whose reservations add up to total
+static void reserve_bank(Bench& tb, unsigned bank, long total) {
+  while (total > 0) {
+    unsigned step = (unsigned)std::min(total, 2047l);
+    AllocRsp r = tb.request(bank_request(bank, bank, bank, kPlaceEarly, 1, step, true));
+    if (!r.ok) {
+      fail("could not reserve %u units in bank %u", step, bank);
+      return;
+    }
+    total -= step;
+  }
+}
+
+// Gives back every record of a bank that holds a reservation
+static void release_bank(Bench& tb, unsigned bank) {
+  for (size_t i = tb.live.size(); i-- > 0;) {
+    Live l = tb.live[i];
+    if (l.memory == bank && l.resv != 0) {
+      tb.free_range(bank, l.base, l.length, tb.chance(0.5));
+    }
+  }
+}
+
 static void test_placement(Bench& tb) {
   g_test = "placement_policy";
-  AllocRsp r = tb.alloc(kMemBank, 2, 6, 0, 4);
-  if (!r.ok || r.stage != 2) {
-    fail("early placement on empty banks chose %u/%u, expected bank 2", r.ok, r.stage);
+  // Fresh banks all admit, so the policies differ only in where they start
+  expect_place(tb.request(bank_request(2, 6, 4, kPlaceEarly, 4, 0, false)), 4, true, "early from the preferred stage");
+  expect_place(tb.request(bank_request(2, 6, 2, kPlaceEarly, 4, 0, false)), 2, true, "early from the low stage");
+  expect_place(tb.request(bank_request(2, 6, 2, kPlaceEarly, 4, 0, false, 1u << 2)), 3, true, "early with bank 2 masked");
+  expect_place(tb.request(bank_request(2, 6, 9, kPlaceEarly, 4, 0, false)), 2, true, "early with the preferred range empty");
+  expect_place(tb.request(bank_request(5, 5, 0, kPlaceRoom, 4, 0, false)), 5, true, "one bank with room");
+  expect_place(tb.request(bank_request(5, 5, 0, kPlaceRoom, 4, 0, false, 1u << 5)), -1, false, "one bank, masked");
+
+  // Banks 4 to 6 get reservations beyond their usable headroom, with different spares
+  reserve_bank(tb, 4, 33000);
+  reserve_bank(tb, 5, 32000);
+  reserve_bank(tb, 6, 34000);
+  tb.audit("after reservations");
+  if (tb.visible_spare(4) >= 0 || tb.visible_spare(5) >= 0 || tb.visible_spare(6) >= 0 || tb.visible_spare(5) <= tb.visible_spare(4)) {
+    fail("setup expected negative spares with bank 5 the largest, got %ld %ld %ld", tb.visible_spare(4), tb.visible_spare(5),
+         tb.visible_spare(6));
   }
-  fill_bank(tb, 2, 4095);
-  r = tb.alloc(kMemBank, 2, 6, 0, 4);
-  if (!r.ok || r.stage != 3) {
-    fail("early placement skipped to %u/%u, expected bank 3", r.ok, r.stage);
+  expect_place(tb.request(bank_request(2, 6, 4, kPlaceEarly, 4, 0, false)), 2, true,
+               "early, nothing admits from the preferred stage");
+  expect_place(tb.request(bank_request(4, 6, 4, kPlaceEarly, 4, 0, false)), 5, false, "early, no bank admits");
+  expect_place(tb.request(bank_request(4, 6, 4, kPlaceEarly, 4, 0, true)), 4, true, "early, covered");
+  int emptiest = 4;
+  for (int b = 5; b <= 6; b++) {
+    emptiest = tb.visible_free(b) > tb.visible_free(emptiest) ? b : emptiest;
   }
-  fill_bank(tb, 3, 1000);
-  fill_bank(tb, 4, 2000);
-  fill_bank(tb, 5, 2000);
-  fill_bank(tb, 6, 100);
-  r = tb.alloc(kMemBank, 2, 6, 0, 4);
-  if (!r.ok || r.stage != 2) {
-    fail("early placement with no headroom chose %u/%u, expected bank 2 (most free)", r.ok, r.stage);
-  }
-  fill_bank(tb, 7, 4096);
-  r = tb.alloc(kMemBank, 7, 8, 0, 4);
-  if (!r.ok || r.stage != 7) {
-    fail("early placement chose %u/%u, expected bank 7 with exactly 4096 units free", r.ok, r.stage);
-  }
-  r = tb.alloc(kMemBank, 3, 6, 1, 4);
-  if (!r.ok || r.stage != 4) {
-    fail("empty placement chose %u/%u, expected bank 4 (tie with 5 goes low)", r.ok, r.stage);
-  }
-  r = tb.alloc(kMemBank, 0, 19, 1, 4);
-  if (!r.ok || r.stage != 0) {
-    fail("empty placement over all banks chose %u/%u, expected bank 0", r.ok, r.stage);
-  }
-  r = tb.alloc(kMemBank, 2, 6, 0, 8192);
-  if (r.ok) {
-    fail("8192 units fit nowhere in banks 2 to 6 but got bank %u", r.stage);
-  }
-  // Only bank 2 can hold 4,096 units, and only with its ready blocks given back
-  bool fits = tb.space[2].full[12] > 0;
-  r = tb.alloc(kMemBank, 2, 6, 1, 4096, true);
-  if (r.ok != fits || (r.ok && r.stage != 2)) {
-    fail("4096 units in banks 2 to 6 answered %u/%u, model says %u in bank 2", r.ok, r.stage, fits);
-  }
-  r = tb.alloc(kMemBank, 9, 8, 0, 1);
+  expect_place(tb.request(bank_request(4, 6, 4, kPlaceEmpty, 4, 0, true)), emptiest, true, "empty, covered");
+  expect_place(tb.request(bank_request(4, 6, 0, kPlaceRoom, 4, 0, false)), 5, false, "room, no bank admits");
+  expect_place(tb.request(bank_request(4, 6, 0, kPlaceRoom, 4, 0, false, 1u << 5)), 4, false,
+               "room, no bank admits, bank 5 masked");
+  expect_place(tb.request(bank_request(6, 6, 6, kPlaceEmpty, 4, 0, false)), 6, false, "one bank that only fits");
+
+  // Room takes the largest spare among the admitting banks, and a tie goes low
+  reserve_bank(tb, 2, 1000);
+  reserve_bank(tb, 3, 500);
+  expect_place(tb.request(bank_request(2, 8, 0, kPlaceRoom, 4, 0, false)), 7, true, "room over banks 2 to 8");
+  reserve_bank(tb, 7, 2000);
+  reserve_bank(tb, 8, 2000);
+  expect_place(tb.request(bank_request(2, 8, 0, kPlaceRoom, 4, 0, false)), 3, true, "room after banks 7 and 8 reserve");
+
+  // The admission compare is inclusive. Bank 8 is brought to a spare of about 10,000.
+  reserve_bank(tb, 8, tb.visible_spare(8) - 10000);
+  long edge = tb.visible_spare(8);
+  expect_place(tb.request(bank_request(8, 8, 8, kPlaceEarly, (unsigned)(edge - 1000), 1001, false)), 8, false,
+               "spare one short of reservation and size");
+  Live shortfall = tb.live.back();
+  tb.free_range(8, shortfall.base, shortfall.length, false);
+  edge = tb.visible_spare(8);
+  expect_place(tb.request(bank_request(8, 8, 8, kPlaceEarly, (unsigned)(edge - 1000), 1000, false)), 8, true,
+               "spare equal to reservation and size");
+
+  // Empty takes the most free units among the admitting banks from the preferred stage, then before it
+  fill_bank(tb, 9, 20000);
+  fill_bank(tb, 10, 25000);
+  fill_bank(tb, 11, 22000);
+  expect_place(tb.request(bank_request(9, 11, 10, kPlaceEmpty, 4, 0, false)), 10, true, "empty from the preferred stage");
+  expect_place(tb.request(bank_request(9, 11, 11, kPlaceEmpty, 4, 0, false)), 11, true, "empty, one preferred bank");
+  reserve_bank(tb, 10, 30000);
+  reserve_bank(tb, 11, 30000);
+  expect_place(tb.request(bank_request(9, 11, 10, kPlaceEmpty, 4, 0, false)), 9, true,
+               "empty, nothing admits from the preferred stage");
+  expect_place(tb.request(bank_request(10, 11, 10, kPlaceEmpty, 4, 0, false)),
+               tb.visible_spare(11) > tb.visible_spare(10) ? 11 : 10, false, "empty, no bank admits");
+
+  // A candidate without a large enough block is passed over, whatever its spare
+  fill_bank(tb, 12, 3000);
+  expect_place(tb.request(bank_request(4, 12, 12, kPlaceEarly, 4096, 0, false)), 7, true,
+               "early, the preferred bank holds no block of 4,096");
+  expect_place(tb.request(bank_request(12, 12, 12, kPlaceEarly, 4096, 0, true)), -1, false, "no block of 4,096");
+
+  // The reservation saturates at 65,535
+  reserve_bank(tb, 13, 70000);
+  tb.audit("after a reservation beyond 65,535");
+  expect_place(tb.request(bank_request(13, 14, 13, kPlaceEarly, 4, 0, false)), 14, true, "saturated bank passed over");
+
+  // Frees give the reservations back, and the banks admit again
+  release_bank(tb, 4);
+  release_bank(tb, 13);
+  tb.audit("after the reservations of banks 4 and 13 are freed");
+  expect_place(tb.request(bank_request(2, 6, 4, kPlaceEarly, 4, 0, false)), 4, true, "early after the frees");
+  expect_place(tb.request(bank_request(13, 14, 13, kPlaceEarly, 4, 0, false)), 13, true, "bank 13 after the frees");
+
+  // Other rules
+  AllocRsp r = tb.alloc(kMemBank, 9, 8, 0, 1);
   if (r.ok) {
     fail("empty stage range answered ok");
   }
@@ -1383,8 +1630,8 @@ static void test_placement(Bench& tb) {
     fail("zero-size request answered ok");
   }
   r = tb.alloc(kMemResult, 0, 0, 0, 7);
-  if (!r.ok || (r.addr & 1)) {
-    fail("result allocation answered %u/%u", r.ok, r.addr);
+  if (!r.ok || !r.admitted || (r.addr & 1)) {
+    fail("result allocation answered %u/%u/%u", r.ok, r.admitted, r.addr);
   }
   tb.audit("after placement");
 }
@@ -2145,13 +2392,7 @@ static void test_random_quiet(Bench& tb, unsigned operations) {
   g_test = "random_quiet";
   for (unsigned i = 0; i < operations; i++) {
     if (tb.live.empty() || tb.chance(0.55)) {
-      bool result = tb.chance(0.25);
-      unsigned lo = tb.rand_below(kBanks);
-      unsigned hi = std::min<unsigned>(kBanks - 1, lo + tb.rand_below(6));
-      if (tb.chance(0.2)) {
-        lo = hi = 1 + tb.rand_below(3);
-      }
-      tb.alloc(result ? kMemResult : kMemBank, lo, hi, tb.rand_below(2), tb.random_size(result), tb.chance(0.3));
+      tb.request(tb.random_request(6));
     } else {
       FreeReq f;
       unsigned memory = 0;
@@ -2185,15 +2426,7 @@ static void test_random_stream(Bench& tb, unsigned rounds, bool reset_midway) {
         break;
       }
       if (tb.alloc_queue.empty() && tb.outstanding.size() < 2 && tb.chance(0.08)) {
-        bool result = tb.chance(0.25);
-        AllocReq r;
-        r.mem = result ? kMemResult : kMemBank;
-        r.lo = tb.rand_below(kBanks);
-        r.hi = std::min<unsigned>(kBanks - 1, r.lo + tb.rand_below(8));
-        r.policy = tb.rand_below(2);
-        r.size = tb.random_size(result);
-        r.reserve_ok = tb.chance(0.3);
-        tb.alloc_queue.push_back(r);
+        tb.alloc_queue.push_back(tb.random_request(8));
       }
       if (tb.free_queue.empty() && tb.chance(0.06)) {
         FreeReq f;
@@ -2268,6 +2501,7 @@ int main(int argc, char** argv) {
   if (!g_errors) test_free_alloc_same_cycle(tb);
   if (!g_errors) test_parallel_frees(tb);
   if (!g_errors) test_internal_errors(tb);
+  if (!g_errors) test_reservation_underflow(tb);
   if (!g_errors) test_random_quiet(tb, operations);
   if (!g_errors) test_random_stream(tb, rounds, false);
   if (!g_errors) test_random_stream(tb, rounds / 4 + 1, true);

@@ -11,11 +11,16 @@ module pys_lpm_alloc_tb
   input  logic [1:0]                   alloc_mem_i,
   input  logic [StageW-1:0]            alloc_stage_lo_i,
   input  logic [StageW-1:0]            alloc_stage_hi_i,
-  input  logic                         alloc_policy_i,
+  input  logic [StageW-1:0]            alloc_stage_pref_i,
+  input  logic [NumStages-1:0]         alloc_stage_mask_i,
+  input  logic [1:0]                   alloc_policy_i,
   input  logic [AllocSizeW-1:0]        alloc_size_i,
+  input  logic [ResvW-1:0]             alloc_resv_i,
+  input  logic                         alloc_covered_i,
   input  logic                         alloc_reserve_ok_i,
   output logic                         alloc_rsp_valid_o,
   output logic                         alloc_rsp_ok_o,
+  output logic                         alloc_rsp_admitted_o,
   output logic                         alloc_rsp_from_reserve_o,
   output logic [StageW-1:0]            alloc_rsp_stage_o,
   output logic [AllocAddrW-1:0]        alloc_rsp_addr_o,
@@ -27,6 +32,7 @@ module pys_lpm_alloc_tb
   input  logic [StageW-1:0]            free_stage_i,
   input  logic [AllocAddrW-1:0]        free_addr_i,
   input  logic [AllocSizeW-1:0]        free_size_i,
+  input  logic [ResvW-1:0]             free_resv_i,
   input  logic                         free_deferred_i,
 
   // UPDATE PORTS, ONE PER MEMORY
@@ -65,13 +71,18 @@ module pys_lpm_alloc_tb
     alloc_req.mem = mem_e'(alloc_mem_i);
     alloc_req.stage_lo = alloc_stage_lo_i;
     alloc_req.stage_hi = alloc_stage_hi_i;
+    alloc_req.stage_pref = alloc_stage_pref_i;
+    alloc_req.stage_mask = alloc_stage_mask_i;
     alloc_req.policy = place_e'(alloc_policy_i);
     alloc_req.size = alloc_size_i;
+    alloc_req.resv = alloc_resv_i;
+    alloc_req.covered = alloc_covered_i;
     alloc_req.reserve_ok = alloc_reserve_ok_i;
     free_req.mem = mem_e'(free_mem_i);
     free_req.stage = free_stage_i;
     free_req.addr = free_addr_i;
     free_req.size = free_size_i;
+    free_req.resv = free_resv_i;
     free_req.deferred = free_deferred_i;
     for (int m = 0; m < AllocMems; m++) begin
       mem_rsp[m].src = UpdSrcAlloc;
@@ -106,6 +117,7 @@ module pys_lpm_alloc_tb
 
   // RESPONSE UNPACKING
   assign alloc_rsp_ok_o = alloc_rsp.ok;
+  assign alloc_rsp_admitted_o = alloc_rsp.admitted;
   assign alloc_rsp_from_reserve_o = alloc_rsp.from_reserve;
   assign alloc_rsp_stage_o = alloc_rsp.stage;
   assign alloc_rsp_addr_o = alloc_rsp.addr;
