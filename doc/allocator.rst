@@ -98,6 +98,8 @@ Answers
      - The chosen bank, zero for the result memory
    * - ``addr``
      - First unit in the bank, or first entry in the result memory (always even)
+   * - ``admitted``
+     - Set when the chosen bank admitted the request (Allocation, below). Set with ``ok`` for the result memory, which has no admission test. Clear whenever ``ok`` is clear.
    * - ``from_reserve``
      - Set when the block could be granted only because ``reserve_ok`` was set (see Reserve). Clear whenever ``ok`` is clear.
 
@@ -200,16 +202,16 @@ Placement counts
      - ``pys_lpm_alloc_resv``, 20 bits
      - up by the ``resv`` of a granted bank request in the cycle of its answer, down by the ``resv`` of a ``free_req_t`` in the cycle the reclamation queue takes it
    * - Usable headroom U
-     - registered from Fu
+     - ``pys_lpm_alloc_resv``, from Fu
      - U = Fu - 1,024, or zero when Fu is below 1,024
    * - Reservation R
-     - registered from Rc
+     - ``pys_lpm_alloc_resv``, from Rc
      - R = Rc, saturated at 65,535
    * - Spare S
-     - registered, 18-bit signed
-     - S = U - R
+     - ``pys_lpm_alloc_resv``, registered, 18-bit signed
+     - S = U - R, computed from Fu and Rc in the same cycle
 
-A request carries the units r that its block adds to the reservation (``resv``), and the engine sends the same figure back with the block's free. The admission compare S >= r + n uses the request's size n in units. A granted request that is refused later by the sequencer adds nothing. Because the counts follow the lists one cycle late and the spare is registered once more, a choice can see counts up to three cycles old, as it already sees list heads a few cycles old. A stale spare only changes which bank is preferred. Whether a block is granted is still decided by the sequencer on the lists as they are.
+A request carries the units r that its block adds to the reservation (``resv``), and the engine sends the same figure back with the block's free. Only a bank free that reaches the lists changes the count, so a free of size zero or one dropped as outside its memory leaves it alone. When a grant and a free of the same bank fall in one cycle, the grant is counted first. The admission compare S >= r + n uses the request's size n in units. A granted request that is refused later by the sequencer adds nothing. Because the counts follow the lists one cycle late and the spare is registered once more, a choice can see counts up to three cycles old, as it already sees list heads a few cycles old. A stale spare only changes which bank is preferred. Whether a block is granted is still decided by the sequencer on the lists as they are.
 
 The reserved counts start at zero after reset and are never swept. Only IPv6 list and bitmap arrays and level-0 list nodes carry a reservation, so a bank that holds only IPv4 groups and leaves has R = 0 and its spare is its usable headroom. The count is subtracted when a free is taken rather than when its block reaches the lists, because a block that has been unlinked never grows again.
 
@@ -222,7 +224,7 @@ A sequencer takes an allocation only while its range queue (four slots) has a fr
 No memory
 ---------
 
-Until a tail or a free has reached its lists, its units are neither free nor allocated. The allocator therefore never refuses on the strength of the lists alone. When the bank choice finds no candidate for a legal request, or the chosen sequencer reports a miss, the front end runs a drain:
+Until a tail or a free has reached its lists, its units are neither free nor allocated. The allocator therefore never refuses on the strength of the lists alone. When the bank choice finds no candidate for a legal request, or the chosen sequencer reports a miss, the front end runs a drain. The candidates are the banks from ``stage_lo`` to ``stage_hi`` that ``stage_mask`` leaves in, or the result memory.
 
 - Every free that the reclamation queue took no later than the request (in an earlier cycle or in the same cycle) is passed to its sequencer. A deferred one waits until it is ripe, at most 47 cycles. Frees taken later stay in the queue until the answer.
 - Every candidate memory puts its ready blocks into its range queue behind the ranges already there, and works off the range queue.
@@ -460,17 +462,17 @@ We measured these with ``make -C dv/unit/alloc run`` (seeds 1 to 3), counting fr
    * - Allocation from the free lists, request to answer
      - 11 or 12, or 6 for a request refused at once
    * - Allocation answered after a drain and a second bank choice
-     - 29 to 413, 170 on average
+     - 12 to 298, 107 on average. The shortest are refusals in which the mask leaves no candidate to drain.
    * - Second, third and fourth of four back-to-back allocations, valid to answer
      - 14, 21 and 28
    * - Allocation in the memory of a merge chain of at least twelve steps, offered at any point of it, valid to answer
      - 7 to 27, 10 on average, checked against 32
    * - Immediate free, request to idle
-     - 15 to 666, 94 on average
+     - 18 to 736, 96 on average
    * - Deferred free, request to idle
-     - 61 to 690, 129 on average
+     - 64 to 718, 128 on average
    * - Allocation with each port idle in 60 percent of cycles and overlapping frees, request to answer
-     - 7 to 377, 15 on average
+     - 7 to 1,018, 19 on average
 
 The longest waits with busy ports are allocations that met a stale choice or no candidate and waited for a drain.
 
@@ -489,7 +491,7 @@ Verification
 
 The unit testbench (``dv/unit/alloc``) drives the allocator from C++ with a memory model on each of the 21 update ports. Each port model takes a request when its register is free and performs it in a later cycle that its random lookup load leaves idle, then answers one cycle later. The memories start from random contents. The reference model keeps the owner of every unit and pair and the number of free units in every aligned block. Because free buddies are always merged, the free blocks are exactly the fully free aligned blocks whose parent is not fully free. The testbench reads the ready blocks through the backdoor, checks that each lies on units the model holds free, and takes them out of the model's free space. From that, the reserved counts it keeps from the requests granted and the frees it sent, the placement rules, the no-memory rule and the reserve rule, the model predicts the answer, the bank, and the ready block or block order of every allocation made while nothing else is in flight.
 
-After every operation, the testbench audits every free list through the memory models (order, both links, head bit) against the model's free blocks, reads every head-bit row, and checks the free counts on the ports and the backdoor. Ready blocks must show as held, and allocated, free and ready units must add up to the memory. In every cycle ``reclaim_level_o`` must be at most 32, zero while ``idle_o`` is set, and 32 whenever a deferred free is held off. It also checks that no port writes a live unit, a ready block, or a unit less than 46 cycles after its deferred free. The tests are:
+After every operation, the testbench audits every free list through the memory models (order, both links, head bit) against the model's free blocks, reads every head-bit row, and checks the free counts on the ports and the backdoor. It reads the reserved count and spare of every bank through the backdoor one cycle after ``idle_o`` rises, when the spare register has caught up. Ready blocks must show as held, and allocated, free and ready units must add up to the memory. In every cycle ``reclaim_level_o`` must be at most 32, zero while ``idle_o`` is set, and 32 whenever a deferred free is held off. It also checks that no port writes a live unit, a ready block, or a unit less than 46 cycles after its deferred free. The tests are:
 
 - reset and sweep, and a reset in the middle of traffic with an allocation offered in the first cycle after reset;
 - the A, B, C sequence above, on a block of four wherever it was placed;
@@ -534,5 +536,7 @@ With ``PYS_LPM_BACKDOOR`` defined, the allocator registers its scope as kind ``a
      - The part of the held units that sits in ready blocks. It stays held while the allocator is idle.
    * - ``pys_lpm_alloc_ready(memory, slot, valid, addr, order)``
      - Ready block in slot 0 to 2, in units or in pairs
+   * - ``pys_lpm_alloc_reserved(memory, reserved_units, spare_units)``
+     - Reserved count Rc and spare S of bank 0 to 19, zero for the result memory
 
 Each head-bit RAM registers as kind ``ram`` (``g_mem[m].u_seq.u_links.u_head_bits.u_ram``, 2,048 rows of 16 or 96 bits).

@@ -43,7 +43,7 @@ Tests
      - Passes, four seeds
    * - Allocator
      - Unit
-     - Buddy allocation with tail trimming, merge only of free heads of matching order, ready blocks, the reserve, and frees held for at least the pipeline latency, with every memory's sequencer behind its own port model. Includes the allocate A, B, C and free B, A sequence of the design review, a tail still returning when it is the only block that fits (bank and result memory), a free and an allocation in the same cycle, twenty memories freed while one bank is held busy, and an allocation at every point of a merge chain.
+     - Buddy allocation with tail trimming, merge only of free heads of matching order, ready blocks, the reserve, and frees held for at least the pipeline latency, with every memory's sequencer behind its own port model. Includes the allocate A, B, C and free B, A sequence of the design review, a tail still returning when it is the only block that fits (bank and result memory), a free and an allocation in the same cycle, twenty memories freed while one bank is held busy, and an allocation at every point of a merge chain. The bank choice is checked against the model under every policy, with preferred stages, masks, covered requests, banks that only fit and reservations that grant, free, saturate and fall below zero.
      - Passes, three seeds
    * - Command path
      - Unit

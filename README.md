@@ -38,7 +38,7 @@ Paysandu-LPM is a longest-prefix-match route lookup block for IPv4 and IPv6 unic
 - A copied array whose bank refuses it on an insert moves with its whole group to another legal bank, with one commit for the new stage and every new base, and tries later banks when the first one cannot hold the rest of the group. This covers new leaf children, splits, the removal copy of a split and the parent's arrays in a list-to-bitmap conversion. The copier reads the source bank and writes the destination bank.
 - A delete whose array had to be cut from the reserve block of a full memory copies it back into the old array after the commit and frees the reserve block again before the next command, so the reserve is whole for the next large delete.
 - A buddy allocator sequencer per bank and for the result memory, each with its own free lists, range queue, ready blocks and head-bit RAM, exact-size arrays, order-checked merges, a sweep after reset and a no-memory answer given only after every pending tail and free of the memory has reached its lists.
-- The allocator reports frees outside a memory and second frees that it can see, and the engine reports corrupt nodes met by a walk and answers it never asked for, each to its own ERR_STATUS bit.
+- The allocator reports frees outside a memory, second frees that it can see and frees that would take a bank's reserved count below zero, and the engine reports corrupt nodes met by a walk and answers it never asked for, each to its own ERR_STATUS bit.
 - APB4 register block with status, free units and low-water marks per memory, the table version, 48-bit counters of lookups and commands read atomically, sticky errors with the first and last failing command tag, an interrupt with its mask, and a C header generated from the same register table as the RTL package (`sw/pys_lpm_regs.h`, by `sw/gen_regs.py`).
 
 ## Documents
