@@ -24,7 +24,7 @@ The engine is ``pys_lpm_upd_engine``. It holds the command state machine with th
    * - ``pys_lpm_upd_shrink``
      - The list, quarter copies, per-code arrays and frees of a bitmap node that a delete turns back into a list
    * - ``pys_lpm_upd_move``
-     - The range, requests, copies, new bases and frees of a group that moves because its bank is full
+     - The window, tried banks, requests, copies, new bases and frees of a group that moves because its bank refused or did not admit a copy
    * - ``pys_lpm_upd_split``
      - Comparison of a stored leaf with the new prefix and layout of the node where they part
    * - ``pys_lpm_upd_list_conv``
@@ -38,7 +38,7 @@ The engine is ``pys_lpm_upd_engine``. It holds the command state machine with th
    * - ``pys_lpm_upd_steps``
      - The order of the allocation and build steps of a plan, and the request of each allocation
    * - ``pys_lpm_upd_blocks``
-     - The allocator handshake, the step and chain index, the log of blocks taken and the pointers kept for the build
+     - The allocator handshake, the step and chain index, the second request of a step, the block given back at once, the log of blocks taken and the pointers kept for the build
    * - ``pys_lpm_upd_access``
      - Bus and copy requests, the write fence, commit spacing and the table version
    * - ``pys_lpm_upd_finish``
@@ -440,6 +440,13 @@ Giving back both contexts, and leaving S open when the other context held blocks
 
 A copy that is not covered and that no bank of its window admits or can hold, other than its own, is made in its own bank when it fits there, so the admission test alone never causes a no-memory.
 
+The engine applies these rules as follows:
+
+- Only a grant of the edited array in its group's own bank is tested for admission. The grant of the refused array over the window and the ``StepMove`` grants in the new bank are kept whether or not their bank admitted them, and only a refusal (``ok`` clear) marks a bank.
+- A block that the engine does not keep (an unadmitted IPv6 first array, or the unadmitted copy that starts a move) is freed with ``deferred`` clear and its ``resv`` before the next request goes out, so that its bank counts it again.
+- A move started by an unadmitted copy falls back to the group's own bank when the window holds no unmarked bank or when the allocator refuses the window request. The engine gives back every block of the command and asks for the edited array exactly in its own bank with ``covered`` set, and a refusal there follows the no-memory rule.
+- Every IPv6 chain node of a split is asked for like a first array, with the retry over the whole range. Its parent is a bitmap node only for the node below the split node.
+
 Any refusal of a request that is not in a moving group (a chain node, the split node's leaf or result array, a result array) follows the no-memory rule at once, because the allocator has looked at every bank of its range. So a command answers no-memory only when, for one of its arrays, no bank of that array's window can take it, and for a moving group no bank of the window can take the whole group.
 
 Blocks of a command
@@ -606,6 +613,7 @@ Not built
 These parts of the plan are not in the engine yet:
 
 - A bitmap node is never collapsed into a leaf. A delete that leaves a bitmap node with one prefix or one leaf child performs the plain delete. Such a node exists only after a shrink was left out for lack of memory, so the bound under Churned tables is not affected.
-- The placement of this section and the specification (the IPv4 and IPv6 gaps, admission by spare with reservations counted from block sizes, covered requests, ``PLACE_ROOM``, the two move contexts with restarts led by the refused context, and the conversion moves started by the list array or by B's leaf array) is specified and not built. The engine still places first arrays by the earliest bank with 4,096 free units, moves at most one group per command, retries a moving group only in later banks, and answers no-memory for the cases the new rule moves.
+- The engine has one move context, so a command moves at most one group. A split whose two groups must both move, a conversion refused at P's list array after the bitmap array was granted, and a conversion refused at B's leaf array still answer no-memory. Restarts led by the refused context, with the blocks of both contexts given back and the refused bank left open when the other context holds blocks there, need the second context. The engine unit test ``split_both_move`` is listed as a known failure for this reason.
+- Levels re-created by a split of a skip node are not placed, because skip nodes are not built.
 - The engine does not keep ready blocks of its own. Every block is requested from the allocator during the command.
 - Completion and freeing do not overlap the walk of the next command.

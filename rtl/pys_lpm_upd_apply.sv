@@ -15,6 +15,7 @@ module pys_lpm_upd_apply
   input step_e                     step_i,
   input logic        [LogIdxW-1:0] chain_index_i,
   input logic        [ StageW-1:0] last_stage_i,
+  input logic                      retry_i,        // the step asks for its alternative
   input cmd_t                      cmd_i,
   input plan_t                     plan_d_i,       // plan being captured
   input plan_t                     plan_i,
@@ -49,7 +50,8 @@ module pys_lpm_upd_apply
   // GROUP MOVE
   output logic     move_start_o,      // the edited array's own bank refused it
   output logic     move_give_up_o,    // no bank lies before the children of the group
-  output logic     move_again_o,      // the group's new bank refused it, start again after it
+  output logic     move_again_o,      // the group's new bank refused it, start again
+  output logic     move_fallback_o,   // no bank is left, so the copy is asked for in its own bank
   output logic     move_scan_left_o,
   output upd_req_t move_read_req_o,
 
@@ -57,6 +59,8 @@ module pys_lpm_upd_apply
   output step_e      alloc_first_o,
   output step_e      alloc_next_o,
   output alloc_req_t alloc_req_o,
+  output logic       alt_refused_o,
+  output logic       alt_unadmitted_o,
   output step_e      build_first_o,
   output step_e      build_next_o,
   output logic       shrink_busy_o,  // the shrink scan is running
@@ -85,6 +89,8 @@ module pys_lpm_upd_apply
   logic                          move_active;
   logic                          move_internal;
   logic                          move_on_removal;
+  logic                          move_own;
+  logic        [  NumStages-1:0] move_mask;
   logic        [     StageW-1:0] move_stage;
   logic        [     StageW-1:0] move_lo;
   logic        [     StageW-1:0] move_hi;
@@ -121,7 +127,7 @@ module pys_lpm_upd_apply
   assign move_removal = (plan_i.plan == PlanSplit) && (step_i == StepRem)
                      && (plan_i.rem.req.stage_lo == plan_i.rem.req.stage_hi);
   assign move_ok = (cmd_i.op == OP_INSERT) && !plan_i.anchor_root && (move_first || move_removal)
-                && (move_owner_stage != LastStage) && !move_active;
+                && (move_owner_stage != LastStage) && !move_active && !move_own;
 
   // B's first leaf array goes after B's new stage, so the range stops one bank short of the last
   always_comb begin
@@ -132,7 +138,12 @@ module pys_lpm_upd_apply
     end
   end
 
-  assign move_start_o   = (state_i == StAlloc) && alloc_rsp_valid_i && !alloc_rsp_i.ok && move_ok;
+  // A copy that is not covered moves when its bank does not admit it, and the grant goes back
+  logic move_unadmitted;
+
+  assign move_unadmitted = alloc_rsp_i.ok && !alloc_rsp_i.admitted && !alloc_req_o.covered;
+  assign move_start_o = (state_i == StAlloc) && alloc_rsp_valid_i && move_ok
+                     && (!alloc_rsp_i.ok || move_unadmitted);
   assign move_give_up_o = (state_i == StMoveRead) && !move_scan_left_o && !move_range_ok;
 
   pys_lpm_upd_move u_move (
@@ -142,9 +153,11 @@ module pys_lpm_upd_apply
     .step_i           (step_i),
     .clear_i          (capture_i || (state_i == StIdle)),
     .start_i          (move_start_o),
+    .unadmitted_i     (move_unadmitted),
     .node_i           (move_convert ? parent_i : node_i),
     .bitmap_i         (move_owner_code == CODE_BITMAP),
     .node_stage_i     (move_owner_stage),
+    .family_i         (cmd_i.family),
     .internal_i       (move_convert || ((plan_i.plan == PlanSplit) && !move_removal)),
     .pair_edit_i      (move_convert),
     .edit_quarter_i   (move_convert ? parent_quarter : cur_byte_i[7:6]),
@@ -159,12 +172,15 @@ module pys_lpm_upd_apply
     .internal_o       (move_internal),
     .on_removal_o     (move_on_removal),
     .again_o          (move_again_o),
+    .fallback_o       (move_fallback_o),
+    .own_o            (move_own),
     .new_stage_o      (move_stage),
     .scan_left_o      (move_scan_left_o),
     .read_req_o       (move_read_req_o),
     .range_ok_o       (move_range_ok),
     .stage_lo_o       (move_lo),
     .stage_hi_o       (move_hi),
+    .mask_o           (move_mask),
     .policy_o         (move_policy),
     .alloc_any_o      (move_alloc_any),
     .alloc_more_o     (move_alloc_more),
@@ -198,6 +214,7 @@ module pys_lpm_upd_apply
     .step_i           (step_i),
     .start_i          (capture_i && (state_d_i == StAlloc) && (plan_d_i.plan == PlanShrink)),
     .node_i           (node_i),
+    .family_i         (cmd_i.family),
     .leaf_units_i     (leaf_units_i),
     .removed_leaf_i   (plan_d_i.conv_leaf),
     .removed_value_i  (plan_d_i.conv_leaf ? cur_byte_i : cur_pos_i),
@@ -230,6 +247,8 @@ module pys_lpm_upd_apply
     .step_i             (step_i),
     .chain_index_i      (chain_index_i),
     .last_stage_i       (last_stage_i),
+    .node_bitmap_i      (walk_i.node_ptr.code == CODE_BITMAP),
+    .retry_i            (retry_i),
     .shrink_alloc_any_i (shrink_alloc_any),
     .shrink_alloc_more_i(shrink_alloc_more),
     .shrink_alloc_req_i (shrink_alloc_req),
@@ -237,9 +256,11 @@ module pys_lpm_upd_apply
     .shrink_copy_more_i (shrink_copy_more),
     .move_i             (move_active),
     .move_on_removal_i  (move_on_removal),
+    .move_own_i         (move_own),
     .move_stage_i       (move_stage),
     .move_lo_i          (move_lo),
     .move_hi_i          (move_hi),
+    .move_mask_i        (move_mask),
     .move_policy_i      (move_policy),
     .move_alloc_any_i   (move_alloc_any),
     .move_alloc_more_i  (move_alloc_more),
@@ -248,6 +269,8 @@ module pys_lpm_upd_apply
     .alloc_first_o      (alloc_first_o),
     .alloc_next_o       (alloc_next_o),
     .alloc_req_o        (alloc_req_o),
+    .alt_refused_o      (alt_refused_o),
+    .alt_unadmitted_o   (alt_unadmitted_o),
     .build_first_o      (build_first_o),
     .build_next_o       (build_next_o)
   );

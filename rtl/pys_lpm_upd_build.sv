@@ -472,7 +472,9 @@ module pys_lpm_upd_build
                            plan_i.path_lo, plan_i.path_hi, plan_i.ins.need, plan_i.conv.need,
                            plan_i.conv.req, plan_i.rem.req, walk_i.empty_mode, walk_i.leaf_root,
                            walk_i.collapse_child, walk_i.collapse_pos, walk_i.hop_index,
-                           plan_i.result_base, facts_i};
+                           plan_i.result_base, plan_i.ins_alt, plan_i.alt_refused,
+                           plan_i.alt_unadmitted, bottom_leaf_ptr_i.admitted,
+                           bottom_result_ptr_i.admitted, facts_i};
 
   `PYS_ASSERT(root_commit_whole_a,
               ((state_i == StCommit) && (commit_o.mem == MEM_ROOT)) |-> (commit_o.mask == '1),

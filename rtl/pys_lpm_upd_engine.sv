@@ -132,6 +132,14 @@ module pys_lpm_upd_engine
   logic                           move_start;  // the group's own bank refused the edited array
   logic                           move_give_up;  // no bank lies before the children of the group
   logic                           move_again;
+  logic                           move_fallback;  // the copy goes back to its own bank, covered
+  logic                           alt_refused;
+  logic                           alt_unadmitted;
+  logic                           alloc_retry;
+  logic                           alloc_retry_start;
+  logic                           giveback_valid;
+  logic                           giveback_take;
+  free_req_t                      giveback;
   logic                           move_scan_left;
   upd_req_t                       move_read_req;
   logic                           shrink_busy;
@@ -172,6 +180,7 @@ module pys_lpm_upd_engine
     .step_i             (step),
     .chain_index_i      (chain_index),
     .last_stage_i       (last_stage),
+    .retry_i            (alloc_retry),
     .cmd_i              (cmd_q),
     .plan_d_i           (plan_d),
     .plan_i             (plan_q),
@@ -203,11 +212,14 @@ module pys_lpm_upd_engine
     .move_start_o       (move_start),
     .move_give_up_o     (move_give_up),
     .move_again_o       (move_again),
+    .move_fallback_o    (move_fallback),
     .move_scan_left_o   (move_scan_left),
     .move_read_req_o    (move_read_req),
     .alloc_first_o      (alloc_step_first),
     .alloc_next_o       (alloc_step_next),
     .alloc_req_o        (alloc_next),
+    .alt_refused_o      (alt_refused),
+    .alt_unadmitted_o   (alt_unadmitted),
     .build_first_o      (build_step_first),
     .build_next_o       (build_step_next),
     .shrink_busy_o      (shrink_busy),
@@ -285,6 +297,7 @@ module pys_lpm_upd_engine
     .path_ptr_i         (path_ptr),
     .log_i              (log),
     .log_count_i        (log_count),
+    .family_i           (cmd_q.family),
     .leaf_units_i       (leaf_units),
     .version_i          (version_o),
     .tag_i              (cmd_q.tag),
@@ -295,6 +308,9 @@ module pys_lpm_upd_engine
     .extra_valid_i      (restore_free_valid),
     .extra_i            (restore_free),
     .extra_take_o       (restore_free_take),
+    .giveback_valid_i   (giveback_valid),
+    .giveback_i         (giveback),
+    .giveback_take_o    (giveback_take),
     .start_frees_i      (start_frees),
     .skip_frees_i       (skip_frees),
     .fail_start_i       (fail_start),
@@ -355,7 +371,8 @@ module pys_lpm_upd_engine
                     || ((state_q == StFailFree) && fail_done && !kind_refused && retried_q
                         && !move_again_q)
                     || walk_error;
-  assign fail_start = ((state_q == StAlloc) && alloc_answer && !alloc_rsp_i.ok && !move_start)
+  assign fail_start = ((state_q == StAlloc) && alloc_answer && !alloc_rsp_i.ok && !move_start
+                       && !alloc_retry_start)
                    || move_give_up;
 
   // ALLOCATION RECORD
@@ -370,6 +387,8 @@ module pys_lpm_upd_engine
     .fail_done_i        (fail_done),
     .move_again_i       (move_again_q),
     .move_start_i       (move_start),
+    .alt_refused_i      (alt_refused),
+    .alt_unadmitted_i   (alt_unadmitted),
     .shrink_busy_i      (shrink_busy),
     .build_load_i       (bus_load || copy_load),
     .alloc_first_i      (alloc_step_first),
@@ -384,6 +403,11 @@ module pys_lpm_upd_engine
     .alloc_rsp_i        (alloc_rsp_i),
     .answer_o           (alloc_answer),
     .stray_o            (alloc_stray),
+    .retry_start_o      (alloc_retry_start),
+    .retry_o            (alloc_retry),
+    .giveback_valid_o   (giveback_valid),
+    .giveback_take_i    (giveback_take),
+    .giveback_o         (giveback),
     .step_o             (step),
     .chain_index_o      (chain_index),
     .log_o              (log),
@@ -534,10 +558,12 @@ module pys_lpm_upd_engine
                     plan_q.rem.req.stage_lo,
                     plan_q.rem.src,
                     scale(
-                        plan_q.rem.count, plan_q.rem.elem)
+                        plan_q.rem.count, plan_q.rem.elem),
+                    array_resv(
+                        cmd_q.family, CODE_LIST, scale(plan_q.rem.count, plan_q.rem.elem))
                 );
               end
-            end else if (!alloc_rsp_i.ok) begin
+            end else if (!alloc_rsp_i.ok && !alloc_retry_start) begin
               move_again_q <= move_again;
               state_q      <= StFailFree;
             end
@@ -546,7 +572,8 @@ module pys_lpm_upd_engine
 
         StMoveRead: begin
           if (move_give_up) begin
-            state_q <= StFailFree;
+            move_again_q <= move_fallback;
+            state_q      <= StFailFree;
           end else if (!move_scan_left) begin
             state_q <= StAlloc;
           end else if (bus_load) begin

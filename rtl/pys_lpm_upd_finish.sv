@@ -20,6 +20,7 @@ module pys_lpm_upd_finish
   input node_ptr_t  [    MaxLevels-1:0] path_ptr_i,
   input free_req_t  [AllocLogDepth-1:0] log_i,
   input logic       [      LogIdxW-1:0] log_count_i,
+  input family_e                        family_i,
   input logic       [              4:0] leaf_units_i,
   input logic       [     VersionW-1:0] version_i,
   input logic       [         TagW-1:0] tag_i,
@@ -38,6 +39,11 @@ module pys_lpm_upd_finish
   output logic fail_done_o,
   output logic extra_take_o,
   output logic cpl_take_o,
+
+  // BLOCK GIVEN BACK DURING ALLOCATION
+  input  logic      giveback_valid_i,
+  input  free_req_t giveback_i,
+  output logic      giveback_take_o,
 
   // ALLOCATOR
   output logic      free_valid_o,
@@ -95,6 +101,12 @@ module pys_lpm_upd_finish
       finish_free_valid = path_left;
       finish_free = block(MEM_BANK, ptr.stage, AllocAddrW'(ptr.addr),
                           AllocSizeW'(code_units(ptr.code, leaf_units_i)));
+      // A level-0 node stands alone, and every deeper node is an element of an internal array
+      if (free_level_q == '0) begin
+        finish_free.resv = (ptr.code == CODE_LIST) ? ResvW'(RootListResv) : '0;
+      end else begin
+        finish_free.resv = array_resv(family_i, ptr.code, finish_free.size);
+      end
     end
   end
 
@@ -103,6 +115,7 @@ module pys_lpm_upd_finish
   logic      free_take;
   logic      free_load;
   logic      extra_load;
+  logic      giveback_load;
   free_req_t free_next;
   logic      cpl_take;
 
@@ -116,6 +129,9 @@ module pys_lpm_upd_finish
     if (extra_load) begin
       free_load = 1'b1;
       free_next = extra_i;
+    end else if (giveback_load) begin
+      free_load = 1'b1;
+      free_next = giveback_i;
     end else if (state_i == StFinish) begin
       free_load = finish_free_valid && free_free;
     end else if (state_i == StFailFree) begin
@@ -124,6 +140,8 @@ module pys_lpm_upd_finish
       free_next.deferred = 1'b0;
     end
   end
+
+  assign giveback_load = giveback_valid_i && (state_i != StFinish) && free_free;
 
   // Frees of a restore follow every free of the commit
   assign extra_load = (state_i == StFinish) && !finish_free_valid && (free_slot_q == SlotsDone)
@@ -170,7 +188,7 @@ module pys_lpm_upd_finish
 
       if (fail_start_i) begin
         free_index_q <= '0;
-      end else if ((state_i == StFailFree) && free_load) begin
+      end else if ((state_i == StFailFree) && free_load && !giveback_load) begin
         free_index_q <= free_index_q + 1'b1;
       end
 
@@ -183,7 +201,9 @@ module pys_lpm_upd_finish
 
   // OUTPUTS
   assign frees_done_o = (free_slot_q == SlotsDone) && !path_left && free_free;
-  assign fail_done_o  = (free_index_q >= log_count_i) && free_free && !free_load;
+  assign fail_done_o  = (free_index_q >= log_count_i) && free_free && !free_load
+                     && !giveback_valid_i;
+  assign giveback_take_o = giveback_load;
   assign cpl_take_o   = cpl_take;
   assign extra_take_o = extra_load;
   assign free_valid_o = free_valid_q;

@@ -59,21 +59,21 @@ module pys_lpm_upd_kind
       plan_o.anchor_root = (walk_i.level == '0);
       plan_o.ins.elem    = 5'(BitmapUnits);
       if (walk_i.level == '0) begin
-        plan_o.ins.req = bank_req('0, hi, PLACE_EARLY, AllocSizeW'(BitmapUnits), reserve);
+        // B is asked for first in the list's own bank, which holds the list's reservation for it
+        plan_o.ins.req = bank_req(walk_i.node_ptr.stage, walk_i.node_ptr.stage, PLACE_EARLY,
+                                  AllocSizeW'(BitmapUnits), reserve);
+        plan_o.ins.req.covered = 1'b1;
+        plan_o.ins_alt = bank_req('0, hi, PLACE_EARLY, AllocSizeW'(BitmapUnits), reserve);
+        plan_o.alt_refused = 1'b1;
         plan_o.ins.count = '0;
         plan_o.fix_valid[0] = 1'b1;
         plan_o.fix[0] = block(MEM_BANK, walk_i.node_ptr.stage, AllocAddrW'(walk_i.node_ptr.addr),
-                              AllocSizeW'(ListUnits));
+                              AllocSizeW'(ListUnits), ResvW'(RootListResv));
       end else begin
         count = parent_i.group_count[CODE_BITMAP];
-        plan_o.ins.req = bank_req(
-          parent_i.int_stage,
-          parent_i.int_stage,
-          PLACE_EMPTY,
-          scale(
-            count + 1'b1, 5'(BitmapUnits)
-          ),
-          reserve
+        plan_o.ins.req = copy_req(
+          cmd_i.family, CODE_BITMAP, parent_i.int_stage, scale(count + 1'b1, 5'(BitmapUnits)),
+          reserve, !shrink
         );
         plan_o.ins.src = AllocAddrW'(parent_i.group_base[CODE_BITMAP]);
         plan_o.ins.count = count;
@@ -84,18 +84,15 @@ module pys_lpm_upd_kind
           parent_i.int_stage,
           AllocAddrW'(parent_i.group_base[CODE_BITMAP]),
           scale(
-            count, 5'(BitmapUnits))
+            count, 5'(BitmapUnits)),
+          array_resv(
+            cmd_i.family, CODE_BITMAP, scale(count, 5'(BitmapUnits)))
         );
         count = parent_i.group_count[CODE_LIST];
         plan_o.rem.need = count > CountW'(1);
-        plan_o.rem.req = bank_req(
-          parent_i.int_stage,
-          parent_i.int_stage,
-          PLACE_EMPTY,
-          scale(
-            count - 1'b1, 5'(ListUnits)
-          ),
-          reserve
+        plan_o.rem.req = copy_req(
+          cmd_i.family, CODE_LIST, parent_i.int_stage, scale(count - 1'b1, 5'(ListUnits)), reserve,
+          !shrink
         );
         plan_o.rem.src = AllocAddrW'(parent_i.group_base[CODE_LIST]);
         plan_o.rem.count = count;
@@ -107,7 +104,9 @@ module pys_lpm_upd_kind
           parent_i.int_stage,
           AllocAddrW'(parent_i.group_base[CODE_LIST]),
           scale(
-            count, 5'(ListUnits))
+            count, 5'(ListUnits)),
+          array_resv(
+            cmd_i.family, CODE_LIST, scale(count, 5'(ListUnits)))
         );
       end
 
@@ -118,24 +117,13 @@ module pys_lpm_upd_kind
         below = facts_i.leaf_quarter_below;
         base  = facts_i.group_base[CODE_LEAF] + UnitAddrW'(scale(below, leaf_units));
         if (facts_i.has_leaf) begin
-          plan_o.conv.req = bank_req(
-            facts_i.leaf_stage,
-            facts_i.leaf_stage,
-            PLACE_EMPTY,
-            scale(
-              count + 1'b1, leaf_units
-            ),
-            reserve
+          plan_o.conv.req = copy_req(
+            cmd_i.family, CODE_LEAF, facts_i.leaf_stage, scale(count + 1'b1, leaf_units), reserve,
+            1'b1
           );
         end else begin
-          plan_o.conv.req = bank_req(
-            parent_i.int_stage + 1'b1,
-            LastStage,
-            PLACE_EMPTY,
-            scale(
-              count + 1'b1, leaf_units
-            ),
-            reserve
+          plan_o.conv.req = first_leaf_req(
+            cmd_i.family, parent_i.int_stage, scale(count + 1'b1, leaf_units), reserve
           );
           plan_o.conv_from_prev = (walk_i.level == '0);
         end
@@ -163,6 +151,7 @@ module pys_lpm_upd_kind
       plan_o.ins.elem    = 5'(ListUnits);
       if (walk_i.level == '0) begin
         plan_o.ins.req = bank_req('0, hi, PLACE_EARLY, AllocSizeW'(ListUnits), reserve);
+        plan_o.ins.req.resv = ResvW'(RootListResv);
         plan_o.ins.count = '0;
         plan_o.fix_valid[0] = 1'b1;
         plan_o.fix[0] = block(
@@ -173,14 +162,9 @@ module pys_lpm_upd_kind
         );
       end else begin
         count = parent_i.group_count[CODE_LIST];
-        plan_o.ins.req = bank_req(
-          parent_i.int_stage,
-          parent_i.int_stage,
-          PLACE_EMPTY,
-          scale(
-            count + 1'b1, 5'(ListUnits)
-          ),
-          reserve
+        plan_o.ins.req = copy_req(
+          cmd_i.family, CODE_LIST, parent_i.int_stage, scale(count + 1'b1, 5'(ListUnits)), reserve,
+          !shrink
         );
         plan_o.ins.src = AllocAddrW'(parent_i.group_base[CODE_LIST]);
         plan_o.ins.count = count;
@@ -191,18 +175,15 @@ module pys_lpm_upd_kind
           parent_i.int_stage,
           AllocAddrW'(parent_i.group_base[CODE_LIST]),
           scale(
-            count, 5'(ListUnits))
+            count, 5'(ListUnits)),
+          array_resv(
+            cmd_i.family, CODE_LIST, scale(count, 5'(ListUnits)))
         );
         count = parent_i.group_count[CODE_BITMAP];
         plan_o.rem.need = count > CountW'(1);
-        plan_o.rem.req = bank_req(
-          parent_i.int_stage,
-          parent_i.int_stage,
-          PLACE_EMPTY,
-          scale(
-            count - 1'b1, 5'(BitmapUnits)
-          ),
-          reserve
+        plan_o.rem.req = copy_req(
+          cmd_i.family, CODE_BITMAP, parent_i.int_stage, scale(count - 1'b1, 5'(BitmapUnits)),
+          reserve, !shrink
         );
         plan_o.rem.src = AllocAddrW'(parent_i.group_base[CODE_BITMAP]);
         plan_o.rem.count = count;
@@ -214,7 +195,9 @@ module pys_lpm_upd_kind
           parent_i.int_stage,
           AllocAddrW'(parent_i.group_base[CODE_BITMAP]),
           scale(
-            count, 5'(BitmapUnits))
+            count, 5'(BitmapUnits)),
+          array_resv(
+            cmd_i.family, CODE_BITMAP, scale(count, 5'(BitmapUnits)))
         );
       end
 

@@ -13,9 +13,11 @@ module pys_lpm_upd_move
   input step_e                   step_i,
   input logic                    clear_i,            // a new plan is captured
   input logic                    start_i,            // the group's bank refused the edited array
+  input logic                    unadmitted_i,       // by a grant that it did not admit
   input logic       [  RowW-1:0] node_i,             // owner of the group
   input logic                    bitmap_i,           // the owner is a bitmap node
   input logic       [StageW-1:0] node_stage_i,
+  input family_e                 family_i,
   input logic                    internal_i,         // the internal group moves, else leaves
   input logic                    pair_edit_i,        // the quarter's list array is edited too
   input logic       [       1:0] edit_quarter_i,
@@ -34,13 +36,16 @@ module pys_lpm_upd_move
   output logic                  active_o,
   output logic                  internal_o,
   output logic                  on_removal_o,  // started by the refused removal copy
-  output logic                  again_o,       // the new bank refused the group, try a later one
+  output logic                  again_o,       // the new bank refused the group, try another
+  output logic                  fallback_o,    // no bank is left, so the copy stays covered
+  output logic                  own_o,         // the edited array is asked again in its own bank
   output logic     [StageW-1:0] new_stage_o,
   output logic                  scan_left_o,   // a node of the group is still to be read
   output upd_req_t              read_req_o,
   output logic                  range_ok_o,
   output logic     [StageW-1:0] stage_lo_o,
   output logic     [StageW-1:0] stage_hi_o,
+  output logic  [NumStages-1:0] mask_o,        // banks tried, the old bank among them
   output place_e                policy_o,
 
   // OTHER ARRAYS OF THE GROUP
@@ -129,12 +134,20 @@ module pys_lpm_upd_move
     end
   end
 
+  logic [StageW-1:0] old_stage;
+
+  assign old_stage = internal_i ? (bitmap_i ? bitmap_in.int_stage : list_in.int_stage)
+                   : (bitmap_i ? bitmap_in.leaf_stage : list_in.leaf_stage);
+
   // REGISTERS
   logic                             active_q;
   logic                             internal_q;
   logic                             on_removal_q;
   logic                             pair_q;
   logic                             stage_known_q;  // the edited array has been granted
+  logic                             unadmitted_q;   // started by a grant it did not admit
+  logic                             own_q;          // the copy went back to its own bank
+  logic [ NumStages-1:0]            tried_q;
   logic [StageW-1:0]                new_stage_q;
   logic [StageW-1:0]                old_stage_q;
   logic [StageW-1:0]                lower_q;
@@ -239,17 +252,30 @@ module pys_lpm_upd_move
   // RANGE
   // An internal group stays after the node and before every child of its nodes. The child minus
   // one is taken on six bits, so a child in stage 0 cannot wrap the bound.
-  logic [StageW:0] child_bound;
+  logic [     StageW:0] child_bound;
+  logic [NumStages-1:0] window;
+  logic [NumStages-1:0] untried;  // window banks not yet tried
 
   assign child_bound = {1'b0, child_min_q} - 1'b1;
   assign stage_lo_o = lower_q;
   assign stage_hi_o  = !internal_q ? LastStage
                      : ((child_bound[StageW-1:0] < limit_q) && !child_bound[StageW])
                        ? child_bound[StageW-1:0] : limit_q;
-  assign policy_o = internal_q ? PLACE_EARLY : PLACE_EMPTY;
-  // A range that holds only the old bank cannot help, so the engine gives up at once.
-  assign range_ok_o = (!internal_q || !child_bound[StageW]) && (lower_q <= stage_hi_o)
-                   && !((lower_q == stage_hi_o) && (lower_q == old_stage_q));
+  assign policy_o = PLACE_ROOM;
+  assign mask_o = tried_q;
+
+  always_comb begin
+    for (int b = 0; b < NumStages; b++) begin
+      window[b] = (StageW'(b) >= lower_q) && (StageW'(b) <= stage_hi_o);
+    end
+  end
+
+  assign untried = window & ~tried_q;
+  assign range_ok_o = (!internal_q || !child_bound[StageW]) && (untried != '0);
+
+  logic give_up;
+
+  assign give_up = (state_i == StMoveRead) && (scan_q == '0) && !range_ok_o;
   assign active_o = active_q;
   assign internal_o = internal_q;
   assign on_removal_o = on_removal_q;
@@ -278,7 +304,23 @@ module pys_lpm_upd_move
   assign group_refused = active_q && stage_known_q && (state_i == StAlloc) && alloc_rsp_valid_i
                       && !alloc_rsp_i.ok
                       && ((step_i == StepMove) || (pair_q && (step_i == StepRem)));
-  assign again_o = group_refused && (new_stage_q < stage_hi_o);
+  // The old bank stays tried from the start, and the new bank is marked when it refuses
+  logic [NumStages-1:0] left_after;
+
+  assign left_after = untried & ~(NumStages'(1) << new_stage_q);
+  // A copy that its own bank only failed to admit goes back there, covered, once no other bank of
+  // the window can take the group
+  logic room_refused;
+  logic own_next;
+
+  assign room_refused = active_q && !stage_known_q && (state_i == StAlloc) && alloc_rsp_valid_i
+                     && !alloc_rsp_i.ok
+                     && (on_removal_q ? (step_i == StepRem) : (step_i == StepChain));
+  assign fallback_o = unadmitted_q && !own_q;
+  assign own_next = fallback_o
+                 && ((group_refused && (left_after == '0)) || room_refused || give_up);
+  assign again_o = (group_refused && (left_after != '0)) || own_next;
+  assign own_o = own_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -287,6 +329,9 @@ module pys_lpm_upd_move
       on_removal_q  <= 1'b0;
       pair_q        <= 1'b0;
       stage_known_q <= 1'b0;
+      unadmitted_q  <= 1'b0;
+      own_q         <= 1'b0;
+      tried_q       <= '0;
       new_stage_q   <= '0;
       old_stage_q   <= '0;
       lower_q       <= '0;
@@ -304,18 +349,21 @@ module pys_lpm_upd_move
       if (clear_i) begin
         active_q      <= 1'b0;
         stage_known_q <= 1'b0;
+        unadmitted_q  <= 1'b0;
+        own_q         <= 1'b0;
         other_q       <= '0;
         scan_q        <= '0;
         alloc_todo_q  <= '0;
         copy_todo_q   <= '0;
       end else if (start_i) begin
         active_q <= 1'b1;
+        unadmitted_q <= unadmitted_i;
+        tried_q <= NumStages'(1) << old_stage;
         internal_q <= internal_i;
         on_removal_q <= step_i == StepRem;
         pair_q <= pair_edit_i;
         stage_known_q <= 1'b0;
-        old_stage_q  <= internal_i ? (bitmap_i ? bitmap_in.int_stage : list_in.int_stage)
-                      : (bitmap_i ? bitmap_in.leaf_stage : list_in.leaf_stage);
+        old_stage_q <= old_stage;
         lower_q <= node_stage_i + 1'b1;
         limit_q <= limit_i;
         child_min_q <= '1;
@@ -326,8 +374,16 @@ module pys_lpm_upd_move
         copy_todo_q <= start_used & ~edit_mask;
         scan_q <= internal_i ? start_used : '0;
         scan_index_q <= '0;
+      end else if (own_next) begin
+        // No other bank of the window can take the group, so the copy goes back to its own bank
+        active_q      <= 1'b0;
+        own_q         <= 1'b1;
+        stage_known_q <= 1'b0;
+        other_q       <= '0;
+        alloc_todo_q  <= '0;
+        copy_todo_q   <= '0;
       end else if (again_o) begin
-        lower_q       <= new_stage_q + 1'b1;
+        tried_q       <= tried_q | (NumStages'(1) << new_stage_q);
         stage_known_q <= 1'b0;
         alloc_todo_q  <= other_q;
         copy_todo_q   <= other_q;
@@ -364,8 +420,17 @@ module pys_lpm_upd_move
   assign copy_units = slot_units(internal_q, copy_slot[2], leaf_units_i);
   assign alloc_any_o = active_q && (other_q != '0);
   assign alloc_more_o = (alloc_todo_q & (alloc_todo_q - 1'b1)) != '0;
-  assign alloc_req_o = bank_req(
-      new_stage_q, new_stage_q, PLACE_EARLY, scale(count_q[alloc_slot], alloc_units), 1'b0
+  assign alloc_req_o = copy_req(
+      family_i,
+      slot_code(
+          internal_q, alloc_slot[2]
+      ),
+      new_stage_q,
+      scale(
+          count_q[alloc_slot], alloc_units
+      ),
+      1'b0,
+      1'b1
   );
   assign copy_more_o = (copy_todo_q & (copy_todo_q - 1'b1)) != '0;
 
@@ -397,7 +462,13 @@ module pys_lpm_upd_move
         old_stage_q,
         AllocAddrW'(base_q[s]),
         scale(
-          count_q[s], slot_units(internal_q, s >= 4, leaf_units_i))
+          count_q[s], slot_units(internal_q, s >= 4, leaf_units_i)),
+        array_resv(
+          family_i,
+          slot_code(
+            internal_q, s >= 4),
+          scale(
+            count_q[s], slot_units(internal_q, s >= 4, leaf_units_i)))
       );
     end
   end
@@ -421,5 +492,10 @@ module pys_lpm_upd_move
   `PYS_COVER(pair_move_c, start_i && pair_edit_i, clk_i, rst_ni)
   `PYS_COVER(removal_move_c, start_i && (step_i == StepRem), clk_i, rst_ni)
   `PYS_COVER(move_again_c, again_o, clk_i, rst_ni)
+  `PYS_COVER(move_unadmitted_c, start_i && unadmitted_i, clk_i, rst_ni)
+  `PYS_COVER(move_own_bank_c, own_next, clk_i, rst_ni)
+  `PYS_ASSERT(own_from_unadmitted_a, own_next |-> unadmitted_q, clk_i, rst_ni)
+  `PYS_ASSERT(old_bank_tried_a, active_q |-> tried_q[old_stage_q], clk_i, rst_ni)
+  `PYS_ASSERT(no_move_after_own_a, own_q |-> !start_i, clk_i, rst_ni)
 
 endmodule

@@ -10,6 +10,7 @@ package pys_lpm_upd_pkg;
   localparam int unsigned ShrinkFrees = 12;  // quarter arrays of a shrunk bitmap node, per code
   localparam int unsigned FreeSlotW = 5;
   localparam int unsigned MoveSlots = 8;  // list and bitmap arrays of four quarters
+  localparam int unsigned RootListResv = 16;  // a level-0 list node's units for its conversion
   typedef logic [MoveSlots-1:0][UnitAddrW-1:0] move_bases_t;
   // A bitmap node left with this many entries or fewer becomes a list. The gap to the 17 entries
   // that make a list grow keeps a route inserted and deleted at the boundary from rebuilding nodes.
@@ -95,6 +96,9 @@ package pys_lpm_upd_pkg;
     logic                       conv_leaf;       // converted or shrunk node gains or loses a leaf
     logic                       conv_from_prev;  // its leaf array follows the node just placed
     array_edit_t                ins;
+    alloc_req_t                 ins_alt;         // asked for when the first request fails below
+    logic                       alt_refused;     // the first request may be refused
+    logic                       alt_unadmitted;  // the first request may be granted unadmitted
     array_edit_t                conv;
     array_edit_t                rem;
     logic [LogIdxW-1:0]         chain_count;
@@ -185,8 +189,12 @@ package pys_lpm_upd_pkg;
         mem: MEM_BANK,
         stage_lo: stage_lo,
         stage_hi: stage_hi,
+        stage_pref: stage_lo,
+        stage_mask: '0,
         policy: policy,
         size: size,
+        resv: '0,
+        covered: 1'b0,
         reserve_ok: reserve_ok
     }
     ;
@@ -199,34 +207,119 @@ package pys_lpm_upd_pkg;
         mem: MEM_RESULT,
         stage_lo: '0,
         stage_hi: '0,
+        stage_pref: '0,
+        stage_mask: '0,
         policy: PLACE_EMPTY,
         size: size,
+        resv: '0,
+        covered: 1'b0,
         reserve_ok: reserve_ok
     }
     ;
   endfunction
 
+  // PLACEMENT
+  function automatic logic [StageW-1:0] leaf_gap(input family_e family);
+    return (family == FAM_IPV6) ? StageW'(2) : StageW'(4);
+  endfunction
+
+  // Preferred stage, capped one past the high stage so that the preferred range is then empty
+  function automatic logic [StageW-1:0] pref_stage(input logic [StageW-1:0] base,
+                                                   input logic [StageW-1:0] offset,
+                                                   input logic [StageW-1:0] stage_hi);
+    logic [StageW:0] pref;
+    pref = {1'b0, base} + {1'b0, offset};
+    return (pref > {1'b0, stage_hi} + 1'b1) ? stage_hi + 1'b1 : pref[StageW-1:0];
+  endfunction
+
+  // Units that an array, or a slice of one, holds in its bank's reservation. A node array holds at
+  // most 64 bitmap nodes, so the size fits the reservation width.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [ResvW-1:0] array_resv(input family_e family, input code_e code,
+                                                  input logic [AllocSizeW-1:0] size);
+    return ((family == FAM_IPV6) && ((code == CODE_LIST) || (code == CODE_BITMAP)))
+        ? ResvW'(size) : '0;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Copy of an array of a group in the group's own bank
+  function automatic alloc_req_t copy_req(input family_e family, input code_e code,
+                                          input logic [StageW-1:0] stage,
+                                          input logic [AllocSizeW-1:0] size,
+                                          input logic reserve_ok, input logic insert);
+    alloc_req_t req;
+    req         = bank_req(stage, stage, PLACE_EMPTY, size, reserve_ok);
+    req.resv    = array_resv(family, code, size);
+    req.covered = (req.resv != '0) || !insert;
+    return req;
+  endfunction
+
+  // First list or bitmap array of a node, also the array of a chain node in the node above
+  function automatic alloc_req_t first_internal_req(input family_e family,
+                                                    input logic [StageW-1:0] node_stage,
+                                                    input logic parent_bitmap,
+                                                    input logic [StageW-1:0] limit,
+                                                    input logic [AllocSizeW-1:0] size,
+                                                    input logic reserve_ok);
+    alloc_req_t req;
+    logic [StageW-1:0] near;
+    near = (node_stage + StageW'(2) < limit) ? node_stage + StageW'(2) : limit;
+    if (family == FAM_IPV6) begin
+      req            = bank_req(node_stage + 1'b1, near, PLACE_EARLY, size, reserve_ok);
+      req.stage_pref = pref_stage(node_stage, parent_bitmap ? StageW'(2) : StageW'(1), near);
+      req.resv       = ResvW'(size);
+    end else begin
+      req            = bank_req(node_stage + 1'b1, limit, PLACE_EARLY, size, reserve_ok);
+      req.stage_pref = pref_stage(node_stage, StageW'(4), limit);
+    end
+    return req;
+  endfunction
+
+  // The same array over its whole range, when its first choice did not admit it
+  function automatic alloc_req_t room_req(input alloc_req_t first, input logic [StageW-1:0] limit);
+    alloc_req_t req;
+    req            = first;
+    req.stage_hi   = limit;
+    req.stage_pref = first.stage_lo;
+    req.policy     = PLACE_ROOM;
+    return req;
+  endfunction
+
+  // A node's first leaf array
+  function automatic alloc_req_t first_leaf_req(input family_e family,
+                                                input logic [StageW-1:0] node_stage,
+                                                input logic [AllocSizeW-1:0] size,
+                                                input logic reserve_ok);
+    alloc_req_t req;
+    req            = bank_req(node_stage + 1'b1, LastStage, PLACE_EMPTY, size, reserve_ok);
+    req.stage_pref = pref_stage(node_stage, leaf_gap(family), LastStage);
+    return req;
+  endfunction
+
   // Plan that changes nothing, keeping the fields that are only read when a flag is set
   function automatic plan_t idle_plan(input plan_t plan);
     plan_t idle;
-    idle             = plan;
-    idle.plan        = PlanNone;
-    idle.status      = ST_NOT_FOUND;
-    idle.anchor_root = 1'b0;
-    idle.ins.need    = 1'b0;
-    idle.conv.need   = 1'b0;
-    idle.rem.need    = 1'b0;
-    idle.chain_count = '0;
-    idle.fix_valid   = '0;
-    idle.path_free   = 1'b0;
-    idle.rem_slice   = 1'b0;
+    idle                = plan;
+    idle.plan           = PlanNone;
+    idle.status         = ST_NOT_FOUND;
+    idle.anchor_root    = 1'b0;
+    idle.ins.need       = 1'b0;
+    idle.alt_refused    = 1'b0;
+    idle.alt_unadmitted = 1'b0;
+    idle.conv.need      = 1'b0;
+    idle.rem.need       = 1'b0;
+    idle.chain_count    = '0;
+    idle.fix_valid      = '0;
+    idle.path_free      = 1'b0;
+    idle.rem_slice      = 1'b0;
     return idle;
   endfunction
 
   function automatic free_req_t block(input mem_e mem, input logic [StageW-1:0] stage,
                                       input logic [AllocAddrW-1:0] addr,
-                                      input logic [AllocSizeW-1:0] size);
-    return '{mem: mem, stage: stage, addr: addr, size: size, deferred: 1'b1};
+                                      input logic [AllocSizeW-1:0] size,
+                                      input logic [ResvW-1:0] resv = '0);
+    return '{mem: mem, stage: stage, addr: addr, size: size, resv: resv, deferred: 1'b1};
   endfunction
 
   // Write of count units of a bank, count entries of the result memory, or one root entry

@@ -112,6 +112,15 @@ module pys_lpm_upd_plan
     end
   end
 
+  // A node below a bitmap node keeps its own children two stages on
+  logic parent_bitmap;
+
+  always_comb begin
+    logic [LevelW-1:0] parent_level;
+    parent_level  = walk_i.level - 1'b1;
+    parent_bitmap = (walk_i.level != '0) && (path_ptr_i[parent_level].code == CODE_BITMAP);
+  end
+
   // DECISION
   always_comb begin
     logic                        reserve;
@@ -202,34 +211,23 @@ module pys_lpm_upd_plan
           count = facts_i.group_count[code];
           base = facts_i.group_base[code];
           plan_o.rem.need = count > CountW'(1);
-          plan_o.rem.req = bank_req(facts_i.int_stage, facts_i.int_stage, PLACE_EMPTY,
-                                    scale(count - 1'b1, elem), 1'b0);
+          plan_o.rem.req = copy_req(cmd_i.family, code, facts_i.int_stage,
+                                    scale(count - 1'b1, elem), 1'b0, 1'b0);
           plan_o.rem.src = AllocAddrW'(base);
           plan_o.rem.count = count;
           plan_o.rem.rank = facts_i.group_rank[code];
           plan_o.rem.elem = elem;
           plan_o.fix_valid[0] = 1'b1;
-          plan_o.fix[0] = block(MEM_BANK, facts_i.int_stage, AllocAddrW'(base), scale(count, elem));
+          plan_o.fix[0] = block(MEM_BANK, facts_i.int_stage, AllocAddrW'(base), scale(count, elem),
+                                array_resv(cmd_i.family, code, scale(count, elem)));
 
           count = facts_i.group_count[CODE_LEAF];
           base = facts_i.group_base[CODE_LEAF];
           plan_o.ins.need = 1'b1;
-          plan_o.ins.req = facts_i.has_leaf ? bank_req(
-            facts_i.leaf_stage,
-            facts_i.leaf_stage,
-            PLACE_EMPTY,
-            scale(
-              count + 1'b1, leaf_units
-            ),
-            1'b0
-          ) : bank_req(
-            walk_i.node_ptr.stage + 1'b1,
-            LastStage,
-            PLACE_EMPTY,
-            scale(
-              count + 1'b1, leaf_units
-            ),
-            1'b0
+          plan_o.ins.req = facts_i.has_leaf ? copy_req(
+            cmd_i.family, CODE_LEAF, facts_i.leaf_stage, scale(count + 1'b1, leaf_units), 1'b0, 1'b0
+          ) : first_leaf_req(
+            cmd_i.family, walk_i.node_ptr.stage, scale(count + 1'b1, leaf_units), 1'b0
           );
           plan_o.ins.src = AllocAddrW'(base);
           plan_o.ins.count = count;
@@ -246,13 +244,15 @@ module pys_lpm_upd_plan
           stage = (code == CODE_LEAF) ? facts_i.leaf_stage : facts_i.int_stage;
           base = facts_i.group_base[code];
           plan_o.rem.need = count > CountW'(1);
-          plan_o.rem.req = bank_req(stage, stage, PLACE_EMPTY, scale(count - 1'b1, elem), reserve);
+          plan_o.rem.req = copy_req(cmd_i.family, code, stage, scale(count - 1'b1, elem), reserve,
+                                    1'b0);
           plan_o.rem.src = AllocAddrW'(base);
           plan_o.rem.count = count;
           plan_o.rem.rank = facts_i.group_rank[code];
           plan_o.rem.elem = elem;
           plan_o.fix_valid[0] = 1'b1;
-          plan_o.fix[0] = block(MEM_BANK, stage, AllocAddrW'(base), scale(count, elem));
+          plan_o.fix[0] = block(MEM_BANK, stage, AllocAddrW'(base), scale(count, elem),
+                                array_resv(cmd_i.family, code, scale(count, elem)));
           state_o = StAlloc;
         end else if (cur_internal) begin
           count = facts_i.prefix_count;
@@ -326,22 +326,17 @@ module pys_lpm_upd_plan
                 count = facts_i.group_count[CODE_LEAF];
                 base = facts_i.group_base[CODE_LEAF];
                 plan_o.ins.need = 1'b1;
-                plan_o.ins.req = facts_i.has_leaf ? bank_req(
+                plan_o.ins.req = facts_i.has_leaf ? copy_req(
+                  cmd_i.family,
+                  CODE_LEAF,
                   facts_i.leaf_stage,
-                  facts_i.leaf_stage,
-                  PLACE_EMPTY,
                   scale(
                     count + 1'b1, leaf_units
                   ),
-                  reserve
-                ) : bank_req(
-                  walk_i.node_ptr.stage + 1'b1,
-                  LastStage,
-                  PLACE_EMPTY,
-                  scale(
-                    count + 1'b1, leaf_units
-                  ),
-                  reserve
+                  reserve,
+                  1'b1
+                ) : first_leaf_req(
+                  cmd_i.family, walk_i.node_ptr.stage, scale(count + 1'b1, leaf_units), reserve
                 );
                 plan_o.ins.src = AllocAddrW'(base);
                 plan_o.ins.count = count;
@@ -416,14 +411,9 @@ module pys_lpm_upd_plan
           count = facts_i.group_count[CODE_LEAF];
           base = facts_i.group_base[CODE_LEAF];
           plan_o.rem.need = count > CountW'(1);
-          plan_o.rem.req = bank_req(
-            facts_i.leaf_stage,
-            facts_i.leaf_stage,
-            PLACE_EMPTY,
-            scale(
-              count - 1'b1, leaf_units
-            ),
-            reserve
+          plan_o.rem.req = copy_req(
+            cmd_i.family, CODE_LEAF, facts_i.leaf_stage, scale(count - 1'b1, leaf_units), reserve,
+            1'b0
           );
           plan_o.rem.src = AllocAddrW'(base);
           plan_o.rem.count = count;
@@ -446,6 +436,7 @@ module pys_lpm_upd_plan
           if (walk_i.leaf_root) begin
             plan_o.ins.req = bank_req('0, stage_limit(cmd_i.family, '0), PLACE_EARLY,
                                       AllocSizeW'(ListUnits), reserve);
+            plan_o.ins.req.resv = ResvW'(RootListResv);
             plan_o.ins.count = '0;
             plan_o.fix_valid[0] = 1'b1;
             plan_o.fix[0] = block(
@@ -457,42 +448,42 @@ module pys_lpm_upd_plan
           end else begin
             count = facts_i.group_count[CODE_LIST];
             base = facts_i.group_base[CODE_LIST];
-            plan_o.ins.req = facts_i.has_internal ? bank_req(
+            plan_o.ins.req = facts_i.has_internal ? copy_req(
+              cmd_i.family,
+              CODE_LIST,
               facts_i.int_stage,
-              facts_i.int_stage,
-              PLACE_EARLY,
               scale(
                 count + 1'b1, 5'(ListUnits)
               ),
-              reserve
-            ) : bank_req(
-              walk_i.node_ptr.stage + 1'b1,
+              reserve,
+              1'b1
+            ) : first_internal_req(
+              cmd_i.family,
+              walk_i.node_ptr.stage,
+              parent_bitmap,
               stage_limit(
                 cmd_i.family, split_start_i
               ),
-              PLACE_EARLY,
               scale(
                 count + 1'b1, 5'(ListUnits)
               ),
               reserve
             );
+            plan_o.ins_alt = room_req(plan_o.ins.req, stage_limit(cmd_i.family, split_start_i));
+            plan_o.alt_unadmitted = !facts_i.has_internal && (cmd_i.family == FAM_IPV6);
             plan_o.ins.src = AllocAddrW'(base);
             plan_o.ins.count = count;
             plan_o.ins.rank = facts_i.group_rank[CODE_LIST];
             plan_o.fix_valid[0] = count != '0;
-            plan_o.fix[0] =
-                block(MEM_BANK, facts_i.int_stage, AllocAddrW'(base), scale(count, 5'(ListUnits)));
+            plan_o.fix[0] = block(MEM_BANK, facts_i.int_stage, AllocAddrW'(base),
+                                  scale(count, 5'(ListUnits)),
+                                  array_resv(cmd_i.family, CODE_LIST, scale(count, 5'(ListUnits))));
             count = facts_i.group_count[CODE_LEAF];
             base = facts_i.group_base[CODE_LEAF];
             plan_o.rem.need = count > CountW'(1);
-            plan_o.rem.req = bank_req(
-              facts_i.leaf_stage,
-              facts_i.leaf_stage,
-              PLACE_EMPTY,
-              scale(
-                count - 1'b1, leaf_units
-              ),
-              reserve
+            plan_o.rem.req = copy_req(
+              cmd_i.family, CODE_LEAF, facts_i.leaf_stage, scale(count - 1'b1, leaf_units), reserve,
+              1'b1
             );
             plan_o.rem.src = AllocAddrW'(base);
             plan_o.rem.count = count;
@@ -548,6 +539,8 @@ module pys_lpm_upd_plan
     if (capture_o && (state_o == StAlloc)
         && ((plan_o.plan == PlanConvert) || (plan_o.plan == PlanShrink))) begin
       plan_o.ins            = kind.ins;
+      plan_o.ins_alt        = kind.ins_alt;
+      plan_o.alt_refused    = kind.alt_refused;
       plan_o.conv           = kind.conv;
       plan_o.rem            = kind.rem;
       plan_o.anchor_root    = kind.anchor_root;
@@ -609,6 +602,8 @@ module pys_lpm_upd_plan
         plan_o.fix[rem_slot].addr = plan_o.rem.src +
             AllocAddrW'(scale(plan_o.rem.rank, plan_o.rem.elem));
         plan_o.fix[rem_slot].size = AllocSizeW'(plan_o.rem.elem);
+        plan_o.fix[rem_slot].resv = (plan_o.fix[rem_slot].resv != '0) ? ResvW'(plan_o.rem.elem)
+                                                                      : '0;
       end else if ((plan_o.rem.req.mem == MEM_RESULT) && last_end) begin
         plan_o.rem.need            = 1'b0;
         plan_o.rem_slice           = 1'b1;

@@ -82,17 +82,27 @@ module pys_lpm_upd_restore
   // A result array only gives back a pair when it held an odd number of entries
   assign has_tail = !is_result || rem_i.count[0];
 
-  assign reserve_block = block(rem_i.req.mem, rem_ptr_i.stage, rem_ptr_i.addr, rem_i.req.size);
+  // The old array takes the reservation back, and its last element keeps its own share
+  assign reserve_block = block(
+      rem_i.req.mem, rem_ptr_i.stage, rem_ptr_i.addr, rem_i.req.size, rem_i.req.resv
+  );
   assign old_tail = block(
       rem_i.req.mem,
       rem_ptr_i.stage,
       rem_i.src + AllocAddrW'(scale(
           kept, rem_i.elem
       )),
-      AllocSizeW'(rem_i.elem)
+      AllocSizeW'(rem_i.elem),
+      (rem_i.req.resv != '0) ? ResvW'(rem_i.elem) : '0
   );
 
-  assign old_ptr_o = '{from_reserve: 1'b0, ok: 1'b1, stage: rem_ptr_i.stage, addr: rem_i.src};
+  assign old_ptr_o = '{
+      from_reserve: 1'b0,
+      admitted: 1'b1,
+      ok: 1'b1,
+      stage: rem_ptr_i.stage,
+      addr: rem_i.src
+  };
 
   // ANSWERS
   logic rsp_write;

@@ -13,6 +13,7 @@ module pys_lpm_upd_shrink
   input step_e                       step_i,
   input logic                        start_i,            // scan node_i from the next cycle
   input logic       [      RowW-1:0] node_i,             // the bitmap node
+  input family_e                     family_i,
   input logic       [           4:0] leaf_units_i,
   input logic                        removed_leaf_i,     // the delete removes a leaf, else a prefix
   input logic       [           7:0] removed_value_i,    // its child index or bitmap position
@@ -236,13 +237,14 @@ module pys_lpm_upd_shrink
   assign copy_any_o = slot_first != '1;
   assign copy_more_o = slot_next != '1;
 
-  assign alloc_req_o = bank_req(
+  assign alloc_req_o = copy_req(
+      family_i,
+      code_e'(code_q),
       stage[code_q],
-      stage[code_q],
-      PLACE_EMPTY,
       scale(
           CountW'(total[code_q]), elem_units[code_q]
       ),
+      1'b0,
       1'b0
   );
 
@@ -287,7 +289,12 @@ module pys_lpm_upd_shrink
         stage[1+s/Quarters],
         AllocAddrW'(base[1+s/Quarters][s%Quarters]),
         scale(
-          CountW'(held[1+s/Quarters][s%Quarters]), elem_units[1+s/Quarters])
+          CountW'(held[1+s/Quarters][s%Quarters]), elem_units[1+s/Quarters]),
+        array_resv(
+          family_i,
+          code_e'(2'(1 + s / Quarters)),
+          scale(
+            CountW'(held[1+s/Quarters][s%Quarters]), elem_units[1+s/Quarters]))
       );
     end
   end

@@ -20,6 +20,8 @@ module pys_lpm_upd_steps
   input  step_e                    step_i,
   input  logic       [LogIdxW-1:0] chain_index_i,
   input  logic       [ StageW-1:0] last_stage_i,         // stage of the block taken last
+  input  logic                     node_bitmap_i,        // the split node is a bitmap node
+  input  logic                     retry_i,              // the step asks for its alternative
   input  logic                     shrink_alloc_any_i,   // a shrink takes arrays per code
   input  logic                     shrink_alloc_more_i,
   input  alloc_req_t               shrink_alloc_req_i,
@@ -27,9 +29,11 @@ module pys_lpm_upd_steps
   input  logic                     shrink_copy_more_i,
   input  logic                     move_i,               // the edited array's group moves
   input  logic                     move_on_removal_i,    // started by the removal copy
+  input  logic                     move_own_i,           // no bank of the window was left
   input  logic       [ StageW-1:0] move_stage_i,         // the group's new bank
   input  logic       [ StageW-1:0] move_lo_i,
   input  logic       [ StageW-1:0] move_hi_i,
+  input  logic    [NumStages-1:0]  move_mask_i,          // banks the group has tried
   input  place_e                   move_policy_i,
   input  logic                     move_alloc_any_i,     // the group has other arrays to move
   input  logic                     move_alloc_more_i,
@@ -38,6 +42,8 @@ module pys_lpm_upd_steps
   output step_e                    alloc_first_o,
   output step_e                    alloc_next_o,
   output alloc_req_t               alloc_req_o,
+  output logic                     alt_refused_o,        // a refusal asks for the alternative
+  output logic                     alt_unadmitted_o,     // so does a grant that was not admitted
   output step_e                    build_first_o,
   output step_e                    build_next_o
 );
@@ -73,30 +79,58 @@ module pys_lpm_upd_steps
   end
 
   // ALLOCATION REQUEST
+  // A chain node goes into the first list array of the node placed just before it
+  logic       [StageW-1:0] chain_limit;
+  alloc_req_t              chain_req;
+
+  assign chain_limit = stage_limit(cmd_i.family, bottom_i.start + LevelW'(chain_index_i));
+  assign chain_req = first_internal_req(
+      cmd_i.family,
+      last_stage_i,
+      (chain_index_i == LogIdxW'(1)) && node_bitmap_i && !plan_i.anchor_root,
+      chain_limit,
+      AllocSizeW'(ListUnits),
+      !is_insert
+  );
+
+  always_comb begin
+    alt_refused_o    = 1'b0;
+    alt_unadmitted_o = 1'b0;
+    if ((step_i == StepChain) && !retry_i) begin
+      if (chain_index_i == '0) begin
+        alt_refused_o    = plan_i.alt_refused && !move_i;
+        alt_unadmitted_o = plan_i.alt_unadmitted && !move_i;
+      end else begin
+        alt_unadmitted_o = cmd_i.family == FAM_IPV6;
+      end
+    end
+  end
+
   always_comb begin
     alloc_req_o = plan_i.ins.req;
     unique case (step_i)
       StepChain: begin
+        if (retry_i) begin
+          alloc_req_o = plan_i.ins_alt;
+        end
         if ((chain_index_i == '0) && move_i && !move_on_removal_i) begin
-          alloc_req_o.stage_lo = move_lo_i;
-          alloc_req_o.stage_hi = move_hi_i;
-          alloc_req_o.policy   = move_policy_i;
+          alloc_req_o.stage_lo   = move_lo_i;
+          alloc_req_o.stage_hi   = move_hi_i;
+          alloc_req_o.stage_pref = move_lo_i;
+          alloc_req_o.stage_mask = move_mask_i;
+          alloc_req_o.policy     = move_policy_i;
+          alloc_req_o.covered    = 1'b0;
+        end
+        if ((chain_index_i == '0) && move_own_i && !move_on_removal_i) begin
+          alloc_req_o.covered = 1'b1;
         end
         if (chain_index_i != '0) begin
-          alloc_req_o = bank_req(
-            last_stage_i + 1'b1,
-            stage_limit(
-              cmd_i.family, bottom_i.start + LevelW'(chain_index_i)
-            ),
-            PLACE_EARLY,
-            AllocSizeW'(ListUnits),
-            !is_insert
-          );
+          alloc_req_o = retry_i ? room_req(chain_req, chain_limit) : chain_req;
         end
       end
       StepBottomLeaf: begin
-        alloc_req_o = bank_req(last_stage_i + 1'b1, LastStage, PLACE_EMPTY,
-                               AllocSizeW'(bottom_i.leaf_units), !is_insert);
+        alloc_req_o = first_leaf_req(cmd_i.family, last_stage_i, AllocSizeW'(bottom_i.leaf_units),
+                                     !is_insert);
       end
       StepBottomResult: begin
         alloc_req_o = result_req(AllocSizeW'(bottom_i.result_count), !is_insert);
@@ -105,19 +139,26 @@ module pys_lpm_upd_steps
         alloc_req_o = plan_i.conv.req;
         if (plan_i.conv_from_prev
             || (move_i && (plan_i.conv.req.stage_lo != plan_i.conv.req.stage_hi))) begin
-          alloc_req_o.stage_lo = last_stage_i + 1'b1;
+          alloc_req_o.stage_lo   = last_stage_i + 1'b1;
+          alloc_req_o.stage_pref = pref_stage(last_stage_i, leaf_gap(cmd_i.family), LastStage);
         end
       end
       StepRem: begin
         alloc_req_o = plan_i.rem.req;
         if (move_i && move_on_removal_i) begin
-          alloc_req_o.stage_lo = move_lo_i;
-          alloc_req_o.stage_hi = move_hi_i;
-          alloc_req_o.policy   = move_policy_i;
+          alloc_req_o.stage_lo   = move_lo_i;
+          alloc_req_o.stage_hi   = move_hi_i;
+          alloc_req_o.stage_pref = move_lo_i;
+          alloc_req_o.stage_mask = move_mask_i;
+          alloc_req_o.policy     = move_policy_i;
+          alloc_req_o.covered    = 1'b0;
+        end else if (move_own_i && move_on_removal_i) begin
+          alloc_req_o.covered = 1'b1;
         end else if (move_i && (plan_i.plan == PlanConvert)) begin
           // The parent's list array loses the list in the group's new bank
-          alloc_req_o.stage_lo = move_stage_i;
-          alloc_req_o.stage_hi = move_stage_i;
+          alloc_req_o.stage_lo   = move_stage_i;
+          alloc_req_o.stage_hi   = move_stage_i;
+          alloc_req_o.stage_pref = move_stage_i;
         end
       end
       StepShrink: begin

@@ -8,7 +8,19 @@ struct Allocation {
   int memory = 0;      // 0 to 19 a bank, 20 the result memory
   uint32_t addr = 0;
   uint32_t size = 0;   // units, or entries rounded up to pairs
+  uint32_t resv = 0;   // units added to the bank's reservation
   int command = 0;
+};
+
+// What a request asks of the bank choice
+struct Placement {
+  int stage_lo = 0;
+  int stage_hi = 0;
+  int stage_pref = 0;
+  uint32_t mask = 0;  // banks left out
+  int policy = 0;
+  uint32_t resv = 0;
+  bool covered = false;
 };
 
 class AllocatorModel {
@@ -21,6 +33,7 @@ class AllocatorModel {
   std::map<uint32_t, uint32_t> runs[kMemories];
   int64_t free_units[kMemories] = {};
   int64_t live_units[kMemories] = {};
+  int64_t reserved[kMemories] = {};
   std::vector<Allocation> allocations;
 
   static uint32_t capacity(int memory) { return memory == kMemResultIndex ? kResultEntries : kBankUnits; }
@@ -39,6 +52,7 @@ class AllocatorModel {
       runs[memory][0] = capacity(memory);
       free_units[memory] = capacity(memory);
       live_units[memory] = 0;
+      reserved[memory] = 0;
     }
   }
 
@@ -54,7 +68,7 @@ class AllocatorModel {
     return false;
   }
 
-  int take(int memory, uint32_t addr, uint32_t size, int command) {
+  int take(int memory, uint32_t addr, uint32_t size, int command, uint32_t resv = 0) {
     auto it = std::prev(runs[memory].upper_bound(addr));
     uint32_t start = it->first;
     uint32_t end = it->first + it->second;
@@ -66,6 +80,8 @@ class AllocatorModel {
     record.addr = addr;
     record.size = size;
     record.command = command;
+    record.resv = resv;
+    reserved[memory] += resv;
     allocations.push_back(record);
     int id = int(allocations.size()) - 1;
     for (uint32_t unit = addr; unit < addr + size; unit++) owner[memory][unit] = id;
@@ -83,31 +99,68 @@ class AllocatorModel {
     free_units[memory] = keep;
   }
 
-  // Bank choice: earliest candidate with headroom, or the emptiest, ties to the lower stage
-  bool choose(int stage_lo, int stage_hi, int policy, uint32_t size, int& stage, uint32_t& addr) const {
-    int best = -1;
-    uint32_t best_addr = 0;
-    for (int candidate = stage_lo; candidate <= stage_hi && candidate < kStages; candidate++) {
+  // Free units in aligned 64-unit blocks, less one reserve block of 1,024 units
+  int64_t usable(int memory) const {
+    int64_t total = 0;
+    for (const auto& run : runs[memory]) {
+      uint64_t start = (uint64_t(run.first) + 63) / 64 * 64;
+      uint64_t end = (uint64_t(run.first) + run.second) / 64 * 64;
+      if (end > start) total += int64_t(end - start);
+    }
+    return std::max<int64_t>(0, total - kReserveUnits);
+  }
+
+  int64_t spare(int memory) const { return usable(memory) - reserved[memory]; }
+
+  bool admits(int memory, uint32_t size, const Placement& place) const {
+    return place.covered || spare(memory) >= int64_t(size) + int64_t(place.resv);
+  }
+
+  // Bank choice by the placement policies, ties to the lower stage. A bank that does not admit the
+  // block is taken only when no bank does, by the largest spare.
+  bool choose(const Placement& place, uint32_t size, int& stage, uint32_t& addr, bool& admitted) const {
+    std::vector<int> fits;
+    for (int candidate = place.stage_lo; candidate <= place.stage_hi && candidate < kStages; candidate++) {
       uint32_t where;
-      if (!find(candidate, size, where)) continue;
-      if (policy == kPlaceEarly && free_units[candidate] >= kEarlyHeadroom) {
-        stage = candidate;
-        addr = where;
-        return true;
-      }
-      if (best < 0 || free_units[candidate] > free_units[best]) {
-        best = candidate;
-        best_addr = where;
+      if ((place.mask >> candidate) & 1) continue;
+      if (find(candidate, size, where)) fits.push_back(candidate);
+    }
+    if (fits.empty()) return false;
+    int pick = -1;
+    auto better = [&](int candidate, int current) {
+      if (current < 0) return true;
+      if (place.policy == kPlaceEmpty) return free_units[candidate] > free_units[current];
+      return spare(candidate) > spare(current);
+    };
+    if (place.policy == kPlaceRoom) {
+      for (int candidate : fits)
+        if (admits(candidate, size, place) && better(candidate, pick)) pick = candidate;
+    } else {
+      for (int pass = 0; pass < 2 && pick < 0; pass++) {
+        int from = pass == 0 ? place.stage_pref : place.stage_lo;
+        for (int candidate : fits) {
+          if (candidate < from || !admits(candidate, size, place)) continue;
+          if (place.policy == kPlaceEarly) {
+            pick = candidate;
+            break;
+          }
+          if (better(candidate, pick)) pick = candidate;
+        }
       }
     }
-    if (best < 0) return false;
-    stage = best;
-    addr = best_addr;
+    admitted = pick >= 0;
+    if (pick < 0) {
+      for (int candidate : fits)
+        if (pick < 0 || spare(candidate) > spare(pick)) pick = candidate;
+    }
+    stage = pick;
+    find(pick, size, addr);
     return true;
   }
 
   // Units leave the live set when a free is taken and become free when it matures
-  void queue(int memory, uint32_t addr, uint32_t size) {
+  void queue(int memory, uint32_t addr, uint32_t size, uint32_t resv = 0) {
+    reserved[memory] -= resv;
     for (uint32_t unit = addr; unit < addr + size; unit++) owner[memory][unit] = kQueued;
     live_units[memory] -= size;
   }

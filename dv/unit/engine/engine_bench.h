@@ -27,11 +27,12 @@ const int kReqSrc = 0, kReqData = 2, kReqMask = 1026, kReqRow = 1042, kReqWrite 
 // upd_rsp_t
 const int kRspData = 0, kRspWrite = 1024, kRspSrc = 1025, kRspWords = 33;
 // alloc_req_t
-const int kAllocReserve = 0, kAllocSize = 1, kAllocPolicy = 17, kAllocHigh = 18, kAllocLow = 23, kAllocMem = 28;
+const int kAllocReserve = 0, kAllocCovered = 1, kAllocResv = 2, kAllocSize = 13, kAllocPolicy = 29, kAllocMask = 31,
+          kAllocPref = 51, kAllocHigh = 56, kAllocLow = 61, kAllocMem = 66, kAllocWords = 3;
 // alloc_rsp_t
-const int kGrantAddr = 0, kGrantStage = 19, kGrantOk = 24, kGrantReserve = 25;
+const int kGrantAddr = 0, kGrantStage = 19, kGrantOk = 24, kGrantAdmitted = 25, kGrantReserve = 26;
 // free_req_t
-const int kFreeDeferred = 0, kFreeSize = 1, kFreeAddr = 17, kFreeStage = 36, kFreeMem = 41;
+const int kFreeDeferred = 0, kFreeResv = 1, kFreeSize = 12, kFreeAddr = 28, kFreeStage = 47, kFreeMem = 52;
 // copy_req_t
 const int kCopyData = 0, kCopyEditIndex = 1024, kCopyEdit = 1033, kCopyElem = 1035, kCopyCount = 1040,
           kCopyDst = 1049, kCopySrc = 1068, kCopySrcStage = 1087, kCopyStage = 1092, kCopyMem = 1097, kCopyWords = 35;
@@ -101,6 +102,14 @@ struct CommandRecord {
   int move_stage = 0;
   uint32_t move_size = 0;
   bool move_persist_before = false;
+  bool move_unadmitted = false;  // started by a grant that its bank did not admit
+  bool fallback_pending = false;  // a level-0 conversion refused in its list's bank
+  int fallbacks = 0;
+  // A move started by an unadmitted copy whose window request is refused asks for the copy in its
+  // own bank, covered
+  bool own_pending = false;
+  int own_stage = 0;
+  bool own_persist_before = false;
   // A later array of a moved group refused in the group's new bank may send the command back to its
   // first request at once, with the blocks given back, and the group then lies after that bank
   int moved_stage = -1;
@@ -147,10 +156,33 @@ struct Knobs {
   bool refuse_persist = true;
   double refuse_random = 0.0;     // chance to refuse an allocation of any command, once or for good
   bool reserve_grants = false;    // a delete's grant with reserve_ok set comes from the reserve
+  bool admit_all = false;         // every grant reports its bank as admitting
+};
+
+// Allocation requests and frees as the allocator saw them, for the placement tests
+struct RequestLog {
+  int command = -1;
+  int mem = 0;
+  Placement place;
+  uint32_t size = 0;
+  int stage = -1;  // bank granted, -1 when refused
+  bool admitted = false;
+};
+
+struct FreeLog {
+  int command = -1;
+  int mem = 0;
+  int stage = 0;
+  uint32_t addr = 0;
+  uint32_t size = 0;
+  uint32_t resv = 0;
+  bool deferred = false;
 };
 
 class Bench {
  public:
+  std::vector<RequestLog> requests;
+  std::vector<FreeLog> frees;
   Knobs knobs;
   MemoryModel memory;
   AllocatorModel alloc;
@@ -232,6 +264,8 @@ class Bench {
     offer_ = false;
     alloc.reset();
     frees_.clear();
+    requests.clear();
+    frees.clear();
     std::fill(memory.root_valid.begin(), memory.root_valid.end(), 0);
     reference.clear();
     expected_version = 0;
@@ -503,7 +537,7 @@ class Bench {
   uint64_t alloc_due_ = 0;
   uint32_t alloc_answer_ = 0;
   bool alloc_held_ = false;
-  uint32_t alloc_last_ = 0;
+  uint32_t alloc_last_[layout::kAllocWords] = {};
   bool free_held_ = false;
   uint64_t free_last_ = 0;
   uint64_t idle_low_until_ = 0;
@@ -596,7 +630,7 @@ class Bench {
     // allocator
     top_->alloc_ready_i = !alloc_busy_ && uniform() < knobs.alloc_ready;
     top_->alloc_rsp_valid_i = alloc_busy_ && cycle == alloc_due_;
-    top_->alloc_rsp_i = top_->alloc_rsp_valid_i ? alloc_answer_ : uint32_t(random64()) & 0x1ffffff;
+    top_->alloc_rsp_i = top_->alloc_rsp_valid_i ? alloc_answer_ : uint32_t(random64()) & 0x7ffffff;
     top_->free_ready_i = uniform() < knobs.free_ready;
     top_->alloc_idle_i = !alloc_busy_ && frees_.empty() && cycle >= idle_low_until_;
 
@@ -702,10 +736,12 @@ class Bench {
     if (top_->commit_o && last_answer_cycle_ != int64_t(cycle)) fail("commit_o pulsed without a write answer in the same cycle");
 
     // allocation
-    uint32_t alloc_request = top_->alloc_req_o;
-    if (alloc_held_ && (!top_->alloc_valid_o || alloc_request != alloc_last_)) fail("allocation request changed before it was taken");
+    const uint32_t* alloc_request = top_->alloc_req_o.data();
+    if (alloc_held_ && (!top_->alloc_valid_o || !std::equal(alloc_request, alloc_request + layout::kAllocWords, alloc_last_))) {
+      fail("allocation request changed before it was taken");
+    }
     alloc_held_ = top_->alloc_valid_o && !top_->alloc_ready_i;
-    alloc_last_ = alloc_request;
+    std::copy(alloc_request, alloc_request + layout::kAllocWords, alloc_last_);
     if (top_->alloc_valid_o && top_->alloc_ready_i) take_allocation(alloc_request, record);
     if (top_->alloc_rsp_valid_i) alloc_busy_ = false;
     if (record && top_->alloc_idle_i && (record->retry_pending || record->shrink_wait_pending)) record->idle_since_refusal = true;
@@ -902,13 +938,26 @@ class Bench {
     if (answer_write_index_ < int(owner.writes.size())) owner.writes[answer_write_index_].answered = int64_t(cycle);
   }
 
-  void take_allocation(uint32_t request, CommandRecord* record) {
-    int mem = int(get_bits(&request, layout::kAllocMem, 2));
-    int low = int(get_bits(&request, layout::kAllocLow, 5));
-    int high = int(get_bits(&request, layout::kAllocHigh, 5));
-    int policy = int(get_bits(&request, layout::kAllocPolicy, 1));
-    uint32_t size = uint32_t(get_bits(&request, layout::kAllocSize, 16));
-    bool reserve_ok = get_bits(&request, layout::kAllocReserve, 1);
+  void take_allocation(const uint32_t* request, CommandRecord* record) {
+    int mem = int(get_bits(request, layout::kAllocMem, 2));
+    int low = int(get_bits(request, layout::kAllocLow, 5));
+    int high = int(get_bits(request, layout::kAllocHigh, 5));
+    int policy = int(get_bits(request, layout::kAllocPolicy, 2));
+    uint32_t size = uint32_t(get_bits(request, layout::kAllocSize, 16));
+    bool reserve_ok = get_bits(request, layout::kAllocReserve, 1);
+    Placement place;
+    place.stage_lo = low;
+    place.stage_hi = high;
+    place.stage_pref = int(get_bits(request, layout::kAllocPref, 5));
+    place.mask = uint32_t(get_bits(request, layout::kAllocMask, kStages));
+    place.policy = policy;
+    place.resv = uint32_t(get_bits(request, layout::kAllocResv, 11));
+    place.covered = get_bits(request, layout::kAllocCovered, 1);
+    if (mem == kMemBank && place.stage_pref > high + 1) fail("allocation request prefers stage %d beyond stages %d to %d", place.stage_pref, low, high);
+    if (mem == kMemBank && policy > kPlaceRoom) fail("allocation request with policy %d", policy);
+    if (mem == kMemResult && (place.resv || place.mask)) fail("result allocation with a reservation or a bank mask");
+    if (place.resv && place.resv != size && place.resv != kRootListResv) fail("allocation of %u units reserves %u", size, place.resv);
+    requests.push_back({record ? record->index : -1, mem, place, size});
     bool shrink = record && record->command.op == 2 && !reserve_ok;
     if (alloc_busy_) fail("second allocation request while one is outstanding");
     if (!record || record->completed) fail("allocation request with no command in progress");
@@ -937,12 +986,26 @@ class Bench {
       }
     }
     bool move = false;
+    bool fallback = false;
     if (record && record->move_pending) {
       record->move_pending = false;
       move = mem == kMemBank && low < high && low <= record->move_stage && record->move_stage <= high && size == record->move_size;
+      // The bitmap node of a level-0 conversion is asked for early placement when the list's bank refuses it
+      fallback = move && record->fallback_pending;
     }
-    if (move) {
+    if (record) record->fallback_pending = false;
+    bool own = record && record->own_pending && mem == kMemBank && low == high && low == record->own_stage && place.covered;
+    if (record) record->own_pending = false;
+    if (own) {
       record->retry_pending = false;
+    } else if (fallback) {
+      record->retry_pending = false;
+      record->fallbacks++;
+      if (policy != kPlaceEarly || low != 0 || place.covered) fail("level-0 conversion asks again over stages %d to %d, policy %d", low, high, policy);
+    } else if (move) {
+      record->retry_pending = false;
+      if (!((place.mask >> record->move_stage) & 1)) fail("group moves over stages %d to %d with its old bank %d left in", low, high, record->move_stage);
+      if (policy != kPlaceRoom) fail("group moves with policy %d", policy);
     } else if (record && record->retry_pending) {
       record->retry_pending = false;
       record->moved_stage = -1;
@@ -979,7 +1042,9 @@ class Bench {
     if (record && record->refusals + record->shrink_refusals > 0 && record->refuse_persist) refuse = true;
     // A full bank sets refuse_persist, which must not decide the move to another bank
     if (move) refuse = knobs.refuse_all || (record->move_persist_before && record->refusals > 0);
+    if (own) refuse = knobs.refuse_all || (record->own_persist_before && record->refusals > 1);
     uint32_t answer = 0;
+    bool admitted = true;
     if (ok && !refuse) {
       int stage = 0;
       uint32_t addr = 0;
@@ -990,15 +1055,18 @@ class Bench {
         memory_index = kMemResultIndex;
         ok = alloc.find(memory_index, units, addr);
       } else {
-        ok = alloc.choose(low, high, policy, units, stage, addr);
+        ok = alloc.choose(place, units, stage, addr, admitted);
         memory_index = stage;
       }
       if (ok) {
         uint32_t align = AllocatorModel::block_size(units);
         if (addr % align || (mem == kMemBank && (stage < low || stage > high))) fail("allocator model broke its own rules");
-        int id = alloc.take(memory_index, addr, units, record ? record->index : -1);
+        int id = alloc.take(memory_index, addr, units, record ? record->index : -1, mem == kMemBank ? place.resv : 0);
         if (record) record->allocations.push_back(id);
         set_bits(&answer, layout::kGrantOk, 1, 1);
+        set_bits(&answer, layout::kGrantAdmitted, 1, admitted || knobs.admit_all);
+        requests.back().stage = stage;
+        requests.back().admitted = admitted || knobs.admit_all;
         if (knobs.reserve_grants && reserve_ok && record && record->command.op == 2) {
           set_bits(&answer, layout::kGrantReserve, 1, 1);
           record->reserve_allocation = id;
@@ -1022,24 +1090,46 @@ class Bench {
       record->retry_pending = true;
       record->root_read_since_refusal = false;
       record->idle_since_refusal = false;
+      if (move && record->move_unadmitted) {
+        record->own_pending = true;
+        record->own_stage = record->move_stage;
+        record->own_persist_before = persist_before;
+      }
       if (!move && record->command.op == 1 && mem == kMemBank && low == high) {
         record->move_pending = true;
         record->move_stage = low;
         record->move_size = size;
         record->move_persist_before = persist_before;
+        record->fallback_pending = place.covered && place.resv == 0;
       }
     }
-    if (ok && move) {
+    bool exact_copy = record && record->command.op == 1 && mem == kMemBank && low == high && !place.covered;
+    if (ok && !admitted && !knobs.admit_all && exact_copy && !move) {
+      // A copy that its bank does not admit is given back and its group moves
+      record->move_pending = true;
+      record->move_unadmitted = true;
+      record->move_stage = low;
+      record->move_size = size;
+      record->move_persist_before = record->refuse_persist;
+    }
+    if (ok && own) {
+      record->refusals--;
+      record->refuse_persist = record->own_persist_before;
+    }
+    if (ok && move && !record->move_unadmitted) {
       // The move took the place of the refusal before it
       record->refusals--;
       record->refuse_persist = record->move_persist_before;
     }
+    if (move) record->move_unadmitted = false;
     if (ok && mem == kMemBank && low < high && record && record->again_floor >= 0 && size == record->moved_size) {
-      // The request that places the moving group after a restart
-      if (low < record->again_floor) fail("group moved again into stages %d to %d, its last bank was %d", low, high, record->again_floor - 1);
+      // The request that places the moving group after a restart leaves out the bank that refused it
+      if (!((place.mask >> (record->again_floor - 1)) & 1)) {
+        fail("group moved again over stages %d to %d with mask %05x, without its last bank %d", low, high, place.mask, record->again_floor - 1);
+      }
       record->again_floor = -1;
       record->moved_stage = int(get_bits(&answer, layout::kGrantStage, 5));
-    } else if (ok && move) {
+    } else if (ok && move && !fallback) {
       record->moved_stage = int(get_bits(&answer, layout::kGrantStage, 5));
       record->moved_size = size;
     }
@@ -1067,10 +1157,13 @@ class Bench {
     int stage = int((request >> layout::kFreeStage) & 31);
     uint32_t addr = uint32_t((request >> layout::kFreeAddr) & 0x7ffff);
     uint32_t size = uint32_t((request >> layout::kFreeSize) & 0xffff);
+    uint32_t resv = uint32_t((request >> layout::kFreeResv) & 0x7ff);
     bool deferred = (request >> layout::kFreeDeferred) & 1;
     if (trace) {
-      std::printf("%llu free mem %d stage %d addr %u size %u deferred %d\n", (unsigned long long)cycle, mem, stage, addr, size, int(deferred));
+      std::printf("%llu free mem %d stage %d addr %u size %u resv %u deferred %d\n", (unsigned long long)cycle, mem, stage, addr, size, resv,
+                  int(deferred));
     }
+    frees.push_back({record ? record->index : -1, mem, stage, addr, size, resv, deferred});
     if (size == 0 || mem == kMemRoot) return;
     int memory_index = mem == kMemResult ? kMemResultIndex : stage;
     if (mem == kMemBank && stage >= kStages) {
@@ -1110,7 +1203,19 @@ class Bench {
     }
     if (deferred && (!record || record->commit < 0)) fail("deferred free of memory %d unit %u before the commit", memory_index, addr);
     if (!deferred && record && record->commit >= 0) fail("immediate free of memory %d unit %u after the commit", memory_index, addr);
-    alloc.queue(memory_index, addr, size);
+    // A free returns the share of its allocation's reservation that its units held
+    if (mem == kMemBank) {
+      const Allocation& block = alloc.allocations[alloc.owner[memory_index][addr]];
+      uint64_t share = uint64_t(block.resv) * size / block.size;
+      if (resv != share) {
+        fail("free of stage %d units %u to %u carries reservation %u, its allocation of %u units reserved %u", stage, addr, addr + size - 1, resv,
+             block.size, block.resv);
+      }
+      if (alloc.reserved[memory_index] < int64_t(resv)) fail("stage %d reservation would go negative", stage);
+    } else if (resv) {
+      fail("result memory free carries reservation %u", resv);
+    }
+    alloc.queue(memory_index, addr, size, mem == kMemBank ? resv : 0);
     uint64_t due = deferred ? cycle + kLookupLatency + 1 + range(0, 30) : cycle + range(1, 10);
     frees_.push_back({memory_index, addr, size, due});
   }

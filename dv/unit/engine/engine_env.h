@@ -22,7 +22,8 @@ static const int kTargetRoot = 20;      // bus target index of the root table
 static const int kTargetResult = 21;
 static const int kTargets = 22;
 static const int kLookupLatency = 46;
-static const int kEarlyHeadroom = 4096;
+static const int kRootListResv = 16;   // a level-0 list node's units for its conversion
+static const int kReserveUnits = 1024;  // one reserve block per bank, never usable headroom
 
 static const int kMemBank = 0;
 static const int kMemRoot = 1;
@@ -39,6 +40,7 @@ static const int kEditRemove = 2;
 
 static const int kPlaceEarly = 0;
 static const int kPlaceEmpty = 1;
+static const int kPlaceRoom = 2;
 
 // BIT ACCESS
 // Field access on little-endian arrays of 32-bit words, as Verilator lays out wide ports.

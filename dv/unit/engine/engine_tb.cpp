@@ -498,8 +498,9 @@ static bool refusal_sweep(Bench& bench, const std::function<bool(int)>& prepare,
     bool ok = bench.exec(command);
     bench.knobs.refuse_command = -1;
     if (!ok) return false;
+    // A level-0 conversion refused in its list's bank asks for early placement instead of a retry
     const CommandRecord& record = bench.records.back();
-    if (record.refusals == 0) break;
+    if (record.refusals == 0 && record.fallbacks == 0) break;
     refused++;
     if (!bench.settle()) return false;
     if (persist && !expect(bench, make(k), bench.expected_status(make(k)))) return false;
@@ -1391,6 +1392,7 @@ static bool test_cost(Bench& bench) {
 }
 
 #include "engine_error_tests.h"
+#include "placement_tests.h"
 #include "restore_test.h"
 
 // MAIN
@@ -1433,6 +1435,10 @@ int main(int argc, char** argv) {
       {"move_refused", test_move_refused},
       {"convert_move", test_convert_move},
       {"split_removal_move", test_split_removal_move},
+      {"first_array_retry", test_first_array_retry},
+      {"unadmitted_move", test_unadmitted_move},
+      {"frees_resv", test_frees_resv},
+      {"split_both_move", test_split_both_move},
       {"bitmap_shrink", test_bitmap_shrink},
       {"shrink_refused", test_shrink_refused},
       {"internal_errors", test_internal_errors},
