@@ -34,7 +34,7 @@ The engine is ``pys_lpm_upd_engine``. It holds the command state machine with th
    * - ``pys_lpm_upd_build``
      - The data of every build write, copy request and commit write
    * - ``pys_lpm_upd_apply``
-     - The units that turn a captured plan into allocation requests, build writes and copies, and the commit write
+     - The units that turn a captured plan into allocation requests, build writes and copies, and the commit write, with the internal and the leaf move context
    * - ``pys_lpm_upd_steps``
      - The order of the allocation and build steps of a plan, and the request of each allocation
    * - ``pys_lpm_upd_blocks``
@@ -425,7 +425,7 @@ A copy of an array of a group that holds elements first asks for the group's sta
      - B's leaf group
      - That leaf array
 
-A command moves at most one internal group and one leaf group, so ``pys_lpm_upd_move`` has two contexts, one of each kind. A split can use both for its node. A conversion can use the internal context for P and the leaf context for B. Each context takes the row of its group's owner (the node, P, or the converted list for B, all held since the walk), and records per array its base, its element count and whether it holds elements. The internal context has eight slots (list and bitmap arrays of four quarters) and the leaf context four. For an internal group the engine then reads every node of the group from the old bank, one at a time (states ``StMoveRead`` and ``StMoveWait``), and the context keeps the smallest child stage. A list node has at most 16 such nodes and a bitmap node at most 256. In a conversion the list being converted is one of them, and its children become B's children in the same stages.
+A command moves at most one internal group and one leaf group, so ``pys_lpm_upd_apply`` holds two contexts, one instance of ``pys_lpm_upd_move`` of each kind. A split can use both for its node. A conversion can use the internal context for P and the leaf context for B. Each context takes the row of its group's owner (the node, P, or the converted list for B, all held since the walk), and records per array its base, its element count and whether it holds elements. The internal context has eight slots (list and bitmap arrays of four quarters) and the leaf context four. For an internal group the engine then reads every node of the group from the old bank, one at a time (states ``StMoveRead`` and ``StMoveWait``), and the context keeps the smallest child stage. A list node has at most 16 such nodes and a bitmap node at most 256. In a conversion the list being converted is one of them, and its children become B's children in the same stages.
 
 The refused array is then requested again with the window and ``PLACE_ROOM``, and the plan's other requests follow as usual, so the chain of a split continues after the new stage. Every other array of the group that holds elements is then requested exactly in the new stage at its own size (``StepMove``). The build copies each edited array with its edit from the old bank to the new one, and after the plan's own build steps copies every other array of the group with no edit. The anchor's commit writes every new stage and base in its one write, and B's row, a build write, carries B's new leaf stage and bases. The old arrays of both groups are freed after the commit, deferred, in the extra free slots that a shrink uses (at most seven and three, of twelve).
 
@@ -446,6 +446,7 @@ The engine applies these rules as follows:
 - A block that the engine does not keep (an unadmitted IPv6 first array, or the unadmitted copy that starts a move) is freed with ``deferred`` clear and its ``resv`` before the next request goes out, so that its bank counts it again.
 - A move started by an unadmitted copy falls back to the group's own bank when the window holds no unmarked bank or when the allocator refuses the window request. The engine gives back every block of the command and asks for the edited array exactly in its own bank with ``covered`` set, and a refusal there follows the no-memory rule.
 - Every IPv6 chain node of a split is asked for like a first array, with the retry over the whole range. Its parent is a bitmap node only for the node below the split node.
+- The ``StepMove`` requests and copies of the internal context come before those of the leaf context. The internal context frees its old arrays in extra free slots 0 to 7 and the leaf context in slots 8 to 11.
 
 Any refusal of a request that is not in a moving group (a chain node, the split node's leaf or result array, a result array) follows the no-memory rule at once, because the allocator has looked at every bank of its range. So a command answers no-memory only when, for one of its arrays, no bank of that array's window can take it, and for a moving group no bank of the window can take the whole group.
 
@@ -613,7 +614,8 @@ Not built
 These parts of the plan are not in the engine yet:
 
 - A bitmap node is never collapsed into a leaf. A delete that leaves a bitmap node with one prefix or one leaf child performs the plain delete. Such a node exists only after a shrink was left out for lack of memory, so the bound under Churned tables is not affected.
-- The engine has one move context, so a command moves at most one group. A split whose two groups must both move, a conversion refused at P's list array after the bitmap array was granted, and a conversion refused at B's leaf array still answer no-memory. Restarts led by the refused context, with the blocks of both contexts given back and the refused bank left open when the other context holds blocks there, need the second context. The engine unit test ``split_both_move`` is listed as a known failure for this reason.
+- A restart is not led by the refused context. The allocation starts again from the plan's first request in its usual order, and both contexts choose their banks afresh. A bank left open because the other context held blocks there would then be chosen again by that context, so it is left open only once and marked at its next refusal. The review case F6 (both groups of a bitmap node fit only in one bank, and only when the leaf group takes its large block first) therefore answers no-memory, and no unit test covers it.
+- A conversion refused at P's list array after the bitmap array was granted, and a conversion refused at B's leaf array, do not move and follow the no-memory rule.
 - Levels re-created by a split of a skip node are not placed, because skip nodes are not built.
 - The engine does not keep ready blocks of its own. Every block is requested from the allocator during the command.
 - Completion and freeing do not overlap the walk of the next command.

@@ -76,32 +76,20 @@ module pys_lpm_upd_apply
 
   // GROUP MOVE
   // An insert moves a group when the first request of a new leaf, a split or a conversion, or the
-  // removal copy of a split, is refused in the group's own bank. A conversion moves its parent's
-  // internal group.
-  logic                          move_ok;
+  // removal copy of a split, is refused or not admitted in the group's own bank. A conversion moves
+  // its parent's internal group. A split may move both of its node's groups, the internal group
+  // for its first request and the leaf group for its removal copy.
   logic                          move_first;
   logic                          move_removal;
   logic                          move_convert;
   code_e                         move_owner_code;  // node that owns the group
   logic        [     StageW-1:0] move_owner_stage;
   logic        [     StageW-1:0] move_limit;
-  logic                          move_range_ok;
-  logic                          move_active;
-  logic                          move_internal;
-  logic                          move_on_removal;
-  logic                          move_own;
-  logic        [  NumStages-1:0] move_mask;
-  logic        [     StageW-1:0] move_stage;
-  logic        [     StageW-1:0] move_lo;
-  logic        [     StageW-1:0] move_hi;
-  place_e                        move_policy;
-  logic                          move_alloc_any;
-  logic                          move_alloc_more;
-  alloc_req_t                    move_alloc_req;
-  logic                          move_copy_more;
-  copy_req_t                     move_copy_req;
-  logic        [  MoveSlots-1:0] move_base_valid;
-  move_bases_t                   move_base;
+  logic                          move_insert;
+  logic                          move_first_int;   // the first request's group is internal
+  logic                          start_int;
+  logic                          start_leaf;
+  logic                          move_unadmitted;
   logic        [ShrinkFrees-1:0] move_free_valid;
   free_req_t   [ShrinkFrees-1:0] move_free;
   logic        [ShrinkFrees-1:0] shrink_free_valid;
@@ -126,8 +114,9 @@ module pys_lpm_upd_apply
                    && (plan_i.ins.req.stage_lo == plan_i.ins.req.stage_hi);
   assign move_removal = (plan_i.plan == PlanSplit) && (step_i == StepRem)
                      && (plan_i.rem.req.stage_lo == plan_i.rem.req.stage_hi);
-  assign move_ok = (cmd_i.op == OP_INSERT) && !plan_i.anchor_root && (move_first || move_removal)
-                && (move_owner_stage != LastStage) && !move_active && !move_own;
+  assign move_insert = (cmd_i.op == OP_INSERT) && !plan_i.anchor_root
+                    && (move_owner_stage != LastStage);
+  assign move_first_int = plan_i.plan != PlanLeafAdd;
 
   // B's first leaf array goes after B's new stage, so the range stops one bank short of the last
   always_comb begin
@@ -139,26 +128,91 @@ module pys_lpm_upd_apply
   end
 
   // A copy that is not covered moves when its bank does not admit it, and the grant goes back
-  logic move_unadmitted;
+  logic move_refusal;
 
   assign move_unadmitted = alloc_rsp_i.ok && !alloc_rsp_i.admitted && !alloc_req_o.covered;
-  assign move_start_o = (state_i == StAlloc) && alloc_rsp_valid_i && move_ok
+  assign move_refusal = (state_i == StAlloc) && alloc_rsp_valid_i && move_insert
                      && (!alloc_rsp_i.ok || move_unadmitted);
-  assign move_give_up_o = (state_i == StMoveRead) && !move_scan_left_o && !move_range_ok;
 
-  pys_lpm_upd_move u_move (
+  // CONTEXTS
+  logic                  int_active;
+  logic                  int_own;
+  logic                  int_again;
+  logic                  int_fallback;
+  logic                  int_known;
+  logic     [StageW-1:0] int_stage;
+  logic                  int_range_ok;
+  logic                  int_scan_left;
+  logic     [StageW-1:0] int_lo;
+  logic     [StageW-1:0] int_hi;
+  logic  [NumStages-1:0] int_mask;
+  logic                  int_alloc_any;
+  logic                  int_alloc_left;
+  logic                  int_alloc_more;
+  alloc_req_t            int_alloc_req;
+  logic                  int_copy_left;
+  logic                  int_copy_more;
+  copy_req_t             int_copy_req;
+  logic  [MoveSlots-1:0] int_base_valid;
+  move_bases_t           int_base;
+  logic [ShrinkFrees-1:0] int_free_valid;
+  free_req_t [ShrinkFrees-1:0] int_free;
+
+  logic                  int_on_removal;
+  logic                  leaf_scan_left;
+  upd_req_t              leaf_read_req;
+  logic                  leaf_active;
+  logic                  leaf_on_removal;
+  logic                  leaf_own;
+  logic                  leaf_again;
+  logic                  leaf_fallback;
+  logic                  leaf_known;
+  logic     [StageW-1:0] leaf_stage;
+  logic                  leaf_range_ok;
+  logic     [StageW-1:0] leaf_lo;
+  logic     [StageW-1:0] leaf_hi;
+  logic  [NumStages-1:0] leaf_mask;
+  logic                  leaf_alloc_any;
+  logic                  leaf_alloc_left;
+  logic                  leaf_alloc_more;
+  alloc_req_t            leaf_alloc_req;
+  logic                  leaf_copy_left;
+  logic                  leaf_copy_more;
+  copy_req_t             leaf_copy_req;
+  logic  [MoveSlots-1:0] leaf_base_valid;
+  move_bases_t           leaf_base;
+  logic [ShrinkFrees-1:0] leaf_free_valid;
+  free_req_t [ShrinkFrees-1:0] leaf_free;
+
+  // The internal group's arrays are requested and copied before the leaf group's
+  logic int_turn;
+
+  assign int_turn = (state_i == StAlloc) ? int_alloc_left : int_copy_left;
+
+  assign start_int = move_refusal && move_first && move_first_int && !int_active && !int_own;
+  assign start_leaf = move_refusal && !leaf_active && !leaf_own
+                   && ((move_first && !move_first_int) || move_removal);
+
+  assign move_start_o = start_int || start_leaf;
+  assign move_give_up_o = (state_i == StMoveRead) && !int_scan_left
+                       && ((int_active && !int_range_ok) || (leaf_active && !leaf_range_ok));
+  assign move_again_o = int_again || leaf_again;
+  assign move_fallback_o = int_fallback || leaf_fallback;
+  assign move_scan_left_o = int_scan_left;
+
+  pys_lpm_upd_move u_move_int (
     .clk_i            (clk_i),
     .rst_ni           (rst_ni),
     .state_i          (state_i),
     .step_i           (step_i),
     .clear_i          (capture_i || (state_i == StIdle)),
-    .start_i          (move_start_o),
+    .start_i          (start_int),
     .unadmitted_i     (move_unadmitted),
     .node_i           (move_convert ? parent_i : node_i),
     .bitmap_i         (move_owner_code == CODE_BITMAP),
     .node_stage_i     (move_owner_stage),
     .family_i         (cmd_i.family),
-    .internal_i       (move_convert || ((plan_i.plan == PlanSplit) && !move_removal)),
+    .internal_i       (1'b1),
     .pair_edit_i      (move_convert),
     .edit_quarter_i   (move_convert ? parent_quarter : cur_byte_i[7:6]),
     .leaf_units_i     (leaf_units_i),
@@ -168,31 +222,132 @@ module pys_lpm_upd_apply
     .alloc_rsp_valid_i(alloc_rsp_valid_i),
     .alloc_rsp_i      (alloc_rsp_i),
     .copy_load_i      (copy_load_i),
-    .active_o         (move_active),
-    .internal_o       (move_internal),
-    .on_removal_o     (move_on_removal),
-    .again_o          (move_again_o),
-    .fallback_o       (move_fallback_o),
-    .own_o            (move_own),
-    .new_stage_o      (move_stage),
-    .scan_left_o      (move_scan_left_o),
+    .turn_i           (int_turn),
+    .restart_i        (leaf_again),
+    .other_known_i    (leaf_known),
+    .other_stage_i    (leaf_stage),
+    .active_o         (int_active),
+    .on_removal_o     (int_on_removal),
+    .again_o          (int_again),
+    .fallback_o       (int_fallback),
+    .own_o            (int_own),
+    .new_stage_o      (int_stage),
+    .scan_left_o      (int_scan_left),
     .read_req_o       (move_read_req_o),
-    .range_ok_o       (move_range_ok),
-    .stage_lo_o       (move_lo),
-    .stage_hi_o       (move_hi),
-    .mask_o           (move_mask),
-    .policy_o         (move_policy),
-    .alloc_any_o      (move_alloc_any),
-    .alloc_more_o     (move_alloc_more),
-    .alloc_req_o      (move_alloc_req),
-    .copy_more_o      (move_copy_more),
-    .copy_req_o       (move_copy_req),
-    .base_valid_o     (move_base_valid),
-    .base_o           (move_base),
-    .free_valid_o     (move_free_valid),
-    .free_o           (move_free)
+    .range_ok_o       (int_range_ok),
+    .stage_lo_o       (int_lo),
+    .stage_hi_o       (int_hi),
+    .mask_o           (int_mask),
+    .alloc_any_o      (int_alloc_any),
+    .alloc_left_o     (int_alloc_left),
+    .alloc_more_o     (int_alloc_more),
+    .alloc_req_o      (int_alloc_req),
+    .copy_left_o      (int_copy_left),
+    .copy_more_o      (int_copy_more),
+    .copy_req_o       (int_copy_req),
+    .known_o          (int_known),
+    .base_valid_o     (int_base_valid),
+    .base_o           (int_base),
+    .free_valid_o     (int_free_valid),
+    .free_o           (int_free)
   );
 
+  pys_lpm_upd_move u_move_leaf (
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .state_i          (state_i),
+    .step_i           (step_i),
+    .clear_i          (capture_i || (state_i == StIdle)),
+    .start_i          (start_leaf),
+    .unadmitted_i     (move_unadmitted),
+    .node_i           (node_i),
+    .bitmap_i         (walk_i.node_ptr.code == CODE_BITMAP),
+    .node_stage_i     (walk_i.node_ptr.stage),
+    .family_i         (cmd_i.family),
+    .internal_i       (1'b0),
+    .pair_edit_i      (1'b0),
+    .edit_quarter_i   (cur_byte_i[7:6]),
+    .leaf_units_i     (leaf_units_i),
+    .limit_i          (LastStage),
+    .rsp_read_i       (rsp_read_i),
+    .rsp_data_i       (rsp_data_i),
+    .alloc_rsp_valid_i(alloc_rsp_valid_i),
+    .alloc_rsp_i      (alloc_rsp_i),
+    .copy_load_i      (copy_load_i),
+    .turn_i           (!int_turn),
+    .restart_i        (int_again),
+    .other_known_i    (int_known),
+    .other_stage_i    (int_stage),
+    .active_o         (leaf_active),
+    .on_removal_o     (leaf_on_removal),
+    .again_o          (leaf_again),
+    .fallback_o       (leaf_fallback),
+    .own_o            (leaf_own),
+    .new_stage_o      (leaf_stage),
+    .scan_left_o      (leaf_scan_left),
+    .read_req_o       (leaf_read_req),
+    .range_ok_o       (leaf_range_ok),
+    .stage_lo_o       (leaf_lo),
+    .stage_hi_o       (leaf_hi),
+    .mask_o           (leaf_mask),
+    .alloc_any_o      (leaf_alloc_any),
+    .alloc_left_o     (leaf_alloc_left),
+    .alloc_more_o     (leaf_alloc_more),
+    .alloc_req_o      (leaf_alloc_req),
+    .copy_left_o      (leaf_copy_left),
+    .copy_more_o      (leaf_copy_more),
+    .copy_req_o       (leaf_copy_req),
+    .known_o          (leaf_known),
+    .base_valid_o     (leaf_base_valid),
+    .base_o           (leaf_base),
+    .free_valid_o     (leaf_free_valid),
+    .free_o           (leaf_free)
+  );
+
+  // The internal context never starts on a removal copy, and the leaf context reads no nodes
+  logic unused_context;
+  assign unused_context = ^{int_on_removal, leaf_scan_left, leaf_read_req};
+
+  // MERGED VIEW
+  // The edited array of the first request belongs to the internal context, except for a new leaf
+  logic                  move_active;
+  logic                  move_own;
+  logic     [StageW-1:0] move_stage;
+  logic     [StageW-1:0] move_lo;
+  logic     [StageW-1:0] move_hi;
+  logic  [NumStages-1:0] move_mask;
+  logic                  removal_move;
+  logic                  removal_own;
+  logic                  move_alloc_any;
+  logic                  move_alloc_more;
+  alloc_req_t            move_alloc_req;
+  logic                  move_copy_more;
+  copy_req_t             move_copy_req;
+
+  assign move_active = move_first_int ? int_active : (leaf_active && !leaf_on_removal);
+  assign move_own = move_first_int ? int_own : (leaf_own && !leaf_on_removal);
+  assign move_stage = int_stage;
+  assign move_lo = move_first_int ? int_lo : leaf_lo;
+  assign move_hi = move_first_int ? int_hi : leaf_hi;
+  assign move_mask = move_first_int ? int_mask : leaf_mask;
+  assign removal_move = leaf_active && leaf_on_removal;
+  assign removal_own = leaf_own && leaf_on_removal;
+
+  assign move_alloc_any = int_alloc_any || leaf_alloc_any;
+  assign move_alloc_more = int_alloc_left ? (int_alloc_more || leaf_alloc_left) : leaf_alloc_more;
+  assign move_alloc_req = int_alloc_left ? int_alloc_req : leaf_alloc_req;
+  assign move_copy_more = int_copy_left ? (int_copy_more || leaf_copy_left) : leaf_copy_more;
+  assign move_copy_req = int_copy_left ? int_copy_req : leaf_copy_req;
+
+  // The internal context frees at most seven arrays and the leaf context three, in twelve slots
+  always_comb begin
+    move_free_valid = int_free_valid;
+    move_free       = int_free;
+    for (int s = 0; s < 4; s++) begin
+      move_free_valid[MoveSlots+s] = leaf_free_valid[s];
+      move_free[MoveSlots+s]       = leaf_free[s];
+    end
+  end
 
   // A shrink belongs to a delete and a move to an insert, so they share the extra free slots
   assign shrink_free_valid_o = (plan_i.plan == PlanShrink) ? shrink_free_valid : move_free_valid;
@@ -255,13 +410,16 @@ module pys_lpm_upd_apply
     .shrink_copy_any_i  (shrink_copy_any),
     .shrink_copy_more_i (shrink_copy_more),
     .move_i             (move_active),
-    .move_on_removal_i  (move_on_removal),
     .move_own_i         (move_own),
     .move_stage_i       (move_stage),
     .move_lo_i          (move_lo),
     .move_hi_i          (move_hi),
     .move_mask_i        (move_mask),
-    .move_policy_i      (move_policy),
+    .removal_move_i     (removal_move),
+    .removal_own_i      (removal_own),
+    .removal_lo_i       (leaf_lo),
+    .removal_hi_i       (leaf_hi),
+    .removal_mask_i     (leaf_mask),
     .move_alloc_any_i   (move_alloc_any),
     .move_alloc_more_i  (move_alloc_more),
     .move_alloc_req_i   (move_alloc_req),
@@ -305,9 +463,10 @@ module pys_lpm_upd_apply
     .shrink_list_i      (shrink_list),
     .shrink_copy_i      (shrink_copy_req),
     .move_copy_i        (move_copy_req),
-    .move_internal_i    (move_internal),
-    .move_base_valid_i  (move_base_valid),
-    .move_base_i        (move_base),
+    .int_base_valid_i   (int_base_valid),
+    .int_base_i         (int_base),
+    .leaf_base_valid_i  (leaf_base_valid),
+    .leaf_base_i        (leaf_base),
     .copy_o             (copy_o),
     .write_o            (write_o),
     .copy_req_o         (copy_req_o),

@@ -32,9 +32,10 @@ module pys_lpm_upd_build
   input  list_node_t                      shrink_list_i,
   input  copy_req_t                       shrink_copy_i,
   input  copy_req_t                       move_copy_i,
-  input  logic                            move_internal_i,      // the internal group moved
-  input  logic        [    MoveSlots-1:0] move_base_valid_i,    // arrays of a moved group
-  input  move_bases_t                     move_base_i,
+  input  logic        [    MoveSlots-1:0] int_base_valid_i,     // arrays of a moved internal group
+  input  move_bases_t                     int_base_i,
+  input  logic        [    MoveSlots-1:0] leaf_base_valid_i,    // arrays of a moved leaf group
+  input  move_bases_t                     leaf_base_i,
   output logic                            copy_o,               // the step is a copy, else a write
   output upd_req_t                        write_o,
   output copy_req_t                       copy_req_o,
@@ -364,10 +365,11 @@ module pys_lpm_upd_build
     endcase
   end
 
-  // MOVED GROUP
+  // MOVED GROUPS
   // The edit sets the base of the edited array, and every other array of a moved group takes its
-  // new base here. Slots 4 to 7 hold bitmap arrays, the others list or leaf arrays by quarter. A
-  // conversion moves the parent's group.
+  // new base here. Slots 4 to 7 of the internal group hold bitmap arrays and slots 0 to 3 list
+  // arrays by quarter, and slots 0 to 3 of the leaf group hold leaf arrays. A conversion moves the
+  // parent's group.
   logic [RowW-1:0] moved_node;
   logic            moved_bitmap;
 
@@ -377,26 +379,24 @@ module pys_lpm_upd_build
   always_comb begin
     list_node_t   list_moved;
     bitmap_node_t bitmap_moved;
-    logic         internal;
-    internal     = move_internal_i;
     list_moved   = list_node_t'(edit_out[$bits(list_node_t)-1:0]);
     bitmap_moved = bitmap_node_t'(edit_out[$bits(bitmap_node_t)-1:0]);
     for (int q = 0; q < 4; q++) begin
-      if (move_base_valid_i[q] && !internal) begin
-        list_moved.leaf_base      = move_base_i[q];
-        bitmap_moved.leaf_base[q] = move_base_i[q];
+      if (leaf_base_valid_i[q]) begin
+        list_moved.leaf_base      = leaf_base_i[q];
+        bitmap_moved.leaf_base[q] = leaf_base_i[q];
       end
-      if (move_base_valid_i[q] && internal) begin
-        list_moved.list_base      = move_base_i[q][UnitAddrW-1:2];
-        bitmap_moved.list_base[q] = move_base_i[q][UnitAddrW-1:2];
+      if (int_base_valid_i[q]) begin
+        list_moved.list_base      = int_base_i[q][UnitAddrW-1:2];
+        bitmap_moved.list_base[q] = int_base_i[q][UnitAddrW-1:2];
       end
-      if (move_base_valid_i[4+q]) begin
-        list_moved.bitmap_base      = move_base_i[4+q][UnitAddrW-1:4];
-        bitmap_moved.bitmap_base[q] = move_base_i[4+q][UnitAddrW-1:4];
+      if (int_base_valid_i[4+q]) begin
+        list_moved.bitmap_base      = int_base_i[4+q][UnitAddrW-1:4];
+        bitmap_moved.bitmap_base[q] = int_base_i[4+q][UnitAddrW-1:4];
       end
     end
     moved_node = moved_bitmap ? RowW'(bitmap_moved) : RowW'(list_moved);
-    if (move_base_valid_i == '0) begin
+    if ((int_base_valid_i == '0) && (leaf_base_valid_i == '0)) begin
       moved_node = edit_out;
     end
   end

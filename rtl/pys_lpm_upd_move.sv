@@ -31,10 +31,15 @@ module pys_lpm_upd_move
   input alloc_rsp_t              alloc_rsp_i,
   /* verilator lint_on UNUSEDSIGNAL */
   input logic                    copy_load_i,
+  input logic                    turn_i,             // the move step at hand is this group's
+
+  // OTHER CONTEXT
+  input logic                    restart_i,          // its new bank refused it, so start again
+  input logic                    other_known_i,      // it holds blocks in its new bank
+  input logic       [StageW-1:0] other_stage_i,
 
   // CHILD SCAN
   output logic                  active_o,
-  output logic                  internal_o,
   output logic                  on_removal_o,  // started by the refused removal copy
   output logic                  again_o,       // the new bank refused the group, try another
   output logic                  fallback_o,    // no bank is left, so the copy stays covered
@@ -46,14 +51,16 @@ module pys_lpm_upd_move
   output logic     [StageW-1:0] stage_lo_o,
   output logic     [StageW-1:0] stage_hi_o,
   output logic  [NumStages-1:0] mask_o,        // banks tried, the old bank among them
-  output place_e                policy_o,
 
   // OTHER ARRAYS OF THE GROUP
   output logic       alloc_any_o,
+  output logic       alloc_left_o,  // an array of the group is still to be requested
   output logic       alloc_more_o,
   output alloc_req_t alloc_req_o,
+  output logic       copy_left_o,
   output logic       copy_more_o,
   output copy_req_t  copy_req_o,
+  output logic       known_o,        // the group holds blocks in its new bank
 
   // COMMIT AND FREES
   output logic        [  MoveSlots-1:0] base_valid_o,
@@ -148,6 +155,7 @@ module pys_lpm_upd_move
   logic                             unadmitted_q;   // started by a grant it did not admit
   logic                             own_q;          // the copy went back to its own bank
   logic [ NumStages-1:0]            tried_q;
+  logic [ NumStages-1:0]            open_q;  // banks left open once for the other group
   logic [StageW-1:0]                new_stage_q;
   logic [StageW-1:0]                old_stage_q;
   logic [StageW-1:0]                lower_q;
@@ -246,7 +254,7 @@ module pys_lpm_upd_move
   logic scan_step;
   logic scan_last;
 
-  assign scan_step = (state_i == StMoveWait) && rsp_read_i;
+  assign scan_step = (state_i == StMoveWait) && rsp_read_i && (scan_q != '0);
   assign scan_last = (scan_index_q + 1'b1) == count_q[scan_slot];
 
   // RANGE
@@ -261,7 +269,6 @@ module pys_lpm_upd_move
   assign stage_hi_o  = !internal_q ? LastStage
                      : ((child_bound[StageW-1:0] < limit_q) && !child_bound[StageW])
                        ? child_bound[StageW-1:0] : limit_q;
-  assign policy_o = PLACE_ROOM;
   assign mask_o = tried_q;
 
   always_comb begin
@@ -275,9 +282,8 @@ module pys_lpm_upd_move
 
   logic give_up;
 
-  assign give_up = (state_i == StMoveRead) && (scan_q == '0) && !range_ok_o;
+  assign give_up = active_q && (state_i == StMoveRead) && (scan_q == '0) && !range_ok_o;
   assign active_o = active_q;
-  assign internal_o = internal_q;
   assign on_removal_o = on_removal_q;
   assign new_stage_o = new_stage_q;
   assign scan_left_o = scan_q != '0;
@@ -286,16 +292,17 @@ module pys_lpm_upd_move
   logic alloc_step;
   logic copy_step;
 
-  assign alloc_step = (state_i == StAlloc) && (step_i == StepMove) && alloc_rsp_valid_i
+  assign alloc_step = (state_i == StAlloc) && (step_i == StepMove) && turn_i && alloc_rsp_valid_i
                    && alloc_rsp_i.ok;
-  assign copy_step = (state_i == StBuild) && (step_i == StepMove) && copy_load_i;
+  assign copy_step = (state_i == StBuild) && (step_i == StepMove) && turn_i && copy_load_i;
 
   // The first grant after the start is the edited array's, in the group's new bank. After a
   // restart a removal copy is again preceded by the chain.
   logic stage_grant;
 
   assign stage_grant = active_q && !stage_known_q && (state_i == StAlloc) && alloc_rsp_valid_i
-                    && alloc_rsp_i.ok && (!on_removal_q || (step_i == StepRem));
+                    && alloc_rsp_i.ok
+                    && (on_removal_q ? (step_i == StepRem) : (step_i == StepChain));
 
   // A later array of the group refused in the new bank sends the command back to its first request
   // with the range starting after that bank, because the bank was chosen for one array only
@@ -303,11 +310,19 @@ module pys_lpm_upd_move
 
   assign group_refused = active_q && stage_known_q && (state_i == StAlloc) && alloc_rsp_valid_i
                       && !alloc_rsp_i.ok
-                      && ((step_i == StepMove) || (pair_q && (step_i == StepRem)));
-  // The old bank stays tried from the start, and the new bank is marked when it refuses
+                      && (((step_i == StepMove) && turn_i) || (pair_q && (step_i == StepRem)));
+
+  // The old bank stays tried from the start, and the new bank is marked when it refuses. A bank
+  // where the other group holds blocks is left open once, because those blocks go back on the
+  // restart and may be what the group needs.
+  logic                 mark;
+  logic [NumStages-1:0] new_bit;
   logic [NumStages-1:0] left_after;
 
-  assign left_after = untried & ~(NumStages'(1) << new_stage_q);
+  assign new_bit    = NumStages'(1) << new_stage_q;
+  assign mark       = !(other_known_i && (other_stage_i == new_stage_q))
+                   || ((open_q & new_bit) != '0);
+  assign left_after = untried & ~(mark ? new_bit : '0);
   // A copy that its own bank only failed to admit goes back there, covered, once no other bank of
   // the window can take the group
   logic room_refused;
@@ -332,6 +347,7 @@ module pys_lpm_upd_move
       unadmitted_q  <= 1'b0;
       own_q         <= 1'b0;
       tried_q       <= '0;
+      open_q        <= '0;
       new_stage_q   <= '0;
       old_stage_q   <= '0;
       lower_q       <= '0;
@@ -359,6 +375,7 @@ module pys_lpm_upd_move
         active_q <= 1'b1;
         unadmitted_q <= unadmitted_i;
         tried_q <= NumStages'(1) << old_stage;
+        open_q <= '0;
         internal_q <= internal_i;
         on_removal_q <= step_i == StepRem;
         pair_q <= pair_edit_i;
@@ -383,7 +400,13 @@ module pys_lpm_upd_move
         alloc_todo_q  <= '0;
         copy_todo_q   <= '0;
       end else if (again_o) begin
-        tried_q       <= tried_q | (NumStages'(1) << new_stage_q);
+        tried_q       <= tried_q | (mark ? new_bit : '0);
+        open_q        <= open_q | (mark ? '0 : new_bit);
+        stage_known_q <= 1'b0;
+        alloc_todo_q  <= other_q;
+        copy_todo_q   <= other_q;
+      end else if (restart_i && active_q) begin
+        // The group chooses its bank again
         stage_known_q <= 1'b0;
         alloc_todo_q  <= other_q;
         copy_todo_q   <= other_q;
@@ -433,6 +456,9 @@ module pys_lpm_upd_move
       1'b1
   );
   assign copy_more_o = (copy_todo_q & (copy_todo_q - 1'b1)) != '0;
+  assign alloc_left_o = alloc_todo_q != '0;
+  assign copy_left_o = copy_todo_q != '0;
+  assign known_o = active_q && stage_known_q;
 
   always_comb begin
     copy_req_o = '{
@@ -475,11 +501,11 @@ module pys_lpm_upd_move
 
   // ASSERTIONS
   `PYS_ASSERT(start_once_a, start_i |-> !active_q, clk_i, rst_ni)
-  `PYS_ASSERT(scan_in_move_a, (state_i inside {StMoveRead, StMoveWait}) |-> active_q, clk_i, rst_ni)
-  `PYS_ASSERT(
-      move_steps_a,
-      ((state_i inside {StAlloc, StBuild}) && (step_i == StepMove)) |-> (active_q && (other_q != '0)),
-      clk_i, rst_ni)
+  `PYS_ASSERT(scan_in_move_a, (scan_q != '0) |-> active_q, clk_i, rst_ni)
+  `PYS_ASSERT(move_steps_a,
+              ((state_i inside {StAlloc, StBuild}) && (step_i == StepMove) && turn_i)
+              |-> (active_q && (other_q != '0)),
+              clk_i, rst_ni)
   `PYS_ASSERT(stage_before_others_a, alloc_step |-> stage_known_q, clk_i, rst_ni)
   `PYS_ASSERT(alloc_in_order_a, alloc_step |-> alloc_todo_q[alloc_slot], clk_i, rst_ni)
   `PYS_ASSERT(copy_after_alloc_a, copy_step |-> ((alloc_todo_q == '0) && copy_todo_q[copy_slot]),
@@ -497,5 +523,8 @@ module pys_lpm_upd_move
   `PYS_ASSERT(own_from_unadmitted_a, own_next |-> unadmitted_q, clk_i, rst_ni)
   `PYS_ASSERT(old_bank_tried_a, active_q |-> tried_q[old_stage_q], clk_i, rst_ni)
   `PYS_ASSERT(no_move_after_own_a, own_q |-> !start_i, clk_i, rst_ni)
+  `PYS_ASSERT(one_restart_a, !(restart_i && again_o), clk_i, rst_ni)
+  `PYS_COVER(bank_left_open_c, again_o && !own_next && !mark, clk_i, rst_ni)
+  `PYS_COVER(other_restart_c, restart_i && active_q, clk_i, rst_ni)
 
 endmodule

@@ -27,14 +27,17 @@ module pys_lpm_upd_steps
   input  alloc_req_t               shrink_alloc_req_i,
   input  logic                     shrink_copy_any_i,    // a shrink copies quarter arrays
   input  logic                     shrink_copy_more_i,
-  input  logic                     move_i,               // the edited array's group moves
-  input  logic                     move_on_removal_i,    // started by the removal copy
-  input  logic                     move_own_i,           // no bank of the window was left
-  input  logic       [ StageW-1:0] move_stage_i,         // the group's new bank
+  input  logic                     move_i,               // the group of the first request moves
+  input  logic                     move_own_i,           // its copy went back to its own bank
+  input  logic       [ StageW-1:0] move_stage_i,         // its new bank
   input  logic       [ StageW-1:0] move_lo_i,
   input  logic       [ StageW-1:0] move_hi_i,
-  input  logic    [NumStages-1:0]  move_mask_i,          // banks the group has tried
-  input  place_e                   move_policy_i,
+  input  logic    [NumStages-1:0]  move_mask_i,          // banks it has tried
+  input  logic                     removal_move_i,       // the group of the removal copy moves
+  input  logic                     removal_own_i,
+  input  logic       [ StageW-1:0] removal_lo_i,
+  input  logic       [ StageW-1:0] removal_hi_i,
+  input  logic    [NumStages-1:0]  removal_mask_i,
   input  logic                     move_alloc_any_i,     // the group has other arrays to move
   input  logic                     move_alloc_more_i,
   input  alloc_req_t               move_alloc_req_i,
@@ -113,15 +116,15 @@ module pys_lpm_upd_steps
         if (retry_i) begin
           alloc_req_o = plan_i.ins_alt;
         end
-        if ((chain_index_i == '0) && move_i && !move_on_removal_i) begin
+        if ((chain_index_i == '0) && move_i) begin
           alloc_req_o.stage_lo   = move_lo_i;
           alloc_req_o.stage_hi   = move_hi_i;
           alloc_req_o.stage_pref = move_lo_i;
           alloc_req_o.stage_mask = move_mask_i;
-          alloc_req_o.policy     = move_policy_i;
+          alloc_req_o.policy     = PLACE_ROOM;
           alloc_req_o.covered    = 1'b0;
         end
-        if ((chain_index_i == '0) && move_own_i && !move_on_removal_i) begin
+        if ((chain_index_i == '0) && move_own_i) begin
           alloc_req_o.covered = 1'b1;
         end
         if (chain_index_i != '0) begin
@@ -145,14 +148,14 @@ module pys_lpm_upd_steps
       end
       StepRem: begin
         alloc_req_o = plan_i.rem.req;
-        if (move_i && move_on_removal_i) begin
-          alloc_req_o.stage_lo   = move_lo_i;
-          alloc_req_o.stage_hi   = move_hi_i;
-          alloc_req_o.stage_pref = move_lo_i;
-          alloc_req_o.stage_mask = move_mask_i;
-          alloc_req_o.policy     = move_policy_i;
+        if (removal_move_i) begin
+          alloc_req_o.stage_lo   = removal_lo_i;
+          alloc_req_o.stage_hi   = removal_hi_i;
+          alloc_req_o.stage_pref = removal_lo_i;
+          alloc_req_o.stage_mask = removal_mask_i;
+          alloc_req_o.policy     = PLACE_ROOM;
           alloc_req_o.covered    = 1'b0;
-        end else if (move_own_i && move_on_removal_i) begin
+        end else if (removal_own_i) begin
           alloc_req_o.covered = 1'b1;
         end else if (move_i && (plan_i.plan == PlanConvert)) begin
           // The parent's list array loses the list in the group's new bank

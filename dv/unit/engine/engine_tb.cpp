@@ -1256,8 +1256,8 @@ static bool test_convert_move(Bench& bench) {
 
 // A level-0 list with three leaf children. The leaf bank fills, and a split of the middle leaf needs
 // a shorter leaf array there, so the leaf group moves. When both of the node's banks are full, a
-// second split would need both groups to move and completes with no-memory. A level-0 bitmap node
-// then moves a leaf group of four quarter arrays the same way.
+// second split moves both groups in one command. A level-0 bitmap node then moves a leaf group of
+// four quarter arrays the same way.
 static bool test_split_removal_move(Bench& bench) {
   random_load(bench, 0.3);
   if (!expect(bench, v4(1, 77, "10.1.0.0", 16, 1), kInserted)) return false;
@@ -1286,7 +1286,7 @@ static bool test_split_removal_move(Bench& bench) {
     return false;
   }
 
-  // Both groups would have to move, and only one moves per command
+  // Both groups have to move
   if (!expect(bench, v4(1, 77, "14.1.0.0", 16, 14), kInserted)) return false;
   if (!expect(bench, v4(1, 77, "15.1.0.0", 16, 15), kInserted)) return false;
   if (!bench.settle()) return false;
@@ -1294,9 +1294,14 @@ static bool test_split_removal_move(Bench& bench) {
   int full_internal = first_array_stage(bench, 0, 77, kCodeList);
   occupy(bench, full_leaf);
   occupy(bench, full_internal);
-  if (!expect(bench, v4(1, 77, "14.2.0.0", 16, 142), kNoMemory)) return false;
+  if (!expect(bench, v4(1, 77, "14.2.0.0", 16, 142), kInserted)) return false;
+  if (!expect_lookup(bench, 0, 77, parse_v4("14.2.3.4"), 2, 16, 142)) return false;
   if (!expect_lookup(bench, 0, 77, parse_v4("12.2.3.4"), 2, 16, 122)) return false;
   if (!expect_lookup(bench, 0, 77, parse_v4("14.1.3.4"), 2, 16, 14)) return false;
+  if (first_array_stage(bench, 0, 77, kCodeLeaf) == full_leaf || first_array_stage(bench, 0, 77, kCodeList) == full_internal) {
+    bench.fail("a group stayed in its full bank");
+    return false;
+  }
   vacate(bench, full_leaf);
   vacate(bench, full_internal);
   if (!delete_all(bench, 0, 77)) return false;

@@ -220,6 +220,10 @@ static bool test_split_both_move(Bench& bench) {
   int moved_leaf = first_array_stage(bench, 0, 83, kCodeLeaf);
   int moved_internal = first_array_stage(bench, 0, 83, kCodeList);
   std::printf("leaf group moved from bank %d to %d, internal group from bank %d to %d\n", leaf, moved_leaf, internal, moved_internal);
+  if (moved_leaf == leaf || moved_internal == internal) {
+    bench.fail("a group stayed in its full bank");
+    return false;
+  }
   vacate(bench, leaf);
   vacate(bench, internal);
   if (!delete_all(bench, 0, 83)) return false;

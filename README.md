@@ -113,7 +113,7 @@ Each line is a missing feature, a missed or unmeasured target, a failing test or
 - Loading `bgp-ipv4-16k` into a second VRF after 10,000 churn commands in the first (`capacity_second_vrf`, in `make capacity`) refused 3 routes, the first at its 16,009th route with 32,392 routes in memory, each a conversion whose parent's group in bank 2 could not move. It was measured before conversions could move that group and has not been run since.
 - `capacity_early_bank`, `capacity_ipv6_pairs` and `capacity_pair_density` have not been run.
 - Only one group moves per command, so a split that needs both of its node's groups moved completes with no-memory. A conversion moves its parent's internal group only when the bitmap array is refused, not when the parent's list array or the new bitmap node's leaf array is refused after it. An internal move of a split keeps no room after its new bank for the rest of the chain (found by reasoning).
-- Conversion moves, removal moves and the restart of a move in another bank of its window are covered only by the engine unit tests `convert_move` and `split_removal_move`. No random or top-level test causes them, and no IPv6 move is tested.
+- Conversion moves, removal moves and the restart of a move in another bank of its window are covered only by the engine unit tests `convert_move`, `split_removal_move`, `split_both_move` and `unadmitted_move`. No random or top-level test causes them, and no IPv6 move is tested.
 - A move of a bitmap node's internal group reads up to 256 nodes one at a time, so that insert can take well over the 400-cycle share of one update at one million updates per second. No test measures it.
 - A copy between two banks waits at each switch between them, because the update paths give the copier one memory at a time: 160 cycles against 130 for a 64-element bitmap array (`make -C dv/unit/copy run`).
 - `review_early_bank` still projects the level-2 bank of a 131,072-route /24 table to overflow at about 32,700 routes. Its projection is linear per bank and ignores moves, so it cannot show whether moves carry the load. The full-size load (`capacity_early_bank`) has not been run.
