@@ -197,7 +197,8 @@ module pys_lpm_upd_apply
   assign move_give_up_o = (state_i == StMoveRead) && !int_scan_left
                        && ((int_active && !int_range_ok) || (leaf_active && !leaf_range_ok));
   assign move_again_o = int_again || leaf_again;
-  assign move_fallback_o = int_fallback || leaf_fallback;
+  assign move_fallback_o = (int_active && !int_range_ok && int_fallback)
+                        || (leaf_active && !leaf_range_ok && leaf_fallback);
   assign move_scan_left_o = int_scan_left;
 
   pys_lpm_upd_move u_move_int (
