@@ -24,7 +24,7 @@ The engine is ``pys_lpm_upd_engine``. It holds the command state machine with th
    * - ``pys_lpm_upd_shrink``
      - The list, quarter copies, per-code arrays and frees of a bitmap node that a delete turns back into a list
    * - ``pys_lpm_upd_move``
-     - The range, requests, copies, new bases and frees of a group that moves because its bank is full
+     - The window, tried banks, requests, copies, new bases and frees of a group that moves because its bank refused or did not admit a copy
    * - ``pys_lpm_upd_split``
      - Comparison of a stored leaf with the new prefix and layout of the node where they part
    * - ``pys_lpm_upd_list_conv``
@@ -34,11 +34,11 @@ The engine is ``pys_lpm_upd_engine``. It holds the command state machine with th
    * - ``pys_lpm_upd_build``
      - The data of every build write, copy request and commit write
    * - ``pys_lpm_upd_apply``
-     - The units that turn a captured plan into allocation requests, build writes and copies, and the commit write
+     - The units that turn a captured plan into allocation requests, build writes and copies, and the commit write, with the internal and the leaf move context
    * - ``pys_lpm_upd_steps``
      - The order of the allocation and build steps of a plan, and the request of each allocation
    * - ``pys_lpm_upd_blocks``
-     - The allocator handshake, the step and chain index, the log of blocks taken and the pointers kept for the build
+     - The allocator handshake, the step and chain index, the second request of a step, the block given back at once, the log of blocks taken and the pointers kept for the build
    * - ``pys_lpm_upd_access``
      - Bus and copy requests, the write fence, commit spacing and the table version
    * - ``pys_lpm_upd_finish``
@@ -659,7 +659,7 @@ A copy of an array of a group that holds elements first asks for the group's sta
      - B's leaf group
      - That leaf array
 
-A command moves at most one internal group and one leaf group, so ``pys_lpm_upd_move`` has two contexts, one of each kind. A split can use both for its node. A conversion can use the internal context for P and the leaf context for B. Each context takes the row of its group's owner (the node, P, or the converted list for B, all held since the walk), and records per array its base, its element count and whether it holds elements. The internal context has eight slots (list and bitmap arrays of four quarters) and the leaf context four. For an internal group the engine then reads every node of the group from the old bank, one at a time (states ``StMoveRead`` and ``StMoveWait``), and the context keeps the smallest child stage. A list node has at most 16 such nodes and a bitmap node at most 256. In a conversion the list being converted is one of them, and its children become B's children in the same stages.
+A command moves at most one internal group and one leaf group, so ``pys_lpm_upd_apply`` holds two contexts, one instance of ``pys_lpm_upd_move`` of each kind. A split can use both for its node. A conversion can use the internal context for P and the leaf context for B. Each context takes the row of its group's owner (the node, P, or the converted list for B, all held since the walk), and records per array its base, its element count and whether it holds elements. The internal context has eight slots (list and bitmap arrays of four quarters) and the leaf context four. For an internal group the engine then reads every node of the group from the old bank, one at a time (states ``StMoveRead`` and ``StMoveWait``), and the context keeps the smallest child stage. A list node has at most 16 such nodes and a bitmap node at most 256. In a conversion the list being converted is one of them, and its children become B's children in the same stages.
 
 The refused array is then requested again with the window and ``PLACE_ROOM``, and the plan's other requests follow as usual, so the chain of a split continues after the new stage. Every other array of the group that holds elements is then requested exactly in the new stage at its own size (``StepMove``). The build copies each edited array with its edit from the old bank to the new one, and after the plan's own build steps copies every other array of the group with no edit. The anchor's commit writes every new stage and base in its one write, and B's row, a build write, carries B's new leaf stage and bases. The old arrays of both groups are freed after the commit, deferred, in the extra free slots that a shrink uses (at most seven and three, of twelve).
 
@@ -673,6 +673,14 @@ The new bank is chosen for the refused array alone, so another array of the grou
 Giving back both contexts, and leaving S open when the other context held blocks there, is what lets the other group leave a bank that the lead group needs, as when an internal group of 12 units takes the only 1,024-unit block that the node's leaf group needs for its four arrays. A window holds at most 19 banks, so a command restarts at most 18 times for each context, and once more for each bank left open. With the tried mask in the context, the allocator excludes marked banks by clearing their rank, so the mask goes in the request as ``stage_mask``.
 
 A copy that is not covered and that no bank of its window admits or can hold, other than its own, is made in its own bank when it fits there, so the admission test alone never causes a no-memory.
+
+The engine applies these rules as follows:
+
+- Only a grant of the edited array in its group's own bank is tested for admission. The grant of the refused array over the window and the ``StepMove`` grants in the new bank are kept whether or not their bank admitted them, and only a refusal (``ok`` clear) marks a bank.
+- A block that the engine does not keep (an unadmitted IPv6 first array, or the unadmitted copy that starts a move) is freed with ``deferred`` clear and its ``resv`` before the next request goes out, so that its bank counts it again.
+- A move started by an unadmitted copy falls back to the group's own bank when the window holds no unmarked bank or when the allocator refuses the window request. The engine gives back every block of the command and asks for the edited array exactly in its own bank with ``covered`` set, and a refusal there follows the no-memory rule.
+- Every IPv6 chain node of a split is asked for like a first array, with the retry over the whole range. Its parent is a bitmap node only for the node below the split node.
+- The ``StepMove`` requests and copies of the internal context come before those of the leaf context. The internal context frees its old arrays in extra free slots 0 to 7 and the leaf context in slots 8 to 11.
 
 Any refusal of a request that is not in a moving group (a chain node, the split node's leaf or result array, a result array) follows the no-memory rule at once, because the allocator has looked at every bank of its range. So a command answers no-memory only when, for one of its arrays, no bank of that array's window can take it, and for a moving group no bank of the window can take the whole group.
 
@@ -840,7 +848,9 @@ Not built
 These parts of the plan are not in the engine yet:
 
 - A bitmap node is never collapsed into a leaf. A delete that leaves a bitmap node with one prefix or one leaf child performs the plain delete. Such a node exists only after a shrink was left out for lack of memory, so the bound under Churned tables is not affected.
-- The placement of this section and the specification (the IPv4 and IPv6 gaps, admission by spare with reservations counted from block sizes, covered requests, ``PLACE_ROOM``, the two move contexts with restarts led by the refused context, and the conversion moves started by the list array or by B's leaf array) is specified and not built. The engine still places first arrays by the earliest bank with 4,096 free units, moves at most one group per command, retries a moving group only in later banks, and answers no-memory for the cases the new rule moves.
+- A restart is not led by the refused context. The allocation starts again from the plan's first request in its usual order, and both contexts choose their banks afresh. A bank left open because the other context held blocks there would then be chosen again by that context, so it is left open only once and marked at its next refusal. The review case F6 (both groups of a bitmap node fit only in one bank, and only when the leaf group takes its large block first) therefore answers no-memory, and no unit test covers it.
+- A conversion refused at P's list array after the bitmap array was granted, and a conversion refused at B's leaf array, do not move and follow the no-memory rule.
+- Levels re-created by a split of a skip node are not placed, because skip nodes are not built.
 - The engine does not keep ready blocks of its own. Every block is requested from the allocator during the command.
 - Completion and freeing do not overlap the walk of the next command.
 - Skip nodes and 2-unit lists, with everything under Skip nodes and 2-unit lists: the walk through a skip node, splits, merges, the collapse of a bitmap node, widening and narrowing, and the copier's resize and replace edit.
