@@ -1,14 +1,15 @@
 Memories, update bus and array copier
 =====================================
 
-Every node bank, the root table and the result memory is a set of single-port RAMs behind one wrapper with a lookup port and an update port. The lookup port always wins. The update engine, the array copier and the allocator reach the update ports through one arbiter per memory, and the copier moves whole arrays a row at a time. All RAMs are instances of ``pys_lpm_ram_sp``, which returns read data in the cycle after the read and holds it only for that cycle.
+Every node bank, the root table and the result memory is a set of single-port RAMs behind one wrapper with a lookup port and an update port. The lookup port always wins. The update engine and the array copier reach the update ports over one bus row shared by every memory, each allocator sequencer has a narrow link path to its own memory, and the copier moves whole arrays a row at a time. All RAMs are instances of ``pys_lpm_ram_sp``, which returns read data in the cycle after the read and holds it only for that cycle.
 
 Memory wrappers
 ---------------
 
-The update port of every wrapper is a valid and ready handshake. A request taken in cycle t is placed in the wrapper's update register and performed in the first cycle from t+1 on in which ``lk_valid_i`` is low. A write enables all of its columns or lanes in that one cycle, and a read reads the whole row. Requests are performed in the order they were taken, because the register holds one request and takes the next only as the held one is performed.
+The update port of every wrapper is a valid and ready handshake. The request itself comes from one of two sets of inputs. The bus row (``bus_*``) is the same set of nets at every memory and carries the engine's or the copier's request. The link port (``link_*``) is the wrapper's own path from its allocator sequencer. ``up_link_i`` says which of the two is taken and ``up_tag_i`` gives the source. A request taken in cycle t is placed in the wrapper's update register and performed in the first cycle from t+1 on in which ``lk_valid_i`` is low. A write enables all of its columns or lanes in that one cycle, and a read reads the whole row. Requests are performed in the order they were taken, because the register holds one request and takes the next only as the held one is performed.
 
 - ``up_ready_o`` is ``!held || !lk_valid_i``. It depends only on the update register and on ``lk_valid_i``, which the lookup pipeline drives from a register, so the bus sees it early in the cycle.
+- ``up_link_i``, ``up_tag_i``, the bus row and the link port are read only in a cycle in which the request is taken. The bus row carries requests for other memories in the other cycles, so a wrapper must never load from it without ``up_valid_i``.
 - The response is valid in the cycle after the request was performed, for exactly one cycle, with the tag and write flag of the request. For a read the data is on the read data output in that same cycle. A write's response means that the write has been performed.
 - Read data carries the row read in the previous cycle, by whichever port read it.
 - The tag is opaque to the wrapper. Its width is the parameter ``UpTagW`` (``UpdSrcW`` by default), and the bus uses the master's source number.
@@ -16,6 +17,8 @@ The update port of every wrapper is a valid and ready handshake. A request taken
 With the lookup side idle, a request taken in cycle t is performed in t+1 and answered in t+2, and the port takes a new request in every cycle. Reset empties the update register and clears the response.
 
 The update register is kept once per column of a node bank and once per lane of the result memory. Each copy loads only the requests in which its column or lane takes part, so synthesis does not merge the copies, and no flop drives the address or enable pins of more than one column (2 macros) or one lane (24 macros). The root table keeps a single copy, which drives the 8 macros of its one RAM.
+
+The choice between the bus row and the link port is made where the update register loads. Write flag, row and mask are chosen once per wrapper and then reach the column or lane copies. The data is chosen per column (unit c of the bus row or the link word) and per lane, as one more input of the load multiplexer that each copy already has.
 
 Node bank
 ~~~~~~~~~
@@ -46,26 +49,38 @@ Node bank
      - out
      - 1
      - Update request taken when valid
-   * - ``up_write_i``
+   * - ``up_link_i``
      - in
      - 1
-     - Write when set, read when clear
-   * - ``up_row_i``
-     - in
-     - 11
-     - Row of the request
-   * - ``up_mask_i``
-     - in
-     - 16
-     - Column enables of a write, ignored by a read
-   * - ``up_wdata_i``
-     - in
-     - 1,024
-     - Unit c in bits [64c+63:64c]
+     - Take the request from the link port when set, from the bus row when clear
    * - ``up_tag_i``
      - in
      - ``UpTagW``
      - Tag returned with the response
+   * - ``bus_write_i``
+     - in
+     - 1
+     - Write when set, read when clear
+   * - ``bus_row_i``
+     - in
+     - 11
+     - Row of the request
+   * - ``bus_mask_i``
+     - in
+     - 16
+     - Column enables of a write, ignored by a read
+   * - ``bus_wdata_i``
+     - in
+     - 1,024
+     - Unit c in bits [64c+63:64c]
+   * - ``link_write_i``, ``link_row_i``, ``link_mask_i``
+     - in
+     - 1, 11, 16
+     - Write flag, row and column enables of a link access
+   * - ``link_word_i``
+     - in
+     - 64
+     - Link word, written to every enabled column
    * - ``up_rsp_valid_o``
      - out
      - 1
@@ -86,7 +101,7 @@ Root table
 
 ``pys_lpm_root_table`` keeps 8,192 entries of ``root_entry_t`` (65 bits) in one RAM (``u_ram``) and one valid flop per entry. Reset clears the flops and leaves the RAM alone. A performed write stores the entry and sets its flop. A read registers the flop of the entry it reads, and ``rdata_o`` is all zero when that flop was clear, so a table that has never been written reads as empty. No access clears a flop, and the engine empties a table by writing a zero entry.
 
-The ports follow the node bank, with ``lk_index_i`` and ``up_index_i`` (13 bits) in place of the rows, ``up_wdata_i`` of 65 bits and no mask.
+The ports follow the node bank, with ``lk_index_i`` and ``bus_index_i`` (13 bits) in place of the rows, ``bus_wdata_i`` of 65 bits and no mask. The allocator never writes the root table, so it has no link port and no ``up_link_i``.
 
 With ``PYS_LPM_BACKDOOR`` defined the module also exports ``pys_lpm_root_valid_peek(index, valid)`` for the testbench and registers its scope as kind ``root_table``.
 
@@ -111,18 +126,22 @@ Result memory
      - out
      - 20
      - Entry read in the previous cycle
-   * - ``up_row_i``
+   * - ``bus_row_i``, ``link_row_i``
      - in
      - 16
      - Row of the request
-   * - ``up_mask_i``
+   * - ``bus_mask_i``, ``link_mask_i``
      - in
      - 8
      - Lane enables of a write
-   * - ``up_wdata_i``
+   * - ``bus_wdata_i``
      - in
      - 160
      - Lane k in bits [20k+19:20k]
+   * - ``link_word_i``
+     - in
+     - 40
+     - Link pair, bits [19:0] to every enabled even lane and bits [39:20] to every enabled odd lane
    * - ``up_rdata_o``
      - out
      - 160
@@ -131,7 +150,9 @@ Result memory
 Update access paths
 -------------------
 
-Each memory has its own update path. ``pys_lpm_upd_arb`` holds one arbiter per memory (20 banks, the result memory and the root table), so accesses to different memories are taken in the same cycle and a request to a memory that the lookups are using never holds up a request to another one. The update engine and the array copier each have one request port that can reach any memory. The allocator has one port per bank and one for the result memory, each used only by the sequencer of that memory.
+``pys_lpm_upd_arb`` connects the update engine, the array copier and the 21 allocator sequencers to the update ports of the 22 memories. The engine and the copier share one bus row (``upd_bus_t``), which carries at most one of their requests per cycle and goes to every memory. Each allocator sequencer has a link path (``upd_link_t``) to its own memory. Every memory gets its own grant, which says whether it takes a request in this cycle, from which of the two inputs and for which source.
+
+The engine and the copier each address one memory at a time, so a copy of their 1,024-bit write data per memory bought nothing but cells. The allocator writes only link words, so its path is 64 bits wide (40 for the result memory). Allocator accesses to different memories are still taken in the same cycle, together with one engine or copier access, and a memory that the lookups are using holds up no other memory.
 
 .. list-table::
    :header-rows: 1
@@ -165,10 +186,26 @@ Each memory has its own update path. ``pys_lpm_upd_arb`` holds one arbiter per m
      - out
      - 21 each
      - Answer to the allocator sequencer of memory m
-   * - ``mem_up_valid_o[t]``, ``mem_up_ready_i[t]``, ``mem_up_o[t]``
-     - out, in, out
+   * - ``bus_o``
+     - out
+     - ``upd_bus_t``
+     - Bus row to every memory, the engine or copier request granted in this cycle
+   * - ``link_o[m]``
+     - out
+     - 21 x ``upd_link_t``
+     - Link access of allocator port m, to memory m
+   * - ``mem_up_valid_o[t]``, ``mem_up_ready_i[t]``
+     - out, in
      - 22 each
-     - Update port of memory t, with its own copy of the request fields
+     - Grant and ready of memory t
+   * - ``mem_up_link_o[t]``
+     - out
+     - 21
+     - Memory t takes ``link_o[t]`` rather than the bus row
+   * - ``mem_up_tag_o[t]``
+     - out
+     - 22 x ``UpdSrcW``
+     - Source of the request granted to memory t
    * - ``mem_rsp_valid_i[t]``, ``mem_rsp_tag_i[t]``, ``mem_rsp_write_i[t]``, ``mem_rdata_i[t]``
      - in
      - 22 each
@@ -176,13 +213,68 @@ Each memory has its own update path. ``pys_lpm_upd_arb`` holds one arbiter per m
 
 Memory t is bank t for t below 20, the result memory for t = 20 and the root table for t = 21. The allocator port of memory m serves memory t = m.
 
+.. list-table:: Bus records
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - Field
+     - ``upd_bus_t`` (bus row)
+     - ``upd_link_t`` (link path)
+   * - ``write``
+     - write when set, read when clear
+     - write when set, read when clear
+   * - ``row``
+     - bank row, root index or result row (16 bits)
+     - bank row or result row (16 bits)
+   * - ``mask``
+     - column or lane enables (16 bits)
+     - the one column, or the two lanes of the pair (16 bits)
+   * - data
+     - ``wdata``, 1,024 bits, laid out as in ``upd_req_t``
+     - ``word``, 64 bits, the unit or (bits [39:0]) the lane pair
+
+Neither record carries a source or a target. The source goes with the grant on ``mem_up_tag_o``, and the target is implied by which memory is granted.
+
 The memory wrappers keep the update port contract given under Memory wrappers.
 
-In every cycle each arbiter picks one request among those aimed at its memory, in round-robin order over the engine, the copier and the allocator, and offers it to the wrapper only when the wrapper is ready, so an offer is always taken. A source that stays waiting is taken within three of the memory's ready cycles. The engine and the copier may each have requests outstanding at one memory at a time: a request of theirs to another memory waits until every answer to their earlier requests has arrived. Every answer to the engine or the copier therefore comes from one memory, in the order of the requests, at most one per cycle, with no buffering on the path. The engine's fence counts one write answer per cycle and the copier matches its read pieces to its answers in order, so both depend on this. A move to another memory costs the master one or two cycles, and the copier keeps to one memory during a copy. Answers are routed by their source tag, and an allocator answer from memory m goes to allocator port m.
+Arbitration
+~~~~~~~~~~~
+
+In every cycle the arbiter works in two steps.
+
+#. Each memory picks one request among those aimed at it, in round-robin order over the engine, the copier and its allocator port. The pick counts only when the memory is ready and the first cycle after reset has passed.
+#. If the engine and the copier are both picked, which can happen only in two different memories, the bus row goes to the one that ``row_first_q`` favours. The other one waits, and its memory takes its allocator request instead if one is waiting. ``row_first_q`` then favours the master that waited. It changes only in such a cycle and is reset to favour the engine.
+
+A memory is granted only when it is ready, so every grant is taken. The round-robin pointer of a memory moves past the source it granted. Where two or three masters aim at one memory the choice is exactly the per-memory round robin, because step 2 only acts on picks in two memories. Every source is taken within three ready cycles of its memory, counting for the engine and the copier only the cycles in which the rule below lets them go. In a cycle without an engine or copier grant the bus row holds whatever the select leaves there, and no wrapper loads it.
+
+The engine and the copier may each have requests outstanding at one memory at a time: a request of theirs to another memory waits until every answer to their earlier requests has arrived. Every answer to the engine or the copier therefore comes from one memory, in the order of the requests, at most one per cycle, with no buffering on the path. The engine's fence counts one write answer per cycle and the copier matches its read pieces to its answers in order, so both depend on this. A move to another memory costs the master one or two cycles, and the copier keeps to one memory during a copy. Answers are routed by their source tag, and an allocator answer from memory m goes to allocator port m. The answers to the engine and the copier can arrive in the same cycle from two memories, so each of them keeps its own AND-OR over the memories' read data.
+
+The engine and the copier are together taken at most once per cycle. The engine's direct writes during a build and a running copy therefore share the bus row, and a copy costs more cycles than the table under Cost gives while the engine accesses the memories beside it.
 
 For a read, ``rdata`` holds the bank row, the root entry in bits [64:0] or the eight result lanes in bits [159:0], zero above. No request is taken in reset or in the first cycle after it.
 
-``make formal`` proves the arbiters unbounded with two banks (``NumBanks`` set to 2, so four memories), against memory models that keep the contract above: every offer is taken and goes to its own memory, the engine and the copier have requests outstanding in one memory at most, their answers carry the data of that memory, allocator answers go to the port of their memory, and an allocator port is taken within three ready cycles of its memory.
+Link path
+~~~~~~~~~
+
+``link_o[m]`` carries write flag, row and mask of allocator port m and the first unit (bits [63:0]) of its write data, or the first lane pair (bits [39:0]) for the result memory. An allocator write repeats its link word in every unit of the row, or in every lane pair, so nothing is lost, and the arbiter asserts the repetition. The link path has no multiplexer, because port m only ever reaches memory m.
+
+Timing
+~~~~~~
+
+The bus row is not registered between the arbiter and the memories. It starts at the masters' request registers, passes the row select and ends in the update registers of the wrappers, which serve as the register stage of the bus. The select comes from the picks of the two memories that the engine and the copier address, and those are built from flops (the requests, the round-robin pointers, the outstanding counts and each wrapper's ready, which comes from its held flag and the lookup pipeline's register).
+
+The long parts of the path are the row select, which drives about 1,060 multiplexer inputs, and the row itself, which has about 22 loads per bit spread over the memories. We leave their buffering to synthesis and placement rather than copy the row in the RTL, where synthesis would merge the copies. A register on the row would add a cycle to every access. Because a wrapper knows only in the cycle itself whether the lookups leave it free, a registered row would also need a second held entry in every wrapper to keep one access per cycle into one memory. The path has not been synthesized yet. By its depth (about 20 cells and the row's wire) we expect it to take about 1.7 ns of the 2.5 ns cycle at the slow corner.
+
+Proof
+~~~~~
+
+``make formal`` must prove the arbiter unbounded with two banks (``NumBanks`` set to 2, so four memories), against memory models that keep the contract above and load from the bus row or the link port as ``mem_up_link_o`` says. The properties are:
+
+- every grant is taken and goes to its own memory, with the request of the granted master on the bus row or on the link path;
+- the engine and the copier are never both taken in one cycle;
+- the engine and the copier have requests outstanding in one memory at most, and their answers carry the data of that memory;
+- allocator answers go to the port of their memory;
+- every source is taken within three ready cycles of its memory, as stated above.
 
 Array copier
 ------------

@@ -206,7 +206,7 @@ The units meet on the structs of ``pys_lpm_pkg``. Every channel below is a valid
 Memory ports
 ~~~~~~~~~~~~
 
-Each node bank, the root table and the result memory has a lookup port and an update port on one single-port array. A lookup read presented in cycle t returns its data in cycle t+1. The lookup side drives its read enable straight from a pipeline register, so the memory knows at the start of a cycle whether the lookup side uses it. An update request taken in cycle t is held in the wrapper's update register and performed in the first cycle from t+1 on in which the lookup side does not use that memory, with all its enabled columns or lanes in that one cycle. Its answer comes in the cycle after it was performed. The update port is ready when the register is empty or is being performed in that cycle. ``memories.rst`` gives the contract in full.
+Each node bank, the root table and the result memory has a lookup port and an update port on one single-port array. A lookup read presented in cycle t returns its data in cycle t+1. The lookup side drives its read enable straight from a pipeline register, so the memory knows at the start of a cycle whether the lookup side uses it. An update request taken in cycle t is held in the wrapper's update register and performed in the first cycle from t+1 on in which the lookup side does not use that memory, with all its enabled columns or lanes in that one cycle. Its answer comes in the cycle after it was performed. The update port is ready when the register is empty or is being performed in that cycle. The request is taken either from the bus row, which every memory shares, or from the memory's own link port, as its grant says. ``memories.rst`` gives the contract in full.
 
 .. list-table:: Memory ports
    :header-rows: 1
@@ -216,18 +216,20 @@ Each node bank, the root table and the result memory has a lookup port and an up
      - Update access
    * - Node bank
      - row (11 bits), returns the 1,024-bit row
-     - row, 16 column enables, 1,024-bit data
+     - bus row: row, 16 column enables, 1,024-bit data. Link port: row, column enable, 64-bit link word
    * - Root table
      - index (13 bits), returns the entry, zero when its valid flop is clear
-     - index, entry; a write sets the valid flop
+     - bus row: index, entry. A write sets the valid flop
    * - Result memory
      - entry index (19 bits), returns the 20-bit next hop
-     - row (16 bits), 8 lane enables, lane k in data bits [20k+19:20k]
+     - bus row: row (16 bits), 8 lane enables, lane k in data bits [20k+19:20k]. Link port: row, two lane enables, 40-bit link pair
 
 Update access paths
 ~~~~~~~~~~~~~~~~~~~
 
-Each memory has its own arbiter among the update engine, the array copier and that memory's allocator sequencer, so accesses to different memories are taken in the same cycle and a memory that the lookups are using holds up no other memory. Requests are ``upd_req_t`` records tagged by source, and each answer is an ``upd_rsp_t`` routed back by its tag, with the row data for a read. A write's answer means it has been performed. The engine and the copier each keep their outstanding requests in one memory at a time, so their answers arrive in request order. Nothing is taken in reset or in the first cycle after it. ``memories.rst`` has the ports and rules.
+The update engine and the array copier share one bus row (``upd_bus_t``), which carries at most one of their requests per cycle to every memory. Each allocator sequencer reaches its own memory over a 64-bit link path (``upd_link_t``). Every memory picks among the engine, the copier and its allocator sequencer in round-robin order and gets its own grant, which names the source and says whether the request comes from the bus row or the link path. If the engine and the copier are picked in two memories in one cycle, a one-bit round robin gives the bus row to one of them, and the other memory takes its allocator request instead. Allocator accesses to different memories are therefore taken in the same cycle as each other and as one engine or copier access, and a memory that the lookups are using holds up no other memory.
+
+The masters keep their ``upd_req_t`` requests, tagged by source, and each answer is an ``upd_rsp_t`` routed back by its tag, with the row data for a read. A write's answer means it has been performed. The engine and the copier each keep their outstanding requests in one memory at a time, so their answers arrive in request order. Every source is taken within three ready cycles of its memory. Nothing is taken in reset or in the first cycle after it. ``memories.rst`` has the ports and rules.
 
 Allocator
 ~~~~~~~~~
