@@ -222,3 +222,48 @@ Moving the parent's internal group in a conversion and the leaf group of a split
      - A refusal of the group's other arrays in the new bank S gives back the command's blocks and starts its allocation again with the group's range from S + 1, until the range is empty.
      - Engine unit test ``convert_move`` (a bank cut into 16-unit runs)
      - Passes
+
+Shared update bus row
+---------------------
+
+Sharing one bus row between the engine and the copier, with a narrow link path per allocator sequencer, changed the arbiter and every wrapper's update port, so the specification was reviewed before its RTL in the same way. The first rule gave the row, when the engine and the copier were picked in two memories in one cycle, to the master that a one-bit round robin favoured.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 10 30 20 10
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+     - Status
+   * - The stated bound of three ready cycles failed for the engine and the copier. The engine, the copier and allocator 3 wait at bank 3, and the copier's next request after its read there is a write to bank 7. Bank 3 grants the copier and then the allocator, lookups hold bank 3 until the copier's write waits at bank 7, and the one-bit round robin then gives the row to the copier, so the engine is taken in its fourth ready cycle. The copier can wait four in the same way behind two allocator writes and one engine access.
+     - Starvation bound wrong
+     - The row owner is decided a cycle ahead and kept until it is taken. The bounds were derived again for that rule: an allocator port within three ready cycles, the owner within two in which it may go, and a waiting master after at most one take of the other.
+     - ``alloc_served_a``, ``owner_served_a`` and ``row_turn_a`` in the arbiter proof of ``make formal`` and in simulation, and the matching checks of the copier unit testbench
+     - Open
+   * - The row select waited for the picks in the engine's and the copier's memories, a 22-way reduction and the round-robin decision, before it fanned out to about 1,060 multiplexer inputs and the row wire. The copier's path through the arbiter's ready had measured 1.80 ns on the previous arbiter, so the estimate of 1.7 ns for the longer path did not hold.
+     - Timing missed
+     - ``row_owner_q`` selects the row straight from a flop, and each memory's grant uses only its own pick.
+     - Unit synthesis of ``pys_lpm_upd_arb`` (``make -C syn synth DESIGN_NAME=pys_lpm_upd_arb``)
+     - Open
+   * - It was not said whether a request held back by the one-memory rule is a candidate. If it were, the engine could take the row for a request that cannot go, or be granted a second memory while its answers still come from the first, which breaks the answer order.
+     - Unclear specification, answer order broken
+     - A request held back by the one-memory rule, or one of the master without the row, is a candidate nowhere.
+     - ``eng_one_memory_a``, ``copy_one_memory_a`` and ``owner_only_a`` in the arbiter proof and in simulation
+     - Open
+   * - The wait bound for the engine and the copier and the rule that the two are never taken together had no concurrent assertion, and the formal notes still showed the old arbiter's properties and result.
+     - Rule broken (property without SVA)
+     - Every property of the arbiter proof is named with its concurrent assertion, and the formal notes show the proof as not run until it has been run on the new arbiter.
+     - ``make formal`` and the copier unit testbench with assertions on
+     - Open
+   * - The memory and implementation notes gave the copier's cost table, its passing testbench and the per-memory arbiter as current results.
+     - Results stated for another design
+     - They are marked as measured on the previous arbiter until run again.
+     - Copier unit testbench and unit synthesis of the arbiter
+     - Open
+   * - The notes said that the copier keeps to one memory during a copy, which a group move between two banks does not.
+     - Unclear specification
+     - The copier addresses one memory at a time and waits for its last answer at each switch.
+     - Copier unit testbench (group moves between banks)
+     - Open

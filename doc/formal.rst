@@ -36,8 +36,8 @@ The figures below were produced by ``make formal`` on a machine busy with other 
    * - ``pys_lpm_upd_arb``
      - Two banks (four memories), data narrowed
      - abc pdr
-     - Proved, unbounded
-     - 125 s
+     - Not yet run on the shared bus row
+     - 
    * - ``pys_lpm_reclaim``
      - ``Depth`` 2, payload narrowed
      - abc bmc3
@@ -59,7 +59,7 @@ The figures below were produced by ``make formal`` on a machine busy with other 
      - Proved, unbounded
      - 28 s
 
-The proofs of the FIFO, the reclamation queue, the command intake and the node bank were also run against a copy of their unit with one planted fault (for example a read pointer that jumps, a holding time one cycle short, or a wrong row in one column), and each fault was reported as a failed assertion. The per-memory arbiter and the root table proofs have not been run against a planted fault since their units were rebuilt.
+The proofs of the FIFO, the reclamation queue, the command intake and the node bank were also run against a copy of their unit with one planted fault (for example a read pointer that jumps, a holding time one cycle short, or a wrong row in one column), and each fault was reported as a failed assertion. The arbiter and the root table proofs have not been run against a planted fault since their units were rebuilt.
 
 Properties
 ----------
@@ -93,8 +93,14 @@ The reclamation queue checks sort each free by its deferred flag at the ports. T
      - Every element pushed leaves exactly once, in order, with its data
      - ``tracked_in_order_a``
    * - ``upd_arb.offer_taken_a``, ``offer_target_a``
-     - Every request offered to a memory is taken, and it goes to the memory it names
-     - ``offer_taken_a``, ``offer_routed_a``
+     - Every grant is taken, and it goes to the memory that its request is aimed at
+     - ``offer_taken_a``, ``bus_routed_a``
+   * - ``upd_arb.eng_routed_a``, ``copy_routed_a``, ``link_routed_a``
+     - A grant carries the request of the granted master, on the bus row with its tag or on the link path
+     - ``bus_owner_a``, ``link_routed_a``, ``link_repeat_a``
+   * - ``upd_arb.one_bus_take_a``, ``owner_only_a``
+     - The engine and the copier are never both taken in one cycle, and only the row owner is taken
+     - ``one_bus_take_a``, ``owner_only_a``
    * - ``upd_arb.eng_one_memory_a``, ``copy_one_memory_a``
      - The engine and the copier have requests outstanding in one memory at most
      - ``eng_one_memory_a``, ``copy_one_memory_a``
@@ -106,10 +112,16 @@ The reclamation queue checks sort each free by its deferred flag at the ports. T
      - ``closed_after_reset_a``, ``one_grant_a``
    * - ``upd_arb.alloc_answer_a``, ``alloc_answer_data_a``
      - An allocator answer from memory m goes to allocator port m with the data of memory m
-     - ``root_no_alloc_answer_a``
+     - ``alloc_answer_routed_a``
    * - ``upd_arb.alloc_served_a``
      - A waiting allocator port is taken within three ready cycles of its memory
-     - none, the counter lives in the proof wrapper only
+     - ``alloc_served_a``
+   * - ``upd_arb.owner_served_a``
+     - The row owner is taken within two ready cycles of its memory in which the one-memory rule lets it go
+     - ``owner_served_a``
+   * - ``upd_arb.row_turn_a``
+     - A waiting engine or copier sees the other one taken at most once before it is taken
+     - ``row_turn_a``
    * - ``reclaim.tracked_same_a``
      - Every free leaves exactly once, deferred frees in order, with their data
      - ``tracked_same_a``, ``slot_same_a``, ``deferred_held_a``
@@ -166,7 +178,7 @@ Reductions
 
 We reduced some widths and sizes to keep each proof within two minutes:
 
-- The arbiter proof takes write and read data free in their low 4 bits and zero above, and sets ``NumBanks`` to 2, so it has four memories. Every data bit passes through the same mux, and every memory has its own copy of the same arbiter.
+- The arbiter proof takes write and read data free in their low 2 bits and zero above, and sets ``NumBanks`` to 2, so it has four memories. Every bit of the bus row passes through the same two-way multiplexer and every bit of a link word is a plain wire, so two bits stand for all of them. The two banks have their own pointers, grants and link paths, which is what a cross-memory fault needs, and the 20 banks of the design differ from them only in count. The allocator's link words are repeated across the row as the allocator writes them.
 - The reclamation queue proof runs at ``Depth`` 2, with only the low 2 address bits and the deferred flag free. ``LookupLatency`` stays at 46, because it comes from the package.
 - The memory wrappers are built over ``formal/pys_lpm_ram_sp_model.sv``, which replaces ``pys_lpm_ram_sp`` with a RAM of four rows aliased on the low address bits. The properties read the RAM ports of the wrapper directly, so the array contents do not matter.
 

@@ -636,6 +636,8 @@ The worst path inside ``u_walk`` is now the first half of the conversion, ``node
 Update arbiters
 ^^^^^^^^^^^^^^^
 
+This section describes the previous arbiter, with one request path per memory. It has since been replaced by the shared bus row of the memories section, which has not been synthesized yet.
+
 Each of the 22 arbiters selected a whole request from its three sources with a case on the picked index, and the answers to the engine and the copier went through a priority chain over the 22 memories. The arbiters now:
 
 - select each memory's request with an AND-OR of the one-hot pick

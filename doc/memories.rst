@@ -240,14 +240,24 @@ The memory wrappers keep the update port contract given under Memory wrappers.
 Arbitration
 ~~~~~~~~~~~
 
-In every cycle the arbiter works in two steps.
+The bus row belongs to one of the two bus masters in every cycle, the one named by ``row_owner_q``. The row carries the owner's request (write flag, row, mask and write data) in every cycle, whether or not a memory takes it, and the other master cannot be taken in that cycle. Ownership passes to the other master for the next cycle when that master has a request and the owner either is taken in this cycle or has no request. Otherwise it stays. ``row_owner_q`` is reset to the engine.
 
-#. Each memory picks one request among those aimed at it, in round-robin order over the engine, the copier and its allocator port. The pick counts only when the memory is ready and the first cycle after reset has passed.
-#. If the engine and the copier are both picked, which can happen only in two different memories, the bus row goes to the one that ``row_first_q`` favours. The other one waits, and its memory takes its allocator request instead if one is waiting. ``row_first_q`` then favours the master that waited. It changes only in such a cycle and is reset to favour the engine.
+Each memory picks one request among its candidates, in round-robin order over the engine, the copier and its allocator port, and is granted that pick when it is ready and the first cycle after reset has passed. The candidates of memory t are:
 
-A memory is granted only when it is ready, so every grant is taken. The round-robin pointer of a memory moves past the source it granted. Where two or three masters aim at one memory the choice is exactly the per-memory round robin, because step 2 only acts on picks in two memories. Every source is taken within three ready cycles of its memory, counting for the engine and the copier only the cycles in which the rule below lets them go. In a cycle without an engine or copier grant the bus row holds whatever the select leaves there, and no wrapper loads it.
+- the request of allocator port t;
+- the request of the row owner, when it is aimed at memory t and the one-memory rule below lets it go.
 
-The engine and the copier may each have requests outstanding at one memory at a time: a request of theirs to another memory waits until every answer to their earlier requests has arrived. Every answer to the engine or the copier therefore comes from one memory, in the order of the requests, at most one per cycle, with no buffering on the path. The engine's fence counts one write answer per cycle and the copier matches its read pieces to its answers in order, so both depend on this. A move to another memory costs the master one or two cycles, and the copier keeps to one memory during a copy. Answers are routed by their source tag, and an allocator answer from memory m goes to allocator port m. The answers to the engine and the copier can arrive in the same cycle from two memories, so each of them keeps its own AND-OR over the memories' read data.
+A request of the master without the row, or one that the one-memory rule holds back, is a candidate nowhere. A memory is granted only when it is ready, so every grant is taken, and the round-robin pointer of a memory moves past the source it granted.
+
+The bounds below follow from these rules and are what the proof checks.
+
+- A waiting allocator port is taken within three ready cycles of its memory. In every ready cycle in which it waits the memory grants the engine or the copier. After the engine the pointer stands at the copier and after the copier at the allocator, so at most the engine and then the copier are taken ahead of it.
+- The row owner is taken within two ready cycles of its memory in which the one-memory rule lets it go. Only the allocator port competes with it there, and once that port has been granted the pointer stands at the engine, which the owner follows before the allocator whichever master it is.
+- A master without the row gets it in the cycle after the owner is taken or drops its request, and keeps it until it is taken itself. While it waits, the other master is therefore taken at most once.
+
+The row owner is decided one cycle ahead, so the row select comes from a flop (see Timing). The price is one cycle whenever a master starts to request while the other one owns an idle row. When both request all the time they take the row in turns, one access each in two cycles at best.
+
+The engine and the copier may each have requests outstanding at one memory at a time. A request of theirs to another memory waits until every answer to their earlier requests has arrived, and it may go in the cycle in which the last answer arrives. Every answer to the engine or the copier therefore comes from one memory, in the order of the requests, at most one per cycle, with no buffering on the path. The engine's fence counts one write answer per cycle and the copier matches its read pieces to its answers in order, so both depend on this. A move to another memory costs the master one or two cycles. The copier addresses one memory at a time and waits for its last answer at each switch, which a group move between two banks does once per row. Answers are routed by their source tag, and an allocator answer from memory m goes to allocator port m. The answers to the engine and the copier can arrive in the same cycle from two memories, so each of them keeps its own AND-OR over the memories' read data.
 
 The engine and the copier are together taken at most once per cycle. The engine's direct writes during a build and a running copy therefore share the bus row, and a copy costs more cycles than the table under Cost gives while the engine accesses the memories beside it.
 
@@ -256,25 +266,44 @@ For a read, ``rdata`` holds the bank row, the root entry in bits [64:0] or the e
 Link path
 ~~~~~~~~~
 
-``link_o[m]`` carries write flag, row and mask of allocator port m and the first unit (bits [63:0]) of its write data, or the first lane pair (bits [39:0]) for the result memory. An allocator write repeats its link word in every unit of the row, or in every lane pair, so nothing is lost, and the arbiter asserts the repetition. The link path has no multiplexer, because port m only ever reaches memory m.
+``link_o[m]`` carries write flag, row and mask of allocator port m and the first unit (bits [63:0]) of its write data, or the first lane pair (bits [39:0]) for the result memory. An allocator write repeats its link word in every unit of the row, or in every lane pair, so nothing is lost, and the arbiter asserts the repetition (``link_repeat_a``). The link path has no multiplexer, because port m only ever reaches memory m.
 
 Timing
 ~~~~~~
 
-The bus row is not registered between the arbiter and the memories. It starts at the masters' request registers, passes the row select and ends in the update registers of the wrappers, which serve as the register stage of the bus. The select comes from the picks of the two memories that the engine and the copier address, and those are built from flops (the requests, the round-robin pointers, the outstanding counts and each wrapper's ready, which comes from its held flag and the lookup pipeline's register).
+The bus row is not registered between the arbiter and the memories. It is a two-way multiplexer of the engine's and the copier's request registers, selected by ``row_owner_q``, and it ends in the update registers of the wrappers, which serve as the register stage of the bus. The select therefore settles at the start of the cycle. The long parts of the path are the fan-out of ``row_owner_q`` to about 1,060 multiplexer inputs and the row itself, which has about 22 loads per bit spread over the memories. We leave their buffering to synthesis and placement rather than copy the row in the RTL, where synthesis would merge the copies.
 
-The long parts of the path are the row select, which drives about 1,060 multiplexer inputs, and the row itself, which has about 22 loads per bit spread over the memories. We leave their buffering to synthesis and placement rather than copy the row in the RTL, where synthesis would merge the copies. A register on the row would add a cycle to every access. Because a wrapper knows only in the cycle itself whether the lookups leave it free, a registered row would also need a second held entry in every wrapper to keep one access per cycle into one memory. The path has not been synthesized yet. By its depth (about 20 cells and the row's wire) we expect it to take about 1.7 ns of the 2.5 ns cycle at the slow corner.
+The grant of memory t is built from the owner's target and one-memory rule, the request of allocator port t, the pointer of memory t and the wrapper's ready. These all come from flops, and no grant depends on a pick in another memory. The ready of the engine or the copier is the grant of the owner's own memory, gated by ownership.
+
+A register on the row would add a cycle to every access. Because a wrapper knows only in the cycle itself whether the lookups leave it free, a registered row would also need a second held entry in every wrapper to keep one access per cycle into one memory. The arbiter's own timing from ``make -C syn synth DESIGN_NAME=pys_lpm_upd_arb`` is given in the implementation notes under Unit runs.
 
 Proof
 ~~~~~
 
-``make formal`` must prove the arbiter unbounded with two banks (``NumBanks`` set to 2, so four memories), against memory models that keep the contract above and load from the bus row or the link port as ``mem_up_link_o`` says. The properties are:
+``make formal`` proves the arbiter unbounded with two banks (``NumBanks`` set to 2, so four memories), against memory models that keep the contract above and load from the bus row or the link port as ``mem_up_link_o`` says. Each property is also a concurrent assertion in ``pys_lpm_upd_arb``:
 
-- every grant is taken and goes to its own memory, with the request of the granted master on the bus row or on the link path;
-- the engine and the copier are never both taken in one cycle;
-- the engine and the copier have requests outstanding in one memory at most, and their answers carry the data of that memory;
-- allocator answers go to the port of their memory;
-- every source is taken within three ready cycles of its memory, as stated above.
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Property
+     - Concurrent SVA
+   * - Every grant is taken and goes to the memory its request is aimed at
+     - ``offer_taken_a``, ``bus_routed_a``
+   * - A grant carries the request of the granted master, on the bus row with its tag or on the link path
+     - ``bus_owner_a``, ``link_routed_a``, ``link_repeat_a``
+   * - The engine and the copier are never both taken in one cycle, and only the row owner is taken
+     - ``one_bus_take_a``, ``owner_only_a``
+   * - The engine and the copier have requests outstanding in one memory at most, and their answers carry the data of that memory
+     - ``eng_one_memory_a``, ``copy_one_memory_a``, ``eng_answer_target_a``, ``copy_answer_target_a``
+   * - Allocator answers go to the port of their memory, with its data
+     - ``alloc_answer_routed_a``
+   * - A waiting allocator port is taken within three ready cycles of its memory
+     - ``alloc_served_a``
+   * - The row owner is taken within two ready cycles of its memory in which the one-memory rule lets it go
+     - ``owner_served_a``
+   * - A waiting master sees the other master taken at most once before it is taken
+     - ``row_turn_a``
 
 Array copier
 ------------
@@ -349,7 +378,7 @@ A row that holds both the end of the head and the start of the tail is read twic
 Cost
 ~~~~
 
-Without lookup load a copy of n units costs about ``2 * ceil(n / 16)`` bus accesses in a bank, or ``2 * ceil(n / 8)`` in the result memory, and runs at one access per cycle after a start-up of two to four cycles. The table gives measured figures from the unit testbench, counted from the cycle the request is taken to the ``done_o`` pulse.
+Without lookup load a copy of n units costs about ``2 * ceil(n / 16)`` bus accesses in a bank, or ``2 * ceil(n / 8)`` in the result memory, and runs at one access per cycle after a start-up of two to four cycles. The table gives figures from the unit testbench, counted from the cycle the request is taken to the ``done_o`` pulse. They were measured on the previous arbiter, which had one request path per memory, and have not been measured on the shared bus row yet.
 
 .. list-table::
    :header-rows: 1
@@ -411,4 +440,4 @@ The unit testbench (``dv/unit/copy``) builds the 20 banks, the root table, the r
 - random reads and writes from the engine and allocator slots, aimed at the rows that the running copy shares with other data, and at the root table;
 - a reset after every 250 copies, most of them in the middle of a copy, with a copy and direct accesses offered in the first cycle after it.
 
-The testbench keeps its own model of the port contract: one held request per memory, performed in the first cycle without a lookup and answered in the next. It checks every ``up_ready_o`` against that model, and every response of every master in the cycle it is due, with the read data of the model. The reference copy is an element-wise edit of the model array. Every copier write is checked unit by unit against it as it is taken and applied to the model when it is performed, and a write outside the destination fails at once. After each copy the destination rows and one row on each side are read back by backdoor. Every lookup is checked against the model in the cycle after it, and the testbench checks the one-grant rule, the one-memory rule, at most one response per master per cycle and a round-robin wait of at most two grants. ``done_o`` must come with the response to the copier's last write. At the end every RAM and root valid flop is compared with the model. ``make -C dv/unit/copy BUILD=<dir> run`` runs four seeds of 1,000 random copies each, with assertions on and from random initial state, and all of them pass.
+The testbench keeps its own model of the port contract: one held request per memory, performed in the first cycle without a lookup and answered in the next. It checks every ``up_ready_o`` against that model, and every response of every master in the cycle it is due, with the read data of the model. The reference copy is an element-wise edit of the model array. Every copier write is checked unit by unit against it as it is taken and applied to the model when it is performed, and a write outside the destination fails at once. After each copy the destination rows and one row on each side are read back by backdoor. Every lookup is checked against the model in the cycle after it, and the testbench checks the one-grant rule, the one-memory rule and at most one response per master per cycle. It keeps its own row owner by the rule under Arbitration and checks that only the owner is taken, that the owner waits at most one ready cycle of its memory in which it may go, and that the allocator slot waits at most two. ``done_o`` must come with the response to the copier's last write. At the end every RAM and root valid flop is compared with the model. ``make -C dv/unit/copy BUILD=<dir> run`` runs four seeds of 1,000 random copies each, with assertions on and from random initial state. All of them passed on the previous arbiter, and they have not been run on the shared bus row yet.
