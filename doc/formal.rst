@@ -17,7 +17,7 @@ Unbounded proofs use ``abc pdr``, or k-induction with ``smtbmc yices`` where the
 Results
 -------
 
-The figures below were produced by ``make formal`` on a machine busy with other runs. A bounded proof states the number of cycles searched from reset.
+The figures below were produced by ``make formal`` on a machine busy with other runs. The arbiter, node bank and root table rows come from a later run of those three entries alone (``make -C formal run PROOFS=...``), after the shared bus row changed their ports. A bounded proof states the number of cycles searched from reset.
 
 .. list-table::
    :header-rows: 1
@@ -36,8 +36,8 @@ The figures below were produced by ``make formal`` on a machine busy with other 
    * - ``pys_lpm_upd_arb``
      - Two banks (four memories), data narrowed
      - abc pdr
-     - Not yet run on the shared bus row
-     - 
+     - Proved, unbounded
+     - 92 s
    * - ``pys_lpm_reclaim``
      - ``Depth`` 2, payload narrowed
      - abc bmc3
@@ -52,12 +52,12 @@ The figures below were produced by ``make formal`` on a machine busy with other 
      - Full ports, RAM model of 4 rows
      - smtbmc yices, k-induction
      - Proved, unbounded
-     - 87 s
+     - 278 s
    * - ``pys_lpm_root_table``
      - Full ports and valid flops, RAM model of 4 rows
      - smtbmc yices, k-induction
      - Proved, unbounded
-     - 28 s
+     - 32 s
 
 The proofs of the FIFO, the reclamation queue, the command intake and the node bank were also run against a copy of their unit with one planted fault (for example a read pointer that jumps, a holding time one cycle short, or a wrong row in one column), and each fault was reported as a failed assertion. The arbiter and the root table proofs have not been run against a planted fault since their units were rebuilt.
 

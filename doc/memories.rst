@@ -378,7 +378,7 @@ A row that holds both the end of the head and the start of the tail is read twic
 Cost
 ~~~~
 
-Without lookup load a copy of n units costs about ``2 * ceil(n / 16)`` bus accesses in a bank, or ``2 * ceil(n / 8)`` in the result memory, and runs at one access per cycle after a start-up of two to four cycles. The table gives figures from the unit testbench, counted from the cycle the request is taken to the ``done_o`` pulse. They were measured on the previous arbiter, which had one request path per memory, and have not been measured on the shared bus row yet.
+Without lookup load a copy of n units costs about ``2 * ceil(n / 16)`` bus accesses in a bank, or ``2 * ceil(n / 8)`` in the result memory, and runs at one access per cycle after a start-up of two to four cycles. The table gives figures from the unit testbench (``make -C dv/unit/copy run``), counted from the cycle the request is taken to the ``done_o`` pulse. The first copy after reset costs one cycle more than it would on a row it already owns, because the row starts with the engine.
 
 .. list-table::
    :header-rows: 1
@@ -390,7 +390,7 @@ Without lookup load a copy of n units costs about ``2 * ceil(n / 16)`` bus acces
    * - IPv4 leaf array, 64 elements, aligned
      - 4
      - 4
-     - 10
+     - 11
    * - IPv4 leaf array, 63 elements with an insert at 30, source and destination at row offsets 5 and 9
      - 6
      - 5
@@ -416,7 +416,7 @@ Without lookup load a copy of n units costs about ``2 * ceil(n / 16)`` bus acces
      - 63
      - 129
 
-With lookups in three of four cycles on every memory the copier gets about one bus slot in four. The plain 64-element IPv4 leaf, 255-entry result and 64-element bitmap copies then take 33 to 39, 254 to 267 and 494 to 518 cycles on average over the four seeds.
+With lookups in three of four cycles on every memory the copier gets about one bus slot in four. The plain 64-element IPv4 leaf, 255-entry result and 64-element bitmap copies then take 32 to 36, 249 to 259 and 506 to 515 cycles on average over the four seeds.
 
 Assertions
 ~~~~~~~~~~
@@ -440,4 +440,4 @@ The unit testbench (``dv/unit/copy``) builds the 20 banks, the root table, the r
 - random reads and writes from the engine and allocator slots, aimed at the rows that the running copy shares with other data, and at the root table;
 - a reset after every 250 copies, most of them in the middle of a copy, with a copy and direct accesses offered in the first cycle after it.
 
-The testbench keeps its own model of the port contract: one held request per memory, performed in the first cycle without a lookup and answered in the next. It checks every ``up_ready_o`` against that model, and every response of every master in the cycle it is due, with the read data of the model. The reference copy is an element-wise edit of the model array. Every copier write is checked unit by unit against it as it is taken and applied to the model when it is performed, and a write outside the destination fails at once. After each copy the destination rows and one row on each side are read back by backdoor. Every lookup is checked against the model in the cycle after it, and the testbench checks the one-grant rule, the one-memory rule and at most one response per master per cycle. It keeps its own row owner by the rule under Arbitration and checks that only the owner is taken, that the owner waits at most one ready cycle of its memory in which it may go, and that the allocator slot waits at most two. ``done_o`` must come with the response to the copier's last write. At the end every RAM and root valid flop is compared with the model. ``make -C dv/unit/copy BUILD=<dir> run`` runs four seeds of 1,000 random copies each, with assertions on and from random initial state. All of them passed on the previous arbiter, and they have not been run on the shared bus row yet.
+The testbench keeps its own model of the port contract: one held request per memory, performed in the first cycle without a lookup and answered in the next. It checks every ``up_ready_o`` against that model, and every response of every master in the cycle it is due, with the read data of the model. The reference copy is an element-wise edit of the model array. Every copier write is checked unit by unit against it as it is taken and applied to the model when it is performed, and a write outside the destination fails at once. After each copy the destination rows and one row on each side are read back by backdoor. Every lookup is checked against the model in the cycle after it, and the testbench checks the one-grant rule, the one-memory rule and at most one response per master per cycle. It keeps its own row owner by the rule under Arbitration and checks that only the owner is taken, that the owner waits at most one ready cycle of its memory in which it may go, that a waiting master sees the other one taken at most once, and that the allocator slot waits at most two ready cycles. ``done_o`` must come with the response to the copier's last write. At the end every RAM and root valid flop is compared with the model. ``make -C dv/unit/copy BUILD=<dir> run`` runs four seeds of 1,000 random copies each, with assertions on and from random initial state, and all of them pass.

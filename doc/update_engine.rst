@@ -391,7 +391,7 @@ The allocation log holds 28 entries. The largest command is a split below a bitm
 
 Only inserts move groups. A delete copies in its group's own bank and uses the reserve there, and the blocks of a collapse or a shrink fall back as described under Memory for a shrink. The restore below therefore always stays in one bank.
 
-A move copies between two banks, so ``copy_req_t`` carries a source stage (``src_stage``) besides the destination stage. The copier reads each source row in the source bank and writes the destination bank, with the same done pulse and the same fence. Its reads and writes go to the update arbiters of the two banks. The update paths keep a master in one memory at a time, so the copier waits for its last answer at every switch between the banks. A 64-element bitmap array takes 160 cycles between two banks and 130 cycles in one bank with the bus free (``make -C dv/unit/copy run``, cost lines).
+A move copies between two banks, so ``copy_req_t`` carries a source stage (``src_stage``) besides the destination stage. The copier reads each source row in the source bank and writes the destination bank, with the same done pulse and the same fence. Its reads and writes go over the bus row to the two banks. The update paths keep a master in one memory at a time, so the copier waits for its last answer at every switch between the banks. A 64-element bitmap array takes 160 cycles between two banks and 130 cycles in one bank with the bus free (``make -C dv/unit/copy run``, cost lines).
 
 Publication rules
 -----------------

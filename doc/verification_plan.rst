@@ -368,7 +368,7 @@ So far only the unit part of the target has been run, with one build job per uni
    * - ``pys_lpm_upd_arb.sv``
      - 73 of 76
      - 29 of 29
-     - The result memory and root table arms of the request target function.
+     - The result memory and root table arms of the request target function. Counted on the previous arbiter, and the shared bus row has not been through ``make coverage``.
    * - ``pys_lpm_copy.sv``
      - 228 of 231
      - 121 of 121

@@ -7,12 +7,28 @@ module pys_lpm_node_bank_props
   input logic                   lk_valid_i,
   input logic [RowAddrW-1:0]    lk_row_i,
   input logic                   up_valid_i,
-  input logic                   up_write_i,
-  input logic [RowAddrW-1:0]    up_row_i,
-  input logic [UnitsPerRow-1:0] up_mask_i,
-  input logic [RowW-1:0]        up_wdata_i,
-  input logic [UpdSrcW-1:0]     up_tag_i
+  input logic                   up_link_i,
+  input logic [UpdSrcW-1:0]     up_tag_i,
+  input logic                   bus_write_i,
+  input logic [RowAddrW-1:0]    bus_row_i,
+  input logic [UnitsPerRow-1:0] bus_mask_i,
+  input logic [RowW-1:0]        bus_wdata_i,
+  input logic                   link_write_i,
+  input logic [RowAddrW-1:0]    link_row_i,
+  input logic [UnitsPerRow-1:0] link_mask_i,
+  input logic [UnitW-1:0]       link_word_i
 );
+
+  // The request as the grant selects it, with the link word in every column
+  logic                   up_write;
+  logic [RowAddrW-1:0]    up_row;
+  logic [UnitsPerRow-1:0] up_mask;
+  logic [RowW-1:0]        up_wdata;
+
+  assign up_write = up_link_i ? link_write_i : bus_write_i;
+  assign up_row   = up_link_i ? link_row_i : bus_row_i;
+  assign up_mask  = up_link_i ? link_mask_i : bus_mask_i;
+  assign up_wdata = up_link_i ? {UnitsPerRow{link_word_i}} : bus_wdata_i;
 
   logic               up_ready;
   logic               rsp_valid;
@@ -27,11 +43,16 @@ module pys_lpm_node_bank_props
     .lk_row_i      (lk_row_i),
     .up_valid_i    (up_valid_i),
     .up_ready_o    (up_ready),
-    .up_write_i    (up_write_i),
-    .up_row_i      (up_row_i),
-    .up_mask_i     (up_mask_i),
-    .up_wdata_i    (up_wdata_i),
+    .up_link_i     (up_link_i),
     .up_tag_i      (up_tag_i),
+    .bus_write_i   (bus_write_i),
+    .bus_row_i     (bus_row_i),
+    .bus_mask_i    (bus_mask_i),
+    .bus_wdata_i   (bus_wdata_i),
+    .link_write_i  (link_write_i),
+    .link_row_i    (link_row_i),
+    .link_mask_i   (link_mask_i),
+    .link_word_i   (link_word_i),
     .up_rsp_valid_o(rsp_valid),
     .up_rsp_tag_o  (rsp_tag),
     .up_rsp_write_o(rsp_write),
@@ -55,8 +76,8 @@ module pys_lpm_node_bank_props
 
   // A write with no column enabled is never offered.
   always_comb begin
-    if (up_valid_i && up_write_i) begin
-      assume (up_mask_i != '0);
+    if (up_valid_i && up_write) begin
+      assume (up_mask != '0);
     end
   end
 
@@ -91,10 +112,10 @@ module pys_lpm_node_bank_props
       end
       if (take) begin
         held_q       <= 1'b1;
-        held_write_q <= up_write_i;
-        held_row_q   <= up_row_i;
-        held_mask_q  <= up_mask_i;
-        held_wdata_q <= up_wdata_i;
+        held_write_q <= up_write;
+        held_row_q   <= up_row;
+        held_mask_q  <= up_mask;
+        held_wdata_q <= up_wdata;
         held_tag_q   <= up_tag_i;
       end
     end

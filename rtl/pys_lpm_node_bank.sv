@@ -14,13 +14,22 @@ module pys_lpm_node_bank
   input logic [RowAddrW-1:0] lk_row_i,
 
   // UPDATE PORT
-  input  logic                   up_valid_i,
-  output logic                   up_ready_o,
-  input  logic                   up_write_i,
-  input  logic [   RowAddrW-1:0] up_row_i,
-  input  logic [UnitsPerRow-1:0] up_mask_i,
-  input  logic [       RowW-1:0] up_wdata_i,
-  input  logic [     UpTagW-1:0] up_tag_i,
+  input  logic              up_valid_i,
+  output logic              up_ready_o,
+  input  logic              up_link_i,
+  input  logic [UpTagW-1:0] up_tag_i,
+
+  // BUS ROW
+  input logic                   bus_write_i,
+  input logic [   RowAddrW-1:0] bus_row_i,
+  input logic [UnitsPerRow-1:0] bus_mask_i,
+  input logic [       RowW-1:0] bus_wdata_i,
+
+  // LINK PORT
+  input logic                   link_write_i,
+  input logic [   RowAddrW-1:0] link_row_i,
+  input logic [UnitsPerRow-1:0] link_mask_i,
+  input logic [      UnitW-1:0] link_word_i,
 
   // UPDATE RESPONSE
   output logic              up_rsp_valid_o,
@@ -43,6 +52,9 @@ module pys_lpm_node_bank
   logic [UnitsPerRow-1:0][   UnitW-1:0] col_wdata_q;
 
   logic                                 up_take;
+  logic                                 up_write;
+  logic [   RowAddrW-1:0]               up_row;
+  logic [UnitsPerRow-1:0]               up_mask;
   logic                                 perform;
   logic                                 rsp_valid_q;
   logic                                 rsp_write_q;
@@ -54,6 +66,13 @@ module pys_lpm_node_bank
   assign up_ready_o = !held_q || !lk_valid_i;
   assign up_take    = up_valid_i && up_ready_o;
 
+  // REQUEST SELECT
+  // The bus row carries requests for other memories too, so it is read only
+  // in a cycle in which the request is taken.
+  assign up_write   = up_link_i ? link_write_i : bus_write_i;
+  assign up_row     = up_link_i ? link_row_i : bus_row_i;
+  assign up_mask    = up_link_i ? link_mask_i : bus_mask_i;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       held_q       <= 1'b0;
@@ -63,10 +82,10 @@ module pys_lpm_node_bank
       col_write_q  <= '0;
     end else if (up_take) begin
       held_q       <= 1'b1;
-      held_write_q <= up_write_i;
+      held_write_q <= up_write;
       held_tag_q   <= up_tag_i;
-      col_pend_q   <= up_write_i ? up_mask_i : '1;
-      col_write_q  <= up_write_i ? up_mask_i : '0;
+      col_pend_q   <= up_write ? up_mask : '1;
+      col_write_q  <= up_write ? up_mask : '0;
     end else if (perform) begin
       held_q      <= 1'b0;
       col_pend_q  <= '0;
@@ -78,11 +97,11 @@ module pys_lpm_node_bank
   // copies apart in synthesis, which would otherwise merge identical flops.
   always_ff @(posedge clk_i) begin
     for (int c = 0; c < UnitsPerRow; c++) begin
-      if (up_take && (!up_write_i || up_mask_i[c])) begin
-        col_row_q[c] <= up_row_i;
+      if (up_take && (!up_write || up_mask[c])) begin
+        col_row_q[c] <= up_row;
       end
-      if (up_take && up_write_i && up_mask_i[c]) begin
-        col_wdata_q[c] <= up_wdata_i[c*UnitW+:UnitW];
+      if (up_take && up_write && up_mask[c]) begin
+        col_wdata_q[c] <= up_link_i ? link_word_i : bus_wdata_i[c*UnitW+:UnitW];
       end
     end
   end
@@ -133,7 +152,8 @@ module pys_lpm_node_bank
   // ASSERTIONS
   `PYS_ASSERT_KNOWN(lk_valid_known_a, lk_valid_i, clk_i, rst_ni)
   `PYS_ASSERT_KNOWN(up_valid_known_a, up_valid_i, clk_i, rst_ni)
-  `PYS_ASSERT(write_mask_a, (up_take && up_write_i) |-> (up_mask_i != '0), clk_i, rst_ni)
+  `PYS_ASSERT_KNOWN(up_link_known_a, up_valid_i && up_link_i, clk_i, rst_ni)
+  `PYS_ASSERT(write_mask_a, (up_take && up_write) |-> (up_mask != '0), clk_i, rst_ni)
   `PYS_ASSERT(ready_rule_a, up_ready_o == (!held_q || !lk_valid_i), clk_i, rst_ni)
   `PYS_ASSERT(pend_only_held_a, !held_q |-> (col_pend_q == '0), clk_i, rst_ni)
   `PYS_ASSERT(held_has_column_a, held_q |-> (col_pend_q != '0), clk_i, rst_ni)

@@ -250,6 +250,30 @@ package pys_lpm_pkg;
     logic [RowW-1:0]    rdata;
   } upd_rsp_t;
 
+  // The engine and the copier share one bus row to every memory, and each
+  // allocator sequencer has a link path of one unit to its own memory. A link
+  // word is a bank unit, or a result lane pair in bits [39:0].
+  localparam int unsigned LinkWordW = UnitW;
+
+  typedef enum logic {
+    ROW_ENGINE = 1'b0,
+    ROW_COPIER = 1'b1
+  } row_owner_e;
+
+  typedef struct packed {
+    logic                   write;
+    logic [UpdRowW-1:0]     row;
+    logic [UnitsPerRow-1:0] mask;
+    logic [RowW-1:0]        wdata;
+  } upd_bus_t;
+
+  typedef struct packed {
+    logic                   write;
+    logic [UpdRowW-1:0]     row;
+    logic [UnitsPerRow-1:0] mask;
+    logic [LinkWordW-1:0]   word;
+  } upd_link_t;
+
   // ALLOCATOR
   localparam int unsigned AllocMems = NumStages + 1;  // banks 0 to 19, then the result memory
   localparam int unsigned AllocAddrW = 19;  // unit address or result index

@@ -18,13 +18,22 @@ module pys_lpm_result_mem
   output logic [  NextHopW-1:0] lk_rdata_o,
 
   // UPDATE PORT
-  input  logic                            up_valid_i,
-  output logic                            up_ready_o,
-  input  logic                            up_write_i,
-  input  logic [      ResultRowAddrW-1:0] up_row_i,
-  input  logic [         ResultLanes-1:0] up_mask_i,
-  input  logic [ResultLanes*NextHopW-1:0] up_wdata_i,
-  input  logic [              UpTagW-1:0] up_tag_i,
+  input  logic              up_valid_i,
+  output logic              up_ready_o,
+  input  logic              up_link_i,
+  input  logic [UpTagW-1:0] up_tag_i,
+
+  // BUS ROW
+  input logic                            bus_write_i,
+  input logic [      ResultRowAddrW-1:0] bus_row_i,
+  input logic [         ResultLanes-1:0] bus_mask_i,
+  input logic [ResultLanes*NextHopW-1:0] bus_wdata_i,
+
+  // LINK PORT
+  input logic                      link_write_i,
+  input logic [ResultRowAddrW-1:0] link_row_i,
+  input logic [   ResultLanes-1:0] link_mask_i,
+  input logic [    2*NextHopW-1:0] link_word_i,   // even lane in bits [19:0]
 
   // UPDATE RESPONSE
   output logic                            up_rsp_valid_o,
@@ -47,6 +56,9 @@ module pys_lpm_result_mem
   logic [ResultLanes-1:0][NextHopW-1:0] lane_wdata_q;
 
   logic up_take;
+  logic up_write;
+  logic [ResultRowAddrW-1:0] up_row;
+  logic [ResultLanes-1:0] up_mask;
   logic perform;
   logic rsp_valid_q;
   logic rsp_write_q;
@@ -59,6 +71,9 @@ module pys_lpm_result_mem
   assign perform    = held_q && !lk_valid_i;
   assign up_ready_o = !held_q || !lk_valid_i;
   assign up_take    = up_valid_i && up_ready_o;
+  assign up_write   = up_link_i ? link_write_i : bus_write_i;
+  assign up_row     = up_link_i ? link_row_i : bus_row_i;
+  assign up_mask    = up_link_i ? link_mask_i : bus_mask_i;
   assign lk_lane    = lk_index_i[LaneW-1:0];
   assign lk_row     = lk_index_i[ResultIdxW-1:LaneW];
 
@@ -71,10 +86,10 @@ module pys_lpm_result_mem
       lane_write_q <= '0;
     end else if (up_take) begin
       held_q       <= 1'b1;
-      held_write_q <= up_write_i;
+      held_write_q <= up_write;
       held_tag_q   <= up_tag_i;
-      lane_pend_q  <= up_write_i ? up_mask_i : '1;
-      lane_write_q <= up_write_i ? up_mask_i : '0;
+      lane_pend_q  <= up_write ? up_mask : '1;
+      lane_write_q <= up_write ? up_mask : '0;
     end else if (perform) begin
       held_q       <= 1'b0;
       lane_pend_q  <= '0;
@@ -86,11 +101,12 @@ module pys_lpm_result_mem
   // synthesis from merging the copies.
   always_ff @(posedge clk_i) begin
     for (int k = 0; k < ResultLanes; k++) begin
-      if (up_take && (!up_write_i || up_mask_i[k])) begin
-        lane_row_q[k] <= up_row_i;
+      if (up_take && (!up_write || up_mask[k])) begin
+        lane_row_q[k] <= up_row;
       end
-      if (up_take && up_write_i && up_mask_i[k]) begin
-        lane_wdata_q[k] <= up_wdata_i[k*NextHopW+:NextHopW];
+      if (up_take && up_write && up_mask[k]) begin
+        lane_wdata_q[k] <= up_link_i ? link_word_i[(k%2)*NextHopW+:NextHopW]
+                                     : bus_wdata_i[k*NextHopW+:NextHopW];
       end
     end
   end
@@ -152,7 +168,8 @@ module pys_lpm_result_mem
   // ASSERTIONS
   `PYS_ASSERT_KNOWN(lk_valid_known_a, lk_valid_i, clk_i, rst_ni)
   `PYS_ASSERT_KNOWN(up_valid_known_a, up_valid_i, clk_i, rst_ni)
-  `PYS_ASSERT(write_mask_a, (up_take && up_write_i) |-> (up_mask_i != '0), clk_i, rst_ni)
+  `PYS_ASSERT_KNOWN(up_link_known_a, up_valid_i && up_link_i, clk_i, rst_ni)
+  `PYS_ASSERT(write_mask_a, (up_take && up_write) |-> (up_mask != '0), clk_i, rst_ni)
   `PYS_ASSERT(ready_rule_a, up_ready_o == (!held_q || !lk_valid_i), clk_i, rst_ni)
   `PYS_ASSERT(pend_only_held_a, !held_q |-> (lane_pend_q == '0), clk_i, rst_ni)
   `PYS_ASSERT(held_has_lane_a, held_q |-> (lane_pend_q != '0), clk_i, rst_ni)

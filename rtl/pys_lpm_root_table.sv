@@ -17,12 +17,14 @@ module pys_lpm_root_table
   input logic [RootIdxW-1:0] lk_index_i,
 
   // UPDATE PORT
-  input  logic                up_valid_i,
-  output logic                up_ready_o,
-  input  logic                up_write_i,
-  input  logic [RootIdxW-1:0] up_index_i,
-  input  logic [   RootW-1:0] up_wdata_i,
-  input  logic [  UpTagW-1:0] up_tag_i,
+  input  logic              up_valid_i,
+  output logic              up_ready_o,
+  input  logic [UpTagW-1:0] up_tag_i,
+
+  // BUS ROW
+  input logic                bus_write_i,
+  input logic [RootIdxW-1:0] bus_index_i,
+  input logic [   RootW-1:0] bus_wdata_i,
 
   // UPDATE RESPONSE
   output logic              up_rsp_valid_o,
@@ -67,8 +69,8 @@ module pys_lpm_root_table
       held_tag_q   <= '0;
     end else if (up_take) begin
       held_q       <= 1'b1;
-      held_write_q <= up_write_i;
-      held_read_q  <= !up_write_i;
+      held_write_q <= bus_write_i;
+      held_read_q  <= !bus_write_i;
       held_tag_q   <= up_tag_i;
     end else if (perform) begin
       held_q       <= 1'b0;
@@ -79,8 +81,8 @@ module pys_lpm_root_table
 
   always_ff @(posedge clk_i) begin
     if (up_take) begin
-      held_index_q <= up_index_i;
-      held_wdata_q <= up_wdata_i;
+      held_index_q <= bus_index_i;
+      held_wdata_q <= bus_wdata_i;
     end
   end
 

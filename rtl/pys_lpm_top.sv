@@ -112,9 +112,12 @@ module pys_lpm_top
   upd_req_t [           AllocMems-1:0]              alloc_req_port;
   logic     [           AllocMems-1:0]              alloc_rsp_port_valid;
   upd_rsp_t [           AllocMems-1:0]              alloc_rsp_port;
+  upd_bus_t                                         upd_bus;
+  upd_link_t [          AllocMems-1:0]              upd_link;
   logic     [       NumUpdTargets-1:0]              mem_up_valid;
   logic     [       NumUpdTargets-1:0]              mem_up_ready;
-  upd_req_t [       NumUpdTargets-1:0]              mem_up;
+  logic     [           AllocMems-1:0]              mem_up_link;
+  logic     [       NumUpdTargets-1:0][UpdSrcW-1:0] mem_up_tag;
   logic     [       NumUpdTargets-1:0]              mem_rsp_valid;
   logic     [       NumUpdTargets-1:0][UpdSrcW-1:0] mem_rsp_tag;
   logic     [       NumUpdTargets-1:0]              mem_rsp_write;
@@ -139,9 +142,12 @@ module pys_lpm_top
     .alloc_req_i      (alloc_req_port),
     .alloc_rsp_valid_o(alloc_rsp_port_valid),
     .alloc_rsp_o      (alloc_rsp_port),
+    .bus_o            (upd_bus),
+    .link_o           (upd_link),
     .mem_up_valid_o   (mem_up_valid),
     .mem_up_ready_i   (mem_up_ready),
-    .mem_up_o         (mem_up),
+    .mem_up_link_o    (mem_up_link),
+    .mem_up_tag_o     (mem_up_tag),
     .mem_rsp_valid_i  (mem_rsp_valid),
     .mem_rsp_tag_i    (mem_rsp_tag),
     .mem_rsp_write_i  (mem_rsp_write),
@@ -163,11 +169,16 @@ module pys_lpm_top
       .lk_row_i      (bank_rd_row[stage]),
       .up_valid_i    (mem_up_valid[stage]),
       .up_ready_o    (mem_up_ready[stage]),
-      .up_write_i    (mem_up[stage].write),
-      .up_row_i      (mem_up[stage].row[RowAddrW-1:0]),
-      .up_mask_i     (mem_up[stage].mask),
-      .up_wdata_i    (mem_up[stage].wdata),
-      .up_tag_i      (mem_up[stage].src),
+      .up_link_i     (mem_up_link[stage]),
+      .up_tag_i      (mem_up_tag[stage]),
+      .bus_write_i   (upd_bus.write),
+      .bus_row_i     (upd_bus.row[RowAddrW-1:0]),
+      .bus_mask_i    (upd_bus.mask),
+      .bus_wdata_i   (upd_bus.wdata),
+      .link_write_i  (upd_link[stage].write),
+      .link_row_i    (upd_link[stage].row[RowAddrW-1:0]),
+      .link_mask_i   (upd_link[stage].mask),
+      .link_word_i   (upd_link[stage].word),
       .up_rsp_valid_o(mem_rsp_valid[stage]),
       .up_rsp_tag_o  (mem_rsp_tag[stage]),
       .up_rsp_write_o(mem_rsp_write[stage]),
@@ -183,10 +194,10 @@ module pys_lpm_top
     .lk_index_i    (root_rd_index),
     .up_valid_i    (mem_up_valid[RootTarget]),
     .up_ready_o    (mem_up_ready[RootTarget]),
-    .up_write_i    (mem_up[RootTarget].write),
-    .up_index_i    (mem_up[RootTarget].row[RootIdxW-1:0]),
-    .up_wdata_i    (mem_up[RootTarget].wdata[RootW-1:0]),
-    .up_tag_i      (mem_up[RootTarget].src),
+    .up_tag_i      (mem_up_tag[RootTarget]),
+    .bus_write_i   (upd_bus.write),
+    .bus_index_i   (upd_bus.row[RootIdxW-1:0]),
+    .bus_wdata_i   (upd_bus.wdata[RootW-1:0]),
     .up_rsp_valid_o(mem_rsp_valid[RootTarget]),
     .up_rsp_tag_o  (mem_rsp_tag[RootTarget]),
     .up_rsp_write_o(mem_rsp_write[RootTarget]),
@@ -202,11 +213,16 @@ module pys_lpm_top
     .lk_rdata_o    (result_rdata),
     .up_valid_i    (mem_up_valid[ResultTarget]),
     .up_ready_o    (mem_up_ready[ResultTarget]),
-    .up_write_i    (mem_up[ResultTarget].write),
-    .up_row_i      (mem_up[ResultTarget].row[ResultRowAddrW-1:0]),
-    .up_mask_i     (mem_up[ResultTarget].mask[ResultLanes-1:0]),
-    .up_wdata_i    (mem_up[ResultTarget].wdata[ResultLanes*NextHopW-1:0]),
-    .up_tag_i      (mem_up[ResultTarget].src),
+    .up_link_i     (mem_up_link[ResultTarget]),
+    .up_tag_i      (mem_up_tag[ResultTarget]),
+    .bus_write_i   (upd_bus.write),
+    .bus_row_i     (upd_bus.row[ResultRowAddrW-1:0]),
+    .bus_mask_i    (upd_bus.mask[ResultLanes-1:0]),
+    .bus_wdata_i   (upd_bus.wdata[ResultLanes*NextHopW-1:0]),
+    .link_write_i  (upd_link[ResultTarget].write),
+    .link_row_i    (upd_link[ResultTarget].row[ResultRowAddrW-1:0]),
+    .link_mask_i   (upd_link[ResultTarget].mask[ResultLanes-1:0]),
+    .link_word_i   (upd_link[ResultTarget].word[2*NextHopW-1:0]),
     .up_rsp_valid_o(mem_rsp_valid[ResultTarget]),
     .up_rsp_tag_o  (mem_rsp_tag[ResultTarget]),
     .up_rsp_write_o(mem_rsp_write[ResultTarget]),

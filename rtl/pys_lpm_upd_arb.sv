@@ -1,4 +1,4 @@
-// Update access paths: one round-robin arbiter per memory, with answers routed by tag.
+// Update access paths: a shared bus row, per-memory link paths and grants, and answers routed by tag.
 `include "pys_lpm_assert.svh"
 
 module pys_lpm_upd_arb
@@ -36,14 +36,19 @@ module pys_lpm_upd_arb
   output logic     [NumAlloc-1:0] alloc_rsp_valid_o,
   output upd_rsp_t [NumAlloc-1:0] alloc_rsp_o,
 
+  // BUS ROW AND LINK PATHS
+  output upd_bus_t                 bus_o,
+  output upd_link_t [NumAlloc-1:0] link_o,
+
   // MEMORIES
-  output logic     [NumTargets-1:0]              mem_up_valid_o,
-  input  logic     [NumTargets-1:0]              mem_up_ready_i,
-  output upd_req_t [NumTargets-1:0]              mem_up_o,
-  input  logic     [NumTargets-1:0]              mem_rsp_valid_i,
-  input  logic     [NumTargets-1:0][UpdSrcW-1:0] mem_rsp_tag_i,
-  input  logic     [NumTargets-1:0]              mem_rsp_write_i,
-  input  logic     [NumTargets-1:0][   RowW-1:0] mem_rdata_i
+  output logic [NumTargets-1:0]              mem_up_valid_o,
+  input  logic [NumTargets-1:0]              mem_up_ready_i,
+  output logic [  NumAlloc-1:0]              mem_up_link_o,
+  output logic [NumTargets-1:0][UpdSrcW-1:0] mem_up_tag_o,
+  input  logic [NumTargets-1:0]              mem_rsp_valid_i,
+  input  logic [NumTargets-1:0][UpdSrcW-1:0] mem_rsp_tag_i,
+  input  logic [NumTargets-1:0]              mem_rsp_write_i,
+  input  logic [NumTargets-1:0][   RowW-1:0] mem_rdata_i
 );
 
   localparam int unsigned NumSrc = 3;
@@ -56,7 +61,9 @@ module pys_lpm_upd_arb
   localparam int unsigned Copy = 1;
   localparam int unsigned Alloc = 2;
 
-  if (UpdSrcEngine != 0 || UpdSrcCopy != 1 || UpdSrcAlloc != 2) begin : gen_tag_check
+  // The row owner doubles as the source tag of a bus grant
+  if (UpdSrcEngine != 0 || UpdSrcCopy != 1 || UpdSrcAlloc != 2
+      || ROW_ENGINE != 0 || ROW_COPIER != 1) begin : gen_tag_check
     $error("pys_lpm_upd_arb expects source tags 0, 1 and 2");
   end
 
@@ -70,8 +77,7 @@ module pys_lpm_upd_arb
   endfunction
   // verilator lint_on UNUSEDSIGNAL
 
-  // Write data and read data are cut to the width of the memory, because
-  // its wrapper uses no more and answers zero above it.
+  // Read data is cut to the width of the memory, which answers zero above it
   function automatic int unsigned data_width(input int unsigned target);
     if (target == 32'(ResultTarget)) begin
       return ResultLanes * NextHopW;
@@ -105,46 +111,79 @@ module pys_lpm_upd_arb
   assign copy_free = (copy_pend_q == '0) || (copy_pend_target_q == copy_target)
                   || ((copy_pend_q == PendW'(1)) && copy_rsp_valid_o);
 
-  // PER-MEMORY ARBITERS
-  // The copier never addresses the root table, and allocator port m serves
-  // memory m only, so those sources have no path to the other memories.
+  // ROW OWNER
+  // The owner is chosen a cycle ahead, so the row select is a flop and does
+  // not wait for the grants. It passes only once the owner is taken or idle.
+  row_owner_e               row_owner_q;
+  row_owner_e               row_owner_d;
+  logic                     owner_valid;
+  logic                     other_valid;
+  logic                     owner_free;
+  logic                     owner_taken;
+  upd_req_t                 owner_req;
+  logic       [TargetW-1:0] owner_target;
+
+  always_comb begin
+    if (row_owner_q == ROW_COPIER) begin
+      owner_valid = copy_req_valid_i;
+      other_valid = eng_req_valid_i;
+      owner_free  = copy_free;
+      owner_req   = copy_req_i;
+    end else begin
+      owner_valid = eng_req_valid_i;
+      other_valid = copy_req_valid_i;
+      owner_free  = eng_free;
+      owner_req   = eng_req_i;
+    end
+  end
+
+  assign owner_target = target_of(owner_req);
+  assign owner_taken = eng_taken || copy_taken;
+  assign row_owner_d = (other_valid && (owner_taken || !owner_valid))
+                     ? row_owner_e'(~row_owner_q) : row_owner_q;
+
+  // BUS ROW
+  assign bus_o.write = owner_req.write;
+  assign bus_o.row = owner_req.row;
+  assign bus_o.mask = owner_req.mask;
+  assign bus_o.wdata = owner_req.wdata;
+
+  // LINK PATHS
+  for (genvar m = 0; m < NumAlloc; m++) begin : g_link
+    assign link_o[m].write = alloc_req_i[m].write;
+    assign link_o[m].row   = alloc_req_i[m].row;
+    assign link_o[m].mask  = alloc_req_i[m].mask;
+    assign link_o[m].word  = alloc_req_i[m].wdata[LinkWordW-1:0];
+  end
+
+  // PER-MEMORY GRANTS
+  // Only the row owner can be a candidate besides the allocator port, and the
+  // copier never addresses the root table.
   logic [NumTargets-1:0][NumSrc-1:0] eligible;
   logic [NumTargets-1:0][NumSrc-1:0] select;  // picked source, before the memory is ready
   logic [NumTargets-1:0][NumSrc-1:0] grant;
   logic [NumTargets-1:0][       1:0] first_q;  // master tried first in this memory
 
   for (genvar t = 0; t < NumTargets; t++) begin : g_target
-    localparam int unsigned DataW = data_width(t);
     localparam bit HasCopy = (t != 32'(RootTarget));
 
-    logic     [       1:0] pick;
-    logic     [       2:0] candidate;
-    logic                  alloc_valid;
-    upd_req_t              alloc_req;
-    upd_req_t [NumSrc-1:0] offer;  // each source's request, cut to this memory
+    logic [1:0] pick;
+    logic [2:0] candidate;
+    logic       owner_here;
+    logic       alloc_valid;
 
     if (t < NumAlloc) begin : g_alloc_port
       assign alloc_valid = alloc_req_valid_i[t];
-      assign alloc_req   = alloc_req_i[t];
     end else begin : g_no_alloc_port
       assign alloc_valid = 1'b0;
-      assign alloc_req   = '0;
     end
 
+    assign owner_here = owner_valid && owner_free && (owner_target == TargetW'(t));
+
     always_comb begin
-      offer[Eng]         = eng_req_i;
-      offer[Eng].wdata   = RowW'(eng_req_i.wdata[DataW-1:0]);
-      offer[Alloc]       = alloc_req;
-      offer[Alloc].wdata = RowW'(alloc_req.wdata[DataW-1:0]);
-      offer[Copy]        = '0;
-      eligible[t][Eng]   = eng_req_valid_i && (eng_target == TargetW'(t)) && eng_free;
-      eligible[t][Copy]  = 1'b0;
+      eligible[t][Eng] = owner_here && (row_owner_q == ROW_ENGINE);
+      eligible[t][Copy] = HasCopy && owner_here && (row_owner_q == ROW_COPIER);
       eligible[t][Alloc] = alloc_valid;
-      if (HasCopy) begin
-        offer[Copy]       = copy_req_i;
-        offer[Copy].wdata = RowW'(copy_req_i.wdata[DataW-1:0]);
-        eligible[t][Copy] = copy_req_valid_i && (copy_target == TargetW'(t)) && copy_free;
-      end
 
       // Round robin from first_q, wrapped without a modulo
       pick = first_q[t];
@@ -165,20 +204,12 @@ module pys_lpm_upd_arb
       grant[t] = (active_q && mem_up_ready_i[t]) ? select[t] : '0;
     end
 
-    // Offered only in a cycle the wrapper takes it, so an offer never waits
+    // Granted only in a cycle the wrapper takes it, so a grant never waits
     assign mem_up_valid_o[t] = (grant[t] != '0);
+    assign mem_up_tag_o[t]   = select[t][Alloc] ? UpdSrcAlloc : UpdSrcW'(row_owner_q);
 
-    // AND-OR select from the one-hot pick. The fields are left to the wrapper,
-    // which reads them only with mem_up_valid_o.
-    always_comb begin
-      mem_up_o[t] = '0;
-      for (int unsigned source = 0; source < NumSrc; source++) begin
-        mem_up_o[t] |= offer[source] & {$bits(upd_req_t) {select[t][source]}};
-      end
-      mem_up_o[t].src = '0;
-      for (int unsigned source = 0; source < NumSrc; source++) begin
-        mem_up_o[t].src |= select[t][source] ? UpdSrcW'(source) : '0;
-      end
+    if (t < NumAlloc) begin : g_link_select
+      assign mem_up_link_o[t] = select[t][Alloc];
     end
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -190,7 +221,7 @@ module pys_lpm_upd_arb
     end
   end
 
-  // GRANTS
+  // MASTER READY
   always_comb begin
     eng_taken  = 1'b0;
     copy_taken = 1'b0;
@@ -247,12 +278,14 @@ module pys_lpm_upd_arb
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       active_q           <= 1'b0;
+      row_owner_q        <= ROW_ENGINE;
       eng_pend_q         <= '0;
       eng_pend_target_q  <= '0;
       copy_pend_q        <= '0;
       copy_pend_target_q <= '0;
     end else begin
       active_q    <= 1'b1;
+      row_owner_q <= row_owner_d;
       eng_pend_q  <= eng_pend_q + PendW'(eng_taken) - PendW'(eng_rsp_valid_o);
       copy_pend_q <= copy_pend_q + PendW'(copy_taken) - PendW'(copy_rsp_valid_o);
       if (eng_taken) begin
@@ -265,13 +298,101 @@ module pys_lpm_upd_arb
   end
 
   // ASSERTIONS
+`ifndef SYNTHESIS
+  // Waits counted for the bounds of the round robin and the row owner
+  logic [NumAlloc-1:0][1:0] alloc_wait_q;  // ready cycles of its memory a port waited
+  logic [1:0] owner_wait_q;  // ready cycles the owner waited while it could go
+  logic [1:0] eng_turns_q;  // copier takes while the engine waits
+  logic [1:0] copy_turns_q;  // engine takes while the copier waits
+  logic owner_could_go;
+
+  assign owner_could_go = owner_valid && owner_free && mem_up_ready_i[owner_target];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      alloc_wait_q <= '0;
+      owner_wait_q <= '0;
+      eng_turns_q  <= '0;
+      copy_turns_q <= '0;
+    end else begin
+      for (int unsigned m = 0; m < NumAlloc; m++) begin
+        if (!active_q || !alloc_req_valid_i[m] || alloc_req_ready_o[m]) begin
+          alloc_wait_q[m] <= '0;
+        end else if (mem_up_ready_i[m] && alloc_wait_q[m] != '1) begin
+          alloc_wait_q[m] <= alloc_wait_q[m] + 2'd1;
+        end
+      end
+      if (!active_q || !owner_valid || owner_taken) begin
+        owner_wait_q <= '0;
+      end else if (owner_could_go && owner_wait_q != '1) begin
+        owner_wait_q <= owner_wait_q + 2'd1;
+      end
+      if (!eng_req_valid_i || eng_taken) begin
+        eng_turns_q <= '0;
+      end else if (copy_taken && eng_turns_q != '1) begin
+        eng_turns_q <= eng_turns_q + 2'd1;
+      end
+      if (!copy_req_valid_i || copy_taken) begin
+        copy_turns_q <= '0;
+      end else if (eng_taken && copy_turns_q != '1) begin
+        copy_turns_q <= copy_turns_q + 2'd1;
+      end
+    end
+  end
+`endif
+
   for (genvar t = 0; t < NumTargets; t++) begin : g_target_checks
     `PYS_ASSERT(one_grant_a, $onehot0(grant[t]), clk_i, rst_ni)
     `PYS_ASSERT(offer_taken_a, mem_up_valid_o[t] |-> mem_up_ready_i[t], clk_i, rst_ni)
-    `PYS_ASSERT(offer_routed_a, mem_up_valid_o[t] |-> target_of(mem_up_o[t]) == TargetW'(t), clk_i,
-                rst_ni)
+    if (t < NumAlloc) begin : g_bus_check
+      `PYS_ASSERT(bus_routed_a,
+                  mem_up_valid_o[t] && !mem_up_link_o[t]
+                  |-> owner_target == TargetW'(t) && mem_up_tag_o[t] == UpdSrcW'(row_owner_q),
+                  clk_i, rst_ni)
+    end else begin : g_root_check
+      `PYS_ASSERT(
+          bus_routed_a,
+          mem_up_valid_o[t] |-> owner_target == TargetW'(t) && mem_up_tag_o[t] == UpdSrcEngine,
+          clk_i, rst_ni)
+    end
   end
 
+  for (genvar m = 0; m < NumAlloc; m++) begin : g_alloc_checks
+`ifndef SYNTHESIS
+    localparam int unsigned DataW = data_width(m);
+    localparam int unsigned WordW = (m == 32'(ResultTarget)) ? 2 * NextHopW : LinkWordW;
+`endif
+
+    `PYS_ASSERT(link_routed_a,
+                mem_up_valid_o[m] && mem_up_link_o[m]
+                |-> alloc_req_ready_o[m] && mem_up_tag_o[m] == UpdSrcAlloc
+                    && link_o[m].write == alloc_req_i[m].write
+                    && link_o[m].row == alloc_req_i[m].row
+                    && link_o[m].mask == alloc_req_i[m].mask,
+                clk_i, rst_ni)
+    `PYS_ASSERT(link_repeat_a,
+                alloc_req_valid_i[m] && alloc_req_i[m].write
+                |-> alloc_req_i[m].wdata[DataW-1:0]
+                    == {(DataW / WordW) {alloc_req_i[m].wdata[WordW-1:0]}},
+                clk_i, rst_ni)
+    `PYS_ASSERT(alloc_answer_routed_a,
+                alloc_rsp_valid_o[m] == (mem_rsp_valid_i[m] && mem_rsp_tag_i[m] == UpdSrcAlloc)
+                && (!alloc_rsp_valid_o[m] || alloc_rsp_o[m].rdata == answer_data[m]),
+                clk_i, rst_ni)
+    `PYS_ASSERT(alloc_served_a, alloc_wait_q[m] < 2'd3, clk_i, rst_ni)
+  end
+
+  `PYS_ASSERT(
+      bus_owner_a,
+      (eng_req_ready_o || copy_req_ready_o) |-> bus_o == {owner_req.write, owner_req.row, owner_req.mask, owner_req.wdata},
+      clk_i, rst_ni)
+  `PYS_ASSERT(one_bus_take_a, !(eng_req_ready_o && copy_req_ready_o), clk_i, rst_ni)
+  `PYS_ASSERT(
+      owner_only_a,
+      (!eng_req_ready_o || row_owner_q == ROW_ENGINE) && (!copy_req_ready_o || row_owner_q == ROW_COPIER),
+      clk_i, rst_ni)
+  `PYS_ASSERT(owner_served_a, owner_wait_q < 2'd2, clk_i, rst_ni)
+  `PYS_ASSERT(row_turn_a, eng_turns_q < 2'd2 && copy_turns_q < 2'd2, clk_i, rst_ni)
   `PYS_ASSERT(eng_one_memory_a, $onehot0(eng_answers), clk_i, rst_ni)
   `PYS_ASSERT(copy_one_memory_a, $onehot0(copy_answers), clk_i, rst_ni)
   `PYS_ASSERT(eng_answer_pending_a, eng_rsp_valid_o |-> eng_pend_q != '0, clk_i, rst_ni)
@@ -292,6 +413,8 @@ module pys_lpm_upd_arb
               mem_rsp_valid_i[RootTarget] |-> (mem_rsp_tag_i[RootTarget] == UpdSrcEngine), clk_i,
               rst_ni)
   `PYS_COVER(parallel_grants_c, $countones(mem_up_valid_o) > 1, clk_i, rst_ni)
+  `PYS_COVER(row_handover_c, eng_req_valid_i && copy_req_valid_i && row_owner_d != row_owner_q,
+             clk_i, rst_ni)
   `PYS_COVER(
       eng_switch_c,
       eng_taken && eng_pend_q == PendW'(1) && eng_rsp_valid_o && eng_pend_target_q != eng_target,

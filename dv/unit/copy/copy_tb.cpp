@@ -193,6 +193,9 @@ class Bench {
   bool pend_lk_result = false;
   uint32_t pend_result_value = 0;
   int rr_wait[3] = {};
+  int row_owner = kSrcEngine;  // reference of the bus row owner
+  int owner_wait = 0;
+  int turns[2] = {};
 
   // copy state
   bool copy_presented = false;
@@ -520,6 +523,20 @@ class Bench {
     if (r.write && r.mem != kMemRoot && (r.mask & (r.mem == kMemResult ? 0xff : 0xffff)) == 0)
       r.write = false;
     for (int u = 0; u < kRowUnits; u++) r.wdata[u] = rand64();
+    // An allocator write repeats its link word across the row, because the
+    // link path carries only the first unit or lane pair.
+    if (alloc_slot && r.mem == kMemBank) {
+      for (int u = 1; u < kRowUnits; u++) r.wdata[u] = r.wdata[0];
+    } else if (alloc_slot) {
+      uint64_t pair = r.wdata[0] & ((1ull << 40) - 1);
+      for (int u = 0; u < kRowUnits; u++) r.wdata[u] = 0;
+      for (int k = 0; k < kResultLanes; k++) {
+        uint64_t lane = (pair >> (20 * (k % 2))) & 0xfffff;
+        int lsb = 20 * k;
+        r.wdata[lsb / 64] |= lane << (lsb % 64);
+        if (lsb % 64 > 44) r.wdata[lsb / 64 + 1] |= lane >> (64 - lsb % 64);
+      }
+    }
   }
 
   void drive_masters() {
@@ -767,10 +784,29 @@ class Bench {
         continue;
       }
       rr_wait[k] = (eligible && !granted[k]) ? rr_wait[k] + 1 : 0;
-      if (rr_wait[k] > 2) fail("round-robin: an eligible source waited more than two grants");
     }
     for (auto& memory : grants)
       if (memory.second > 1) fail("more than one source taken in one memory in a cycle");
+
+    // The engine and the copier share the bus row, which its owner holds until taken
+    if (granted[kSrcEngine] && granted[kSrcCopy]) fail("engine and copier taken in one cycle");
+    int other = kSrcEngine + kSrcCopy - row_owner;
+    if (granted[other]) fail("bus master taken while the other one owns the row");
+    if (rr_wait[kSrcAlloc] > 2) fail("allocator slot waited more than three ready cycles");
+    if (in_reset || first_after_reset || !valid[row_owner] || granted[row_owner])
+      owner_wait = 0;
+    else if (rr_wait[row_owner] > 0)
+      owner_wait++;
+    if (owner_wait > 1) fail("row owner waited more than two ready cycles in which it could go");
+    for (int k = 0; k < 2; k++) {
+      int peer = kSrcEngine + kSrcCopy - k;
+      turns[k] = (in_reset || !valid[k] || granted[k]) ? 0 : turns[k] + (granted[peer] ? 1 : 0);
+      if (turns[k] > 1) fail("bus master waited through two takes of the other one");
+    }
+    if (in_reset)
+      row_owner = kSrcEngine;
+    else if (valid[other] && (granted[row_owner] || !valid[row_owner]))
+      row_owner = other;
 
     for (int k = 0; k < 3; k++)
       if (expect_rsp[k].valid) pend_count[k]--;

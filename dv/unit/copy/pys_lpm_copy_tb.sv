@@ -77,9 +77,12 @@ module pys_lpm_copy_tb
   upd_req_t [ AllocMems-1:0]                   alloc_req;
   logic     [ AllocMems-1:0]                   alloc_rsp_valid;
   upd_rsp_t [ AllocMems-1:0]                   alloc_rsp;
+  upd_bus_t                                    upd_bus;
+  upd_link_t [ AllocMems-1:0]                  upd_link;
   logic     [NumTargets-1:0]                   mem_up_valid;
   logic     [NumTargets-1:0]                   mem_up_ready;
-  upd_req_t [NumTargets-1:0]                   mem_up;
+  logic     [ AllocMems-1:0]                   mem_up_link;
+  logic     [NumTargets-1:0][     UpdSrcW-1:0] mem_up_tag;
   logic     [NumTargets-1:0]                   mem_rsp_valid;
   logic     [NumTargets-1:0][     UpdSrcW-1:0] mem_rsp_tag;
   logic     [NumTargets-1:0]                   mem_rsp_write;
@@ -185,9 +188,12 @@ module pys_lpm_copy_tb
     .alloc_req_i      (alloc_req),
     .alloc_rsp_valid_o(alloc_rsp_valid),
     .alloc_rsp_o      (alloc_rsp),
+    .bus_o            (upd_bus),
+    .link_o           (upd_link),
     .mem_up_valid_o   (mem_up_valid),
     .mem_up_ready_i   (mem_up_ready),
-    .mem_up_o         (mem_up),
+    .mem_up_link_o    (mem_up_link),
+    .mem_up_tag_o     (mem_up_tag),
     .mem_rsp_valid_i  (mem_rsp_valid),
     .mem_rsp_tag_i    (mem_rsp_tag),
     .mem_rsp_write_i  (mem_rsp_write),
@@ -203,11 +209,16 @@ module pys_lpm_copy_tb
       .lk_row_i      (bank_lk_row_i),
       .up_valid_i    (mem_up_valid[s]),
       .up_ready_o    (mem_up_ready[s]),
-      .up_write_i    (mem_up[s].write),
-      .up_row_i      (mem_up[s].row[RowAddrW-1:0]),
-      .up_mask_i     (mem_up[s].mask),
-      .up_wdata_i    (mem_up[s].wdata),
-      .up_tag_i      (mem_up[s].src),
+      .up_link_i     (mem_up_link[s]),
+      .up_tag_i      (mem_up_tag[s]),
+      .bus_write_i   (upd_bus.write),
+      .bus_row_i     (upd_bus.row[RowAddrW-1:0]),
+      .bus_mask_i    (upd_bus.mask),
+      .bus_wdata_i   (upd_bus.wdata),
+      .link_write_i  (upd_link[s].write),
+      .link_row_i    (upd_link[s].row[RowAddrW-1:0]),
+      .link_mask_i   (upd_link[s].mask),
+      .link_word_i   (upd_link[s].word),
       .up_rsp_valid_o(mem_rsp_valid[s]),
       .up_rsp_tag_o  (mem_rsp_tag[s]),
       .up_rsp_write_o(mem_rsp_write[s]),
@@ -223,10 +234,10 @@ module pys_lpm_copy_tb
     .lk_index_i    (root_lk_index_i),
     .up_valid_i    (mem_up_valid[RootTarget]),
     .up_ready_o    (mem_up_ready[RootTarget]),
-    .up_write_i    (mem_up[RootTarget].write),
-    .up_index_i    (mem_up[RootTarget].row[RootIdxW-1:0]),
-    .up_wdata_i    (mem_up[RootTarget].wdata[RootW-1:0]),
-    .up_tag_i      (mem_up[RootTarget].src),
+    .up_tag_i      (mem_up_tag[RootTarget]),
+    .bus_write_i   (upd_bus.write),
+    .bus_index_i   (upd_bus.row[RootIdxW-1:0]),
+    .bus_wdata_i   (upd_bus.wdata[RootW-1:0]),
     .up_rsp_valid_o(mem_rsp_valid[RootTarget]),
     .up_rsp_tag_o  (mem_rsp_tag[RootTarget]),
     .up_rsp_write_o(mem_rsp_write[RootTarget]),
@@ -241,11 +252,16 @@ module pys_lpm_copy_tb
     .lk_rdata_o    (result_lk_rdata_o),
     .up_valid_i    (mem_up_valid[ResultTarget]),
     .up_ready_o    (mem_up_ready[ResultTarget]),
-    .up_write_i    (mem_up[ResultTarget].write),
-    .up_row_i      (mem_up[ResultTarget].row[ResultRowAddrW-1:0]),
-    .up_mask_i     (mem_up[ResultTarget].mask[ResultLanes-1:0]),
-    .up_wdata_i    (mem_up[ResultTarget].wdata[ResultLanes*NextHopW-1:0]),
-    .up_tag_i      (mem_up[ResultTarget].src),
+    .up_link_i     (mem_up_link[ResultTarget]),
+    .up_tag_i      (mem_up_tag[ResultTarget]),
+    .bus_write_i   (upd_bus.write),
+    .bus_row_i     (upd_bus.row[ResultRowAddrW-1:0]),
+    .bus_mask_i    (upd_bus.mask[ResultLanes-1:0]),
+    .bus_wdata_i   (upd_bus.wdata[ResultLanes*NextHopW-1:0]),
+    .link_write_i  (upd_link[ResultTarget].write),
+    .link_row_i    (upd_link[ResultTarget].row[ResultRowAddrW-1:0]),
+    .link_mask_i   (upd_link[ResultTarget].mask[ResultLanes-1:0]),
+    .link_word_i   (upd_link[ResultTarget].word[2*NextHopW-1:0]),
     .up_rsp_valid_o(mem_rsp_valid[ResultTarget]),
     .up_rsp_tag_o  (mem_rsp_tag[ResultTarget]),
     .up_rsp_write_o(mem_rsp_write[ResultTarget]),

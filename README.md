@@ -13,7 +13,7 @@ Paysandu-LPM is a longest-prefix-match route lookup block for IPv4 and IPv6 unic
                root table  bank 0   ...    bank 19              result memory   status)
                    |          |               |                       |
                    +----------+-------+-------+-----------------------+
-                                      | update paths, one arbiter per memory (idle cycles only)
+                                      | update bus row and link paths, a grant per memory (idle cycles only)
                  +--------------------+---------------------+
                  |                    |                     |
            +-----------+        +-----------+        +-------------+
@@ -32,7 +32,7 @@ Paysandu-LPM is a longest-prefix-match route lookup block for IPv4 and IPv6 unic
 - 8,192 tables (IPv4 and IPv6, 4,096 VRFs each), /0 to /32 and /0 to /128 prefixes, 20-bit next-hop indices, hit, default or miss.
 - Bitmap nodes (16 units), list nodes (4 units), 1-unit IPv4 leaves and 4-unit IPv6 leaves, per-quarter child arrays with popcount indexing, two child stages per node.
 - Node memory of 20 banks of 32,768 64-bit units and a result memory of 393,216 entries, each behind a lookup port with priority and a registered update port that performs a held request in the next cycle the lookups leave free.
-- One update arbiter per memory, so accesses to different memories proceed in the same cycle.
+- One update bus row shared by the engine and the copier, a narrow link path per allocator sequencer and a grant per memory, so allocator accesses to different memories proceed in the same cycle as each other and as one engine or copier access.
 - Update engine with walk, plan, copy-on-write build, write fence, a commit counted from the answer of its anchor write, commit spacing of one pipeline latency, deferred reclamation, and completions in command order with the table version.
 - Deletes collapse a list left with a single route, and the chain of single-entry lists above it, into one leaf, and rebuild a bitmap node left with 12 entries or fewer as a list. Growing and shrinking thresholds leave a gap, so one route inserted and deleted at the boundary never rebuilds a node.
 - A copied array whose bank refuses it on an insert moves with its whole group to another legal bank, with one commit for the new stage and every new base, and tries later banks when the first one cannot hold the rest of the group. This covers new leaf children, splits, the removal copy of a split and the parent's arrays in a list-to-bitmap conversion. The copier reads the source bank and writes the destination bank.
