@@ -59,7 +59,7 @@ The figures below were produced by ``make formal`` on a machine busy with other 
      - Proved, unbounded
      - 32 s
 
-The proofs of the FIFO, the reclamation queue, the command intake and the node bank were also run against a copy of their unit with one planted fault (for example a read pointer that jumps, a holding time one cycle short, or a wrong row in one column), and each fault was reported as a failed assertion. The arbiter and the root table proofs have not been run against a planted fault since their units were rebuilt.
+The proofs of the FIFO, the reclamation queue, the command intake and the node bank were also run against a copy of their unit with one planted fault (for example a read pointer that jumps, a holding time one cycle short, or a wrong row in one column), and each fault was reported as a failed assertion. The arbiter proof was run against three planted faults on copies of the shared bus row: the row passing from an owner that the one-memory rule holds back (caught by ``owner_only_a``), a round-robin pointer that stays on the source it granted (``alloc_served_a``) and an inverted one-memory rule for the engine (``eng_one_memory_a``). The root table proof has not been run against a planted fault since its unit was rebuilt.
 
 Properties
 ----------

@@ -100,7 +100,7 @@ Tests
    * - Update rate
      - Top
      - The 16K BGP-like table loaded, then 2,000 single-prefix inserts and deletes with lookups at 297.6 Mpps (74.4 percent of cycles at 400 MHz). The clock stops when the allocator is quiet after the last completion, and the average must stay within 400 cycles per update.
-     - Passes (``measure_updates``), 84.3 cycles per update
+     - Passes (``measure_updates``), 84.8 cycles per update
    * - Reclamation lag
      - Top
      - Every block that a commit unlinks is followed until it is on a free list or in a ready block, and its lag is checked against the 6,500-cycle bound of the allocator specification at 74.4 percent lookup load.

@@ -82,7 +82,7 @@ Each figure names the make target that measured it.
 | --- | --- | --- | --- |
 | Lookups accepted | `make test` (`measure_latency`) | 20,000 lookups in 20,000 cycles | one per cycle |
 | Lookup latency, IPv4 and IPv6 | `make test` (`measure_latency`) | 46 cycles, minimum and maximum | identical, at most 48 |
-| Update rate, 2,000 single-prefix updates into the loaded BGP-like 16K table, lookups in 74.4 percent of cycles, clock stopped when the allocator is quiet | `make test` (`measure_updates`) | 84.3 cycles per update, 4.74 million per second | at least 1 million per second |
+| Update rate, 2,000 single-prefix updates into the loaded BGP-like 16K table, lookups in 74.4 percent of cycles, clock stopped when the allocator is quiet | `make test` (`measure_updates`) | 84.8 cycles per update, 4.72 million per second | at least 1 million per second |
 | Reclamation lag at 74.4 percent lookup load, 2,476 unlinked blocks | `make test` (`reclaim_lag`) | at most 518 cycles | 6,500 cycles, the allocator specification's bound |
 | Density, BGP-like 16K IPv4 table (`bgp-ipv4-16k`), every allocated block | `make test` (`density_bgp`) | 11.09 bytes per prefix | at most 16 |
 | Density, evenly spread 16K IPv4 table, for information | `make test` (`density_even`) | 13.19 bytes per prefix | |
