@@ -21,7 +21,7 @@ Register table and generated files
 
 The map is kept in one table, ``rtl/pys_lpm_regs.csv``, with a row per field (register, offset, count, stride, field, bits, access, reset, named values, description). ``sw/gen_regs.py`` checks it for overlapping fields, misaligned or duplicate offsets and reset values that do not fit, and writes two files that are committed with it:
 
-- ``sw/pys_lpm_regs.h``, the C header for software, with offsets, field shifts and masks, reset values, a mask per access type and an X-macro list of every register;
+- ``sw/pys_lpm_regs.h``, the C header for software, with offsets, field shifts and masks, reset values, a mask per access type and an X-macro list of every register, and the command opcodes and completion statuses, which the generator reads from the ``cmd_op_e`` and ``cpl_status_e`` enums of ``rtl/pys_lpm_pkg.sv``;
 - ``rtl/pys_lpm_reg_pkg.sv``, the same constants as a SystemVerilog package, which the RTL uses for every offset, field position and reset value.
 
 ``python3 sw/gen_regs.py --check`` compares both files with what the table generates and fails when either is stale. The unit test runs it before its seeds. The decode of the RTL is written by hand against the package, so the unit and top-level tests, which take every offset, reset value and access mask from the header, are what check the RTL against the table.
