@@ -8,8 +8,9 @@ namespace pys {
 
 // NAMES AND TEXT
 const char* cpl_status_name(uint32_t status) {
-  static const char* names[] = {"inserted", "replaced", "deleted", "not-found", "no-memory", "malformed"};
-  return status < 6 ? names[status] : "bad-status";
+  static const char* names[] = {"inserted",  "replaced",  "deleted",        "not-found",
+                                "no-memory", "malformed", "internal-error"};
+  return status <= kInternalError ? names[status] : "bad-status";
 }
 
 const char* lookup_status_name(uint32_t status) {

@@ -20,8 +20,11 @@ enum CplStatus : uint32_t {
   kDeleted = 2,
   kNotFound = 3,
   kNoMemory = 4,
-  kMalformed = 5
+  kMalformed = 5,
+  kInternalError = 6  // engine abandoned the command, never expected
 };
+
+constexpr uint32_t kCplStatusCodes = 8;  // every value of the 3-bit field
 
 enum Opcode : uint32_t { kOpInsert = 1, kOpDelete = 2 };
 

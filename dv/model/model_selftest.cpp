@@ -119,6 +119,16 @@ void check_statuses(Checker& check) {
   check.expect(model.lookup(kIpv6, 3, ~u128(0)) == LookupResult{kHit, 6, 128}, "/128");
   check.expect(model.lookup(kIpv6, 3, ~u128(0) - 1) == LookupResult{kMiss, 0, 0}, "/128 neighbour");
   check.expect(model.routes().size() == 2, "route list");
+
+  // Completion decode of every code of the field
+  static const char* names[kCplStatusCodes] = {"inserted",  "replaced",  "deleted",        "not-found",
+                                               "no-memory", "malformed", "internal-error", "bad-status"};
+  for (uint32_t code = 0; code < kCplStatusCodes; ++code) {
+    uint64_t word = (uint64_t{0x89abcdef} << 32) | (uint64_t{code} << 16) | 0xbeef;
+    Completion decoded = decode_completion(word);
+    check.expect(decoded == Completion{0x89abcdef, code, 0xbeef}, "decode of status code " + std::to_string(code));
+    check.expect(std::string(cpl_status_name(code)) == names[code], "name of status code " + std::to_string(code));
+  }
 }
 
 void check_framing(Checker& check) {

@@ -510,12 +510,17 @@ void Harness::take_completion(uint64_t data, bool last, uint32_t version) {
   expected_.pop_front();
   if (apply_at_completion) expected.completion = model.apply(expected.command);
   ++stats.completions;
-  if (got.status < 6) ++stats.status_count[got.status];
+  ++stats.status_count[got.status];
 
   bool refused = got.status == kNoMemory && expected.completion.status == kInserted &&
                  got.tag == expected.completion.tag && got.version + 1 == expected.completion.version;
   bool last_applied = apply_at_completion || expected_.empty();
-  if (refused && allow_no_memory && last_applied && model.version() == expected.completion.version) {
+  // No command reaches the internal-error status through the ports, so it fails every test by name
+  if (got.status >= kInternalError) {
+    ++stats.unexpected_statuses;
+    error("command " + expected.command.str() + ": expected " + expected.completion.str() + ", observed " +
+          got.str() + ", an unexpected status");
+  } else if (refused && allow_no_memory && last_applied && model.version() == expected.completion.version) {
     model.undo_last();
     ++stats.no_memory;
   } else if (!(got == expected.completion)) {

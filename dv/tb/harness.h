@@ -55,7 +55,8 @@ struct Stats {
   uint64_t completions = 0;
   uint64_t no_memory = 0;
   uint64_t audits = 0;
-  uint64_t status_count[6] = {};
+  uint64_t status_count[kCplStatusCodes] = {};
+  uint64_t unexpected_statuses = 0;  // completions with internal-error or an undefined code
   uint64_t result_count[4] = {};  // lookup results by status
   uint32_t min_latency = ~0u;
   uint32_t max_latency = 0;

@@ -52,11 +52,12 @@ int main(int argc, char** argv) {
     }
     errors = harness.errors();
     const pys::Stats& stats = harness.stats;
-    printf("STATS cycles %llu lookups %llu checked %llu commands %llu completions %llu audits %llu no-memory %llu\n",
+    printf("STATS cycles %llu lookups %llu checked %llu commands %llu completions %llu audits %llu no-memory %llu "
+           "unexpected-status %llu\n",
            static_cast<unsigned long long>(harness.cycle()), static_cast<unsigned long long>(stats.lookups_sent),
            static_cast<unsigned long long>(stats.results_checked), static_cast<unsigned long long>(stats.commands),
            static_cast<unsigned long long>(stats.completions), static_cast<unsigned long long>(stats.audits),
-           static_cast<unsigned long long>(stats.no_memory));
+           static_cast<unsigned long long>(stats.no_memory), static_cast<unsigned long long>(stats.unexpected_statuses));
   }
   printf("RESULT %s %s errors %llu\n", name.c_str(), errors ? "FAIL" : "PASS", static_cast<unsigned long long>(errors));
   return errors ? 1 : 0;
