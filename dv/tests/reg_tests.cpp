@@ -609,6 +609,26 @@ void test_reg_no_memory_irq(Harness& harness, TestContext&) {
   port.write(PYS_LPM_ERR_STATUS_OFFSET, PYS_LPM_ERR_STATUS_NO_MEMORY_MASK);
   if (harness.irq()) harness.error("irq_o still high after NO_MEMORY was cleared");
   port.write(PYS_LPM_IRQ_ENABLE_OFFSET, 0);
+
+  // The remaining statuses on the full memory, then every CNT_CMD_* counter against the decoded completions
+  std::vector<Route> live = harness.model.routes();
+  if (live.size() < 2) harness.fatal("fewer than two routes held after the fill");
+  const Route kept = live.front();
+  const Route gone = live.back();
+  harness.insert(kept.family, kept.vrf, kept.prefix, kept.length, (kept.next_hop + 1) & 0xfffff);
+  harness.remove(gone.family, gone.vrf, gone.prefix, gone.length);
+  harness.remove(gone.family, gone.vrf, gone.prefix, gone.length);
+  harness.send(malformed_command(harness, harness.next_tag()));
+  drain(harness);
+  harness.run(4);
+  cover_statuses(harness, {kInserted, kReplaced, kDeleted, kNotFound, kNoMemory, kMalformed});
+  for (uint32_t status = kInserted; status <= kMalformed; ++status) {
+    uint64_t value = port.wide(kFirstCommandCounter + status);
+    if (value != harness.stats.status_count[status])
+      harness.error(std::string("CNT_CMD counter of status ") + cpl_status_name(status) + " reads " +
+                    std::to_string(value) + " for " + std::to_string(harness.stats.status_count[status]) +
+                    " completions");
+  }
 }
 
 // RESET
