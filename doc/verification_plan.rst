@@ -145,6 +145,35 @@ Tests
      - Top and unit
      - Reset values, every access type, unmapped accesses, counters against the model's counts after a random run, atomic wide reads while counting, the interrupt raised and cleared for each error source, reset in mid-traffic on every port and an access on every port in the first cycle after reset. The C header is checked against the RTL register package.
      - Passes (``reg_*`` tests and the register unit testbench)
+   * - Completion statuses
+     - Top and model
+     - ``reg_no_memory_irq`` reaches inserted and no-memory by filling memory, then sends a replace, a delete, the same delete again and a malformed command on the full memory. Each of the six statuses must be reached, and each CNT_CMD_* counter must equal the completions of its status as the harness decodes them. The internal-error status (code 6) cannot be reached through the ports. The harness decodes it by name and counts it as an unexpected status, which fails any test. ``model_selftest`` decodes every code of the status field and checks its name.
+     - Passes (``reg_no_memory_irq``, about eight and a half minutes, and ``model_selftest``)
+   * - Stall counter without lookups
+     - Top
+     - 900 inserts, replaces and deletes with no lookup at all, clustered so that lists grow into bitmap nodes and arrays are copied, with completions taken at once so that deferred frees overlap the next command. With no lookup a held update request is performed in the next cycle, so CNT_UPD_STALL must read zero at every read during the run and after it. The run fails unless frees were seen queued while the engine held a command and another one waited (``stall_no_lookups``).
+     - Fails on the current RTL, which still counts engine waits for the copier and the allocator (132 counts by cycle 24,629). Listed as a known failure until the counter moves to the memories.
+   * - Stall counter at full rate, root table
+     - Top
+     - Lookups in every cycle to empty tables, which read only the root table, while a /0 insert and then a /0 replace wait for the root entry (``stall_full_rate_root``). The checks are the same for the next two tests:
+
+       - the command must not complete during the 3,000 cycles after its last beat, because the lookups never leave its memory idle;
+       - once the counter has moved, two reads 150 cycles apart must differ by exactly the cycles between their setup phases, because the held request stays held until the lookups stop;
+       - with lookups alone, before the command, the counter must not move;
+       - the increase, read with the block quiet before and after, must be non-zero and at most the cycles from the command's last beat to its completion, because no update request exists before the command is taken or after its last answer, and the allocator is quiet around it.
+     - Fails on the current RTL, which counts only engine requests not yet taken by the arbiter, so a request held in the root table reads 0 after 3,009 cycles of waiting. Listed as a known failure.
+   * - Stall counter at full rate, result memory
+     - Top
+     - A table holding 10.0.0.0/8, 11.0.0.0/8, 12.0.0.0/8 and 11.1.0.0/16, so that the /8s are list entries with result entries. Lookups in every cycle to 11.128.0.0/9 read the root table, one bank and the result memory, while two next-hop replaces of 11.0.0.0/8 wait (``stall_full_rate_result``).
+     - Fails on the current RTL for the same reason, 0 counted over 3,048 cycles. Listed as a known failure.
+   * - Stall counter at partial load
+     - Top
+     - Lookups in bursts over 30 percent of cycles while 350 random commands run, in two phases read with the block quiet before and after. A lookup presented in cycle t reads the root table in t+1, stage s in t+3+2s and the result memory in t+44, and a cycle can be counted only when some lookup reads a memory in it. The increase over a phase is therefore at most the number of distinct cycles among those of the phase's lookups. In the first phase the lookups go to empty tables, which read only the root table, so the bound is the number of lookups. Each phase must count at least one cycle (``stall_partial_load``). In every stall test each read is also compared with the one before it. The counter never goes back and never rises by more than the cycles between the two setup phases, since it counts at most once per cycle and a fixed lag shifts both samples alike.
+     - Passes on the current RTL, with 124 counted against a bound of 6,616 and 61 against 12,110. The extra counts of the current RTL stay well inside these bounds, so only the tests above tell the two definitions apart.
+   * - Stall counter and reset
+     - Top
+     - A /0 insert waits under full-rate lookups, and a wide read with the halves of another counter read between its own halves must be non-zero. Reset then lands while the command waits. Both halves read zero in the first cycles after reset, full-rate lookups alone count nothing, and a new /0 insert counts from zero with the checks of the full-rate tests (``stall_reset``).
+     - Fails on the current RTL, which reads 0 with the command waiting. Listed as a known failure.
 
 Node kinds
 ----------
@@ -251,7 +280,7 @@ Cover points are either ``PYS_COVER`` properties in the RTL or counters in a tes
      - Exists (command path test)
    * - Completion status
      - Each of inserted, replaced, deleted, not-found, no-memory and malformed at the top level
-     - Planned
+     - Exists (``reg_no_memory_irq``)
    * - Node-kind transitions
      - Each change of the shape model in both families: none to leaf, leaf to list, list to bitmap, bitmap to list, list to leaf, a chain to one leaf, leaf to none, a bitmap node kept in the gap after its own delete and one kept over a delete below it
      - Exists (``node_transitions``)
@@ -266,7 +295,7 @@ Cover points are either ``PYS_COVER`` properties in the RTL or counters in a tes
      - Planned
    * - Update stalled
      - The update port is refused because lookups use the memory
-     - Planned
+     - Exists (``stall_partial_load``)
    * - Memory exhausted in mid-update
      - An allocation fails after earlier blocks of the same command were taken
      - Planned
