@@ -161,11 +161,11 @@ Tests
        - once the counter has moved, two reads 150 cycles apart must differ by exactly the cycles between their setup phases, because the held request stays held until the lookups stop;
        - with lookups alone, before the command, the counter must not move;
        - the increase, read with the block quiet before and after, must be non-zero and at most the cycles from the command's last beat to its completion, because no update request exists before the command is taken or after its last answer, and the allocator is quiet around it.
-     - Fails on the current RTL, which counts only engine requests not yet taken by the arbiter, so a request held in the root table reads 0 after 3,009 cycles of waiting. Listed as a known failure. With the stall flags of the memories it passes, with 2,997 cycles counted.
+     - Fails on the current RTL, which counts only engine requests not yet taken by the arbiter, so a request held in the root table reads 0 after 3,011 cycles of waiting. Listed as a known failure. With the stall flags of the memories it passes, with 2,999 cycles counted.
    * - Stall counter at full rate, result memory
      - Top
-     - A table holding 10.0.0.0/8, 11.0.0.0/8, 12.0.0.0/8 and 11.1.0.0/16, so that the /8s are list entries with result entries. Lookups in every cycle to 11.128.0.0/9 read the root table, one bank and the result memory, while two next-hop replaces of 11.0.0.0/8 wait (``stall_full_rate_result``).
-     - Fails on the current RTL for the same reason, 0 counted over 3,048 cycles. Listed as a known failure. With the stall flags of the memories it passes, with 3,030 cycles counted.
+     - A table holding 10.0.0.0/8, 11.0.0.0/8, 12.0.0.0/8 and 11.1.0.0/16, so that the /8s are list entries with result entries. Lookups in every cycle to 11.128.0.0/9 read the root table, one bank and the result memory, while two next-hop replaces of 11.0.0.0/8 wait (``stall_full_rate_result``). A third replace follows a delete of 12.0.0.0/8, with the load started as soon as the delete completes. The allocator's frees of the delete then wait in a memory that the lookups use while the replace waits for the root table, and the counter must still step by exactly one per cycle. STATUS.ALLOC_IDLE must be clear at the end of that window. The bound on the increase does not apply to this command, because the frees belong to the delete.
+     - Fails on the current RTL for the same reason, 0 counted over 3,050 cycles. Listed as a known failure. With the stall flags of the memories it passes, with 3,032 cycles counted for each of the first two replaces.
    * - Stall counter at partial load
      - Top
      - Lookups in bursts over 30 percent of cycles while 350 random commands run, in two phases read with the block quiet before and after. A lookup presented in cycle t reads the root table in t+1, stage s in t+3+2s and the result memory in t+44, and a cycle can be counted only when some lookup reads a memory in it. The increase over a phase is therefore at most the number of distinct cycles among those of the phase's lookups. In the first phase the lookups go to empty tables, which read only the root table, so the bound is the number of lookups. Each phase must count at least one cycle (``stall_partial_load``). In every stall test each read is also compared with the one before it. The counter never goes back and never rises by more than the cycles between the two setup phases, since it counts at most once per cycle and a fixed lag shifts both samples alike.

@@ -191,6 +191,7 @@ struct FullRatePlan {
   std::function<LookupKey(std::mt19937_64&)> keys;
   std::function<void()> command;
   uint32_t status;
+  bool quiet = true;  // no update request before the command, so the bounds around the command apply
 };
 
 void run_full_rate(Harness& harness, StallCounter& counter, const FullRatePlan& plan) {
@@ -200,8 +201,10 @@ void run_full_rate(Harness& harness, StallCounter& counter, const FullRatePlan& 
 
   // Lookups alone hold no update request
   harness.set_load(1.0, LoadShape::kEven, plan.keys);
-  harness.run(400);
-  if (counter.read() != before) harness.error("CNT_UPD_STALL moved under lookups with no update request");
+  if (plan.quiet) {
+    harness.run(400);
+    if (counter.read() != before) harness.error("CNT_UPD_STALL moved under lookups with no update request");
+  }
 
   uint64_t completion_cycle = 0;
   uint32_t status = ~0u;
@@ -231,6 +234,8 @@ void run_full_rate(Harness& harness, StallCounter& counter, const FullRatePlan& 
   }
   harness.run_until([&] { return harness.cycle() >= window_end; }, kFullRateWindow, "the end of the window");
   if (completion_cycle != 0) harness.error("the command completed while lookups used its memory in every cycle");
+  bool allocator_idle = counter.access(PYS_LPM_STATUS_OFFSET).read_data & PYS_LPM_STATUS_ALLOC_IDLE_MASK;
+  if (!plan.quiet) cover(harness, !allocator_idle, "the allocator still busy at the end of the window");
 
   harness.stop_load();
   harness.run_until([&] { return completion_cycle != 0; }, 20000, "the completion after the load stopped");
@@ -242,7 +247,7 @@ void run_full_rate(Harness& harness, StallCounter& counter, const FullRatePlan& 
     harness.error(std::string("the command completed as ") + cpl_status_name(status) + ", expected " +
                   cpl_status_name(plan.status));
   if (counted == 0) harness.error("CNT_UPD_STALL did not count a command held up by lookups");
-  if (counted > span)
+  if (plan.quiet && counted > span)
     harness.error("CNT_UPD_STALL counted " + std::to_string(counted) + " cycles for a command that took " +
                   std::to_string(span) + " cycles from its last beat to its completion");
   cover(harness, exact_steps >= 3, "three exact steps of the counter during the window");
@@ -286,6 +291,12 @@ void test_stall_full_rate_result(Harness& harness, TestContext&) {
   u128 prefix = address(harness, kIpv4, "11.0.0.0");
   run_full_rate(harness, counter, {keys, [&] { harness.insert(kIpv4, vrf, prefix, 8, 900); }, kReplaced});
   run_full_rate(harness, counter, {keys, [&] { harness.insert(kIpv4, vrf, prefix, 8, 901); }, kReplaced});
+
+  // The load starts as soon as a delete completes, so the frees of its old result array wait in the result
+  // memory while the next command waits for the root table. Two memories waiting still count once per cycle.
+  harness.remove(kIpv4, vrf, address(harness, kIpv4, "12.0.0.0"), 8);
+  drain(harness);
+  run_full_rate(harness, counter, {keys, [&] { harness.insert(kIpv4, vrf, prefix, 8, 902); }, kReplaced, false});
   cover(harness, harness.stats.result_count[kHit] > hits_before + kFullRateWindow, "full-rate hits on 11.0.0.0/8");
   settle(harness, "after the full-rate result commands");
 }
