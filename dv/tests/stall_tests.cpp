@@ -100,7 +100,7 @@ uint64_t wait_taken(Harness& harness) {
   return harness.cycle() - 1;
 }
 
-// A random command on the given tables, keeping a few live routes in each
+// A random command on the given tables, with deletes only once more than 40 routes are held
 void random_command(Harness& harness, PrefixMaker& maker, KeyPool& pool, const std::vector<uint32_t>& vrfs) {
   std::mt19937_64& rng = harness.rng;
   uint32_t family = rng() & 1;
@@ -292,8 +292,8 @@ void test_stall_full_rate_result(Harness& harness, TestContext&) {
   run_full_rate(harness, counter, {keys, [&] { harness.insert(kIpv4, vrf, prefix, 8, 900); }, kReplaced});
   run_full_rate(harness, counter, {keys, [&] { harness.insert(kIpv4, vrf, prefix, 8, 901); }, kReplaced});
 
-  // The load starts as soon as a delete completes, so the frees of its old result array wait in the result
-  // memory while the next command waits for the root table. Two memories waiting still count once per cycle.
+  // The load starts as soon as a delete completes, so the delete's frees wait in a memory that the lookups use
+  // while the next command waits for the root table. Two memories waiting still count once per cycle.
   harness.remove(kIpv4, vrf, address(harness, kIpv4, "12.0.0.0"), 8);
   drain(harness);
   run_full_rate(harness, counter, {keys, [&] { harness.insert(kIpv4, vrf, prefix, 8, 902); }, kReplaced, false});
