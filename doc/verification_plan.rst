@@ -152,7 +152,7 @@ Tests
    * - Stall counter without lookups
      - Top
      - 900 inserts, replaces and deletes with no lookup at all, clustered so that lists grow into bitmap nodes and arrays are copied, with completions taken at once so that deferred frees overlap the next command. With no lookup a held update request is performed in the next cycle, so CNT_UPD_STALL must read zero at every read during the run and after it. The run fails unless frees were seen queued while the engine held a command and another one waited (``stall_no_lookups``).
-     - Fails on the current RTL, which still counts engine waits for the copier and the allocator (132 counts by cycle 24,629), and is listed as a known failure. With the counter taken from the stall flags of the memories it passes.
+     - Passes (``stall_no_lookups``). The counter before the stall flags of the memories, which also counted engine waits for the copier and the allocator, failed it with 132 counts by cycle 24,629.
    * - Stall counter at full rate, root table
      - Top
      - Lookups in every cycle to empty tables, which read only the root table, while a /0 insert and then a /0 replace wait for the root entry (``stall_full_rate_root``). The checks are the same for the next two tests:
@@ -161,19 +161,19 @@ Tests
        - once the counter has moved, two reads 150 cycles apart must differ by exactly the cycles between their setup phases, because the held request stays held until the lookups stop;
        - with lookups alone, before the command, the counter must not move;
        - the increase, read with the block quiet before and after, must be non-zero and at most the cycles from the command's last beat to its completion, because no update request exists before the command is taken or after its last answer, and the allocator is quiet around it.
-     - Fails on the current RTL, which counts only engine requests not yet taken by the arbiter, so a request held in the root table reads 0 after 3,011 cycles of waiting. Listed as a known failure. With the stall flags of the memories it passes, with 2,999 cycles counted.
+     - Passes, with 2,999 cycles counted. The earlier counter, which counted only engine requests not yet taken by the arbiter, read 0 after 3,011 cycles of waiting.
    * - Stall counter at full rate, result memory
      - Top
      - A table holding 10.0.0.0/8, 11.0.0.0/8, 12.0.0.0/8 and 11.1.0.0/16, so that the /8s are list entries with result entries. Lookups in every cycle to 11.128.0.0/9 read the root table, one bank and the result memory, while two next-hop replaces of 11.0.0.0/8 wait (``stall_full_rate_result``). A third replace follows a delete of 12.0.0.0/8, with the load started as soon as the delete completes. The allocator's frees of the delete then wait in a memory that the lookups use while the replace waits for the root table, and the counter must still step by exactly one per cycle. STATUS.ALLOC_IDLE must be clear at the end of that window. The bound on the increase does not apply to this command, because the frees belong to the delete.
-     - Fails on the current RTL for the same reason, 0 counted over 3,050 cycles. Listed as a known failure. With the stall flags of the memories it passes, with 3,032 cycles counted for each of the first two replaces.
+     - Passes, with 3,032 cycles counted for each of the first two replaces. The earlier counter read 0 over 3,050 cycles.
    * - Stall counter at partial load
      - Top
      - Lookups in bursts over 30 percent of cycles while 350 random commands run, in two phases read with the block quiet before and after. A lookup presented in cycle t reads the root table in t+1, stage s in t+3+2s and the result memory in t+44, and a cycle can be counted only when some lookup reads a memory in it. The increase over a phase is therefore at most the number of distinct cycles among those of the phase's lookups. In the first phase the lookups go to empty tables, which read only the root table, so the bound is the number of lookups. Each phase must count at least one cycle (``stall_partial_load``). In every stall test each read is also compared with the one before it. The counter never goes back and never rises by more than the cycles between the two setup phases, since it counts at most once per cycle and a fixed lag shifts both samples alike.
-     - Passes on the current RTL, with 124 counted against a bound of 6,616 and 61 against 12,110, and with the stall flags of the memories, with 3,929 and 3,746. Both stay inside the bounds, so only the tests above tell the two definitions apart.
+     - Passes, with 3,929 counted against a bound of 6,616 and 3,746 against 12,110. The earlier counter also stayed inside the bounds (124 and 61), so only the tests above tell the two definitions apart.
    * - Stall counter and reset
      - Top
      - A /0 insert waits under full-rate lookups, and a wide read with the halves of another counter read between its own halves must be non-zero. Reset then lands while the command waits. Both halves read zero in the first cycles after reset, full-rate lookups alone count nothing, and a new /0 insert counts from zero with the checks of the full-rate tests (``stall_reset``).
-     - Fails on the current RTL, which reads 0 with the command waiting. Listed as a known failure. With the stall flags of the memories it passes.
+     - Passes. The earlier counter read 0 with the command waiting.
 
 Node kinds
 ----------
