@@ -239,8 +239,7 @@ void test_measure_updates(Harness& harness, TestContext&) {
   printf("INFO slowest block to return: %s %u, %u %s\n",
          slowest.memory == kResultMemory ? "result entry" : ("bank " + std::to_string(slowest.memory) + " unit").c_str(),
          slowest.first, slowest.count, slowest.memory == kResultMemory ? "entries" : "units");
-  printf("MEASURE %llu cycles with an engine bus request held (CNT_UPD_STALL), waits for the copier and the allocator "
-         "included\n",
+  printf("MEASURE %llu cycles in which a memory held an update request that lookups kept waiting (CNT_UPD_STALL)\n",
          static_cast<unsigned long long>(stalls));
   printf("INFO not visible to this test: accesses in flight in the engine, and stalls caused by lookups alone\n");
   if (!reclaim.problem().empty()) harness.error("reclamation watch: " + reclaim.problem());
