@@ -241,7 +241,7 @@ void test_measure_updates(Harness& harness, TestContext&) {
          slowest.first, slowest.count, slowest.memory == kResultMemory ? "entries" : "units");
   printf("MEASURE %llu cycles in which a memory held an update request that lookups kept waiting (CNT_UPD_STALL)\n",
          static_cast<unsigned long long>(stalls));
-  printf("INFO not visible to this test: accesses in flight in the engine, and stalls caused by lookups alone\n");
+  printf("INFO not visible to this test: accesses in flight in the engine\n");
   if (!reclaim.problem().empty()) harness.error("reclamation watch: " + reclaim.problem());
   if (per_update > kCyclesPerUpdate)
     harness.error("update rate below one million per second: " + std::to_string(per_update) + " cycles per update");
