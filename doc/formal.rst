@@ -155,6 +155,9 @@ The reclamation queue checks sort each free by its deferred flag at the ports. T
    * - ``node_bank.ready_rule_a``, ``root_table.ready_rule_a``
      - ``up_ready_o`` is set exactly when the update register is empty or the lookup side leaves the memory free in that cycle
      - ``ready_rule_a`` in both units
+   * - ``node_bank.stall_rule_a``, ``root_table.stall_rule_a``
+     - ``up_stall_o`` is set exactly when a held request meets a lookup in that cycle
+     - ``stall_rule_a`` in both units and in the result memory
    * - ``node_bank.perform_columns_a``, ``root_table.perform_entry_a``
      - A held request is performed in the first cycle without a lookup, on exactly its enabled columns, or its entry, with its row and data
      - ``perform_columns_a``, ``held_has_column_a``, ``write_mask_a`` in the node bank, ``held_kind_a`` in the root table

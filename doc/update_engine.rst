@@ -3,7 +3,7 @@ Update engine
 
 The update engine applies one route command at a time. It walks the table through the update access bus, decides what has to change, takes the blocks it needs from the allocator, builds every new node and array in those blocks, waits until all of them are written, and publishes the change with one write to the anchor. The blocks that the commit unlinks go to the reclamation queue and the completion carries the new table version. A lookup therefore sees the table before the command or after it, never a mix.
 
-The engine is ``pys_lpm_upd_engine``. It holds the command state machine and the walk, plan and allocation registers, and is built from the units below. The walk unit contains the node decoders, the plan unit contains the kind unit, and the apply unit contains the step order, the shrink unit, the move unit and the build.
+The engine is ``pys_lpm_upd_engine``. It holds the command state machine with the command, plan and walk records, and is built from the units below. The path unit holds the registers filled along the walk and contains the walk unit, with its node decoders, and the plan unit, with the kind unit. The blocks unit holds the allocator handshake and the record of the blocks a command has taken. The apply unit contains the step order, the shrink unit, the move unit and the build.
 
 .. list-table::
    :header-rows: 1
@@ -11,6 +11,8 @@ The engine is ``pys_lpm_upd_engine``. It holds the command state machine and the
 
    * - Module
      - Job
+   * - ``pys_lpm_upd_path``
+     - The registers filled along the walk (parent pointer, node facts, path pointers, key position and stored leaf) and the checks that end a walk as an internal error
    * - ``pys_lpm_upd_walk``
      - The node, parent and leaf rows read by the walk, with the decoders that work on them
    * - ``pys_lpm_upd_node_info``
@@ -35,6 +37,8 @@ The engine is ``pys_lpm_upd_engine``. It holds the command state machine and the
      - The units that turn a captured plan into allocation requests, build writes and copies, and the commit write
    * - ``pys_lpm_upd_steps``
      - The order of the allocation and build steps of a plan, and the request of each allocation
+   * - ``pys_lpm_upd_blocks``
+     - The allocator handshake, the step and chain index, the log of blocks taken and the pointers kept for the build
    * - ``pys_lpm_upd_access``
      - Bus and copy requests, the write fence, commit spacing and the table version
    * - ``pys_lpm_upd_finish``
@@ -100,7 +104,7 @@ Every channel is a valid and ready handshake in which a request holds its value 
      - Pulse in the cycle in which a completion is taken, with its status on ``cpl_o``
    * - ``stall_o``
      - out
-     - A bus request waits because the lookups use its memory
+     - A bus request is held and not taken, for any reason. Only the unit testbench reads it, and CNT_UPD_STALL is counted at the memories.
    * - ``error_o``
      - out
      - Pulse for each internal error (see Internal errors)
@@ -488,7 +492,7 @@ The engine raises ``error_o`` for one cycle, in the cycle after the event, when 
    * - A copy done pulse while no copy is outstanding
      - The pulse is ignored, so the fence count cannot wrap
 
-An abandoned command completes at the current version with status malformed and with nothing written. The walk comes before any allocation or build, and a retry walk starts only after the blocks of the refused attempt were returned, so no block is held at that point. The interface has no status for an internal error, and a well-formed command gets status malformed only in this way, so software can tell the two apart by ERR_STATUS.ENGINE. The malformed error also records the command tag in ERR_FIRST and ERR_LAST, and CNT_CMD_MALFORMED counts the command.
+An abandoned command completes at the current version with status internal error (code 6) and with nothing written. The walk comes before any allocation or build, and a retry walk starts only after the blocks of the refused attempt were returned, so no block is held at that point. The register block counts no such completion and records it only through ``error_o`` (ERR_STATUS.ENGINE, kind 3 with tag zero), so the command tag appears only in the completion.
 
 The walk cannot pass the last level of its family, because it descends from a node only while the prefix is longer than that node's levels, so this needs no check. Other node fields, such as child codes and array bases and stages, are not checked. Most of their values are legal encodings, and a corrupt value there leads to wrong writes that only an audit of the table finds.
 

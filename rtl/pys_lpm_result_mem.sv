@@ -39,6 +39,7 @@ module pys_lpm_result_mem
   output logic                            up_rsp_valid_o,
   output logic [              UpTagW-1:0] up_rsp_tag_o,
   output logic                            up_rsp_write_o,
+  output logic                            up_stall_o,      // held request refused for a lookup
   output logic [ResultLanes*NextHopW-1:0] up_rdata_o
 );
 
@@ -70,6 +71,7 @@ module pys_lpm_result_mem
   // PORT SELECT
   assign perform    = held_q && !lk_valid_i;
   assign up_ready_o = !held_q || !lk_valid_i;
+  assign up_stall_o = held_q && lk_valid_i;
   assign up_take    = up_valid_i && up_ready_o;
   assign up_write   = up_link_i ? link_write_i : bus_write_i;
   assign up_row     = up_link_i ? link_row_i : bus_row_i;
@@ -171,6 +173,7 @@ module pys_lpm_result_mem
   `PYS_ASSERT_KNOWN(up_link_known_a, up_valid_i && up_link_i, clk_i, rst_ni)
   `PYS_ASSERT(write_mask_a, (up_take && up_write) |-> (up_mask != '0), clk_i, rst_ni)
   `PYS_ASSERT(ready_rule_a, up_ready_o == (!held_q || !lk_valid_i), clk_i, rst_ni)
+  `PYS_ASSERT(stall_rule_a, up_stall_o == (held_q && lk_valid_i), clk_i, rst_ni)
   `PYS_ASSERT(pend_only_held_a, !held_q |-> (lane_pend_q == '0), clk_i, rst_ni)
   `PYS_ASSERT(held_has_lane_a, held_q |-> (lane_pend_q != '0), clk_i, rst_ni)
   `PYS_ASSERT(response_after_perform_a, perform |=> up_rsp_valid_o, clk_i, rst_ni)
