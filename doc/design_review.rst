@@ -241,29 +241,29 @@ Sharing one bus row between the engine and the copier, with a narrow link path p
      - Starvation bound wrong
      - The row owner is decided a cycle ahead and kept until it is taken. The bounds were derived again for that rule: an allocator port within three ready cycles, the owner within two in which it may go, and a waiting master after at most one take of the other.
      - ``alloc_served_a``, ``owner_served_a`` and ``row_turn_a`` in the arbiter proof of ``make formal`` and in simulation, and the matching checks of the copier unit testbench
-     - Open
+     - Passes (``make formal``, copier unit testbench)
    * - The row select waited for the picks in the engine's and the copier's memories, a 22-way reduction and the round-robin decision, before it fanned out to about 1,060 multiplexer inputs and the row wire. The copier's path through the arbiter's ready had measured 1.80 ns on the previous arbiter, so the estimate of 1.7 ns for the longer path did not hold.
      - Timing missed
      - ``row_owner_q`` selects the row straight from a flop, and each memory's grant uses only its own pick.
      - Unit synthesis of ``pys_lpm_upd_arb`` (``make -C syn synth DESIGN_NAME=pys_lpm_upd_arb``)
-     - Open
+     - Open. The unit synthesis gives 57,302 cells, but its timing report did not finish, so the path has not been timed
    * - It was not said whether a request held back by the one-memory rule is a candidate. If it were, the engine could take the row for a request that cannot go, or be granted a second memory while its answers still come from the first, which breaks the answer order.
      - Unclear specification, answer order broken
      - A request held back by the one-memory rule, or one of the master without the row, is a candidate nowhere.
      - ``eng_one_memory_a``, ``copy_one_memory_a`` and ``owner_only_a`` in the arbiter proof and in simulation
-     - Open
+     - Passes (``make formal``)
    * - The wait bound for the engine and the copier and the rule that the two are never taken together had no concurrent assertion, and the formal notes still showed the old arbiter's properties and result.
      - Rule broken (property without SVA)
      - Every property of the arbiter proof is named with its concurrent assertion, and the formal notes show the proof as not run until it has been run on the new arbiter.
      - ``make formal`` and the copier unit testbench with assertions on
-     - Open
+     - Passes
    * - The memory and implementation notes gave the copier's cost table, its passing testbench and the per-memory arbiter as current results.
      - Results stated for another design
      - They are marked as measured on the previous arbiter until run again.
      - Copier unit testbench and unit synthesis of the arbiter
-     - Open
+     - Passes, with the copier figures measured again on the shared row
    * - The notes said that the copier keeps to one memory during a copy, which a group move between two banks does not.
      - Unclear specification
      - The copier addresses one memory at a time and waits for its last answer at each switch.
      - Copier unit testbench (group moves between banks)
-     - Open
+     - Passes

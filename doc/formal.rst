@@ -37,7 +37,7 @@ The figures below were produced by ``make formal`` on a machine busy with other 
      - Two banks (four memories), data narrowed
      - abc pdr
      - Proved, unbounded
-     - 92 s
+     - 90 s
    * - ``pys_lpm_reclaim``
      - ``Depth`` 2, payload narrowed
      - abc bmc3
@@ -52,12 +52,12 @@ The figures below were produced by ``make formal`` on a machine busy with other 
      - Full ports, RAM model of 4 rows
      - smtbmc yices, k-induction
      - Proved, unbounded
-     - 278 s
+     - 86 s
    * - ``pys_lpm_root_table``
      - Full ports and valid flops, RAM model of 4 rows
      - smtbmc yices, k-induction
      - Proved, unbounded
-     - 32 s
+     - 51 s
 
 The proofs of the FIFO, the reclamation queue, the command intake and the node bank were also run against a copy of their unit with one planted fault (for example a read pointer that jumps, a holding time one cycle short, or a wrong row in one column), and each fault was reported as a failed assertion. The arbiter proof was run against three planted faults on copies of the shared bus row: the row passing from an owner that the one-memory rule holds back (caught by ``owner_only_a``), a round-robin pointer that stays on the source it granted (``alloc_served_a``) and an inverted one-memory rule for the engine (``eng_one_memory_a``). The root table proof has not been run against a planted fault since its unit was rebuilt.
 

@@ -618,13 +618,18 @@ Single units were synthesized with ``make -C syn synth BUILD=<dir> DESIGN_NAME=<
      - input ``copy_i[1039]`` to ``last_row_q[15]``, 23
      - 43,095
      - 5,648.1
-   * - ``pys_lpm_upd_arb``
+   * - ``pys_lpm_upd_arb``, previous arbiter
      - not yet reported
      - not yet reported
      - 106,373
      - 10,765.3
+   * - ``pys_lpm_upd_arb``, shared bus row
+     - not reported
+     - not reported
+     - 57,302
+     - 5,666.0
 
-The timing report of the arbiter was still running when these figures were recorded, so its row gives the Yosys statistics (``synth_stat.txt``) only. None of the other units has a failing path. The engine, allocator and copier were taken from the design that run 2 does not yet cover (split allocator sequencer and group moves), the engine both before and after the change below. They also predate the move of the engine's path registers to ``pys_lpm_upd_path``, of its allocation record to ``pys_lpm_upd_blocks`` and of each sequencer's head-bit RAM into ``pys_lpm_alloc_links``. These moves change no logic, but the walk's paths now lie below ``u_path``, and no unit run has been repeated since.
+The timing report of the previous arbiter was still running when these figures were recorded, and that of the shared bus row was stopped (see below), so both rows give the Yosys statistics (``synth_stat.txt``) only. None of the other units has a failing path. The engine, allocator and copier were taken from the design that run 2 does not yet cover (split allocator sequencer and group moves), the engine both before and after the change below. They also predate the move of the engine's path registers to ``pys_lpm_upd_path``, of its allocation record to ``pys_lpm_upd_blocks`` and of each sequencer's head-bit RAM into ``pys_lpm_alloc_links``. These moves change no logic, but the walk's paths now lie below ``u_path``, and no unit run has been repeated since.
 
 List-to-bitmap conversion
 ^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -649,6 +654,19 @@ Each of the 22 arbiters selected a whole request from its three sources with a c
 The bus protocol, the round-robin order and every port are unchanged, and the arbiter proof of ``make formal`` (``upd_arb``, unbounded) passes on the new arbiter. The old arbiter could not be synthesized alone. Its Yosys run grew past 10 GB in the technology mapping of the 132 modulo operators of the round robin before constant folding, and was stopped. Its figure is therefore the 197,451 cells and 17,448.4 um\ :sup:`2` of ``u_arb`` in runs 1 and 2, where it was kept as its own module. The new arbiter has 106,373 cells, 46 percent fewer, and Yosys peaked at 0.58 GB. Of those cells 40,058 are ``BUFx2`` buffers on the pick and answer nets, and most of the rest are AO22, AO21, AO221 and AO32 cells.
 
 A further cut would need a protocol change. Every bank wrapper already selects its update register's input per column, so it could take the write data of the three sources directly and select by the source tag. The arbiter would then drop its 20 copies of the 1,024-bit write data, about 40,000 cells, but the wrapper's update port and the bus record would change.
+
+Shared update bus row
+^^^^^^^^^^^^^^^^^^^^^
+
+The engine and the copier now share one bus row, selected by ``row_owner_q``, and each allocator sequencer reaches its own memory over a 64-bit link path, as the memories section describes. The unit synthesis (``make -C syn synth BUILD=<dir> DESIGN_NAME=pys_lpm_upd_arb NUM_CORES=1``) gives 57,302 cells and 5,666.0 um\ :sup:`2`, against 106,373 cells and 10,765.3 um\ :sup:`2` for the previous arbiter, 46 percent fewer. Yosys took 2 min 46 s and peaked at 0.36 GB.
+
+- 29,608 of the cells are ``BUFx2`` buffers, and 60 are flops.
+- The row select itself needs about 1,060 two-way selects (``AO22``).
+- Most of the other AND-OR cells (14,100 ``AO22``, 6,221 ``AO221`` and 4,135 ``OR4``) belong to the answers to the engine and the copier, each an AND-OR of 1,024 bits over the memories, which this change leaves as they were.
+
+The timing report (``1_3_timing.rpt``) gave no figure. OpenSTA had not returned the first worst slack, as synthesized, after 37 minutes, and we stopped it, as happened with the previous arbiter. The worst setup slack of the shared row is therefore not known. A standalone OpenSTA run on the same netlist with the slow corner alone had not returned it after four minutes either.
+
+The wrappers now choose between the bus row and the link port where their update registers load, which adds one multiplexer input per column or lane. They have not been synthesized alone, and the full design has not been synthesized with the shared row.
 
 Earlier runs
 ~~~~~~~~~~~~
@@ -748,7 +766,8 @@ What was not run
 ----------------
 
 - Floorplan, placement, clock tree and routing. Recovery and removal of ``rst_ni``, hold with a real clock tree and wire delay are checked only there.
-- Synthesis of the full design with the internal error sources, the reserve restore, the conversion and removal moves, the registered conversion counts and the AND-OR arbiters. Run 3 predates all five, and only the last two were synthesized, as units (Unit runs).
+- Synthesis of the full design with the internal error sources, the reserve restore, the conversion and removal moves, the registered conversion counts and the shared update bus row. Run 3 predates all five, and only the last two were synthesized, as units (Unit runs).
+- Setup timing of the arbiter with the shared bus row. Its unit synthesis finished, but the timing report did not.
 - ``gate-reset`` and ``gate-test`` on a netlist of the design as it stands, which has not been synthesized in full.
 - Unit synthesis of the units not listed under unit runs, and of the old update arbiter (stopped, see above). ``make synth`` does not split the design, although Yosys peaks at 16.3 GB.
 - A list of the setup paths at the fast corner. Only its worst slack is reported.

@@ -63,7 +63,7 @@ make lint elab test formal mutants
 | `make lint` | Verilator `-Wall` and slang on the shipped build |
 | `make elab` | Yosys reads the whole design and checks for latches, loops, undriven and multiply driven nets |
 | `make test` | unit testbenches, then the top-level tests of `dv/tests/test_list.txt` |
-| `make formal` | SymbiYosys proofs of the FIFO, update arbiters, reclamation queue, command intake, node bank and root table |
+| `make formal` | SymbiYosys proofs of the FIFO, update arbiter, reclamation queue, command intake, node bank and root table |
 | `make mutants` | the drawn one-line RTL faults of `dv/mutants/mutants.tsv`, each applied to a copy and run against its unit test; a survivor with an eqy proof in `formal/eqy` passes only if the proof does, and listed survivors are in `dv/mutants/known_survivors.txt` |
 | `make capacity` | the long loads of `dv/tests/capacity_list.txt` (outside CI, several hours) |
 | `make model` | Murphi models with rumur (outside CI, needs the Debian package `rumur`) |
@@ -96,7 +96,7 @@ Each figure names the make target that measured it.
 | Worst setup slack at the slow corner on data pins, before placement, full design (run 3) | `make synth` | +204.3 ps after resizing, no failing endpoint | 0 ps or more |
 | Standard cells and macros, same design | `make synth` | 1,069,037 standard cells, 126,373.6 um2, 863 macros | |
 | Worst setup slack of the update engine alone, conversion counts registered | `make -C syn synth DESIGN_NAME=pys_lpm_upd_engine` | +159.4 ps | 0 ps or more |
-| Update arbiters alone, AND-OR select | `make -C syn synth DESIGN_NAME=pys_lpm_upd_arb` | 106,373 cells, 10,765.3 um2 (197,451 cells in run 3) | |
+| Update arbiter alone, shared bus row | `make -C syn synth DESIGN_NAME=pys_lpm_upd_arb` | 57,302 cells, 5,666.0 um2 (106,373 with a request path per memory, 197,451 in run 3), timing not reported | |
 | Netlist of run 3, top-level test against the reference model | `make -C syn gate-test` | passes, 11 completions and 17 results in 2,857 cycles | passes |
 | Netlist of run 3 from unknown values | `make -C syn gate-reset` | passes, every control output known | passes |
 
@@ -125,9 +125,9 @@ Each line is a missing feature, a missed or unmeasured target, a failing test or
 - The returning-block test of the result memory (`alloc_returning_tail_result`) needs the memory filled by about 390,000 inserts. It is in the `make capacity` list and has not been run. Its bank counterpart and the free-and-allocation test run in CI.
 - No port or register shows whether an allocation was served by the allocator's drain or by the engine's retry after idle, so `alloc_returning_tail_bank` shows only that the command is served.
 - A list group that empties opens again wherever `PLACE_EARLY` then points, so after churn in a full bank its array can sit in another bank (40 units moved from bank 2 to bank 3 in a probe). `alloc_churn_group` keeps one region of every node to keep free units comparable.
-- The last full `make synth` (run 3) is of the design before the internal error sources, the reserve restore, the conversion and removal moves, the registered conversion counts, the AND-OR arbiters and the update stall flags of the memories. The AND-OR arbiters and the registered conversion counts were synthesized only as units (`make -C syn synth DESIGN_NAME=...`), and the others not at all.
+- The last full `make synth` (run 3) is of the design before the internal error sources, the reserve restore, the conversion and removal moves, the registered conversion counts, the shared update bus row and the update stall flags of the memories. The update arbiter with the shared bus row and the registered conversion counts were synthesized only as units (`make -C syn synth DESIGN_NAME=...`), and the others not at all.
 - The worst path before placement in run 3, the engine's list-to-bitmap conversion (47 cells), has 204.3 ps of slack before any wire delay. With the conversion counts registered, the engine unit's worst path is `bus_rsp_valid_i` to the shrink unit's `left_q` load enable at +159.4 ps, 15 of its 41 cells buffers, with the input at its 500 ps budget. Hold slack with an ideal clock is -1.9 ps at the fast corner, from a node bank write-data flop straight into a macro, to be fixed after clock tree synthesis.
-- The update arbiters hold 106,373 cells in a unit synthesis (197,451 in run 3, before the AND-OR select), 40,058 of them buffers. Removing the per-memory copies of the write data would need a change to the update bus and the bank wrapper ports. The new arbiter's unit timing was not reported.
+- The update arbiter with the shared bus row holds 57,302 cells in a unit synthesis (106,373 with a request path per memory), most of its logic now in the answers to the engine and the copier. Its timing report did not finish, so the bus row path has no measured slack.
 - The netlist checks have run on the run 3 netlist only, so not on the design as it stands. `make -C syn gate-test` passes there (42 minutes from the netlist rewrite to the result, most of it the Verilator and C++ builds), and so does `make -C syn gate-reset` (42 minutes in Icarus). `gate-test` is two-state, so unknown values are checked only by `gate-reset`, and no planted netlist fault has been run through it. The Liberty functions of the cells were compared with the platform's Verilog models once, for the 75 cell types of run 2, outside any make target.
 - Two drawn mutants survive and are listed in `dv/mutants/known_survivors.txt`, which is the limit of two. M21 (reset value of the engine's completion-sent flag) is equivalent by inspection, since every path into the only state that reads the flag clears it, and its eqy proof over the flattened engine (26,988 partitions) was stopped. The eqy proof of M34 (reset value of a placement valid flop) in `formal/eqy` does not finish. M05 and M06 are proved equivalent by eqy in `make mutants`.
 - The reclamation queue proof is bounded to depth 64. The allocator's range queue and sequencers and the result memory have no proof.
