@@ -58,7 +58,7 @@ Ports
      - Free request (``free_req_t``), taken by the reclamation queue
    * - ``mem_req_valid_o[m]``, ``mem_req_ready_i[m]``, ``mem_req_o[m]``
      - out/in
-     - Update request of the sequencer of memory m (``upd_req_t``, source ``UpdSrcAlloc``), held until taken. Memory 0 to 19 is a bank and 20 the result memory. A write repeats its link word in every unit of the row, or in every lane pair of a result row, because the bus forwards only the first copy.
+     - Update request of the sequencer of memory m (``upd_req_t``, source ``UpdSrcAlloc``), held until taken. Memory 0 to 19 is a bank and 20 the result memory. A write repeats its link word in every unit of the row, or in every lane pair of a result row, because the link path carries only the first copy.
    * - ``mem_rsp_valid_i[m]``, ``mem_rsp_i[m]``
      - in
      - Answer to the sequencer of memory m (``upd_rsp_t``)

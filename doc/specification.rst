@@ -229,7 +229,7 @@ Update access paths
 
 The update engine and the array copier share one bus row (``upd_bus_t``), which carries at most one of their requests per cycle to every memory. Each allocator sequencer reaches its own memory over a 64-bit link path (``upd_link_t``). The row belongs to the engine or the copier in each cycle, by a flop that passes it to the other one when that one has a request and the owner is taken or has none. Every memory picks between the row owner's request, when it is aimed there, and its allocator sequencer in round-robin order, and gets its own grant, which names the source and says whether the request comes from the bus row or the link path. Allocator accesses to different memories are therefore taken in the same cycle as each other and as one engine or copier access, and a memory that the lookups are using holds up no other memory.
 
-The masters keep their ``upd_req_t`` requests, tagged by source, and each answer is an ``upd_rsp_t`` routed back by its tag, with the row data for a read. A write's answer means it has been performed. The engine and the copier each keep their outstanding requests in one memory at a time, so their answers arrive in request order. An allocator sequencer is taken within three ready cycles of its memory and the row owner within two, and a master without the row gets it after at most one take of the other. Nothing is taken in reset or in the first cycle after it. ``memories.rst`` has the ports and rules.
+The masters keep their ``upd_req_t`` requests, tagged by source, and each answer is an ``upd_rsp_t`` routed back by its tag, with the row data for a read. A write's answer means it has been performed. The engine and the copier each keep their outstanding requests in one memory at a time, so their answers arrive in request order. An allocator sequencer is taken within three ready cycles of its memory, the row owner within two in which the one-memory rule lets it go, and a master without the row gets it after at most one take of the other. Nothing is taken in reset or in the first cycle after it. ``memories.rst`` has the ports and rules.
 
 Allocator
 ~~~~~~~~~
