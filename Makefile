@@ -23,7 +23,7 @@ lint:
 	$(SLANG) --top $(TOP) $(MACRO_BUILD)
 
 # TESTS
-test: test-unit test-top
+test: test-top test-unit
 
 test-unit: $(UNIT_RUNS)
 
@@ -42,7 +42,7 @@ formal:
 	$(MAKE) -C formal BUILD=$(BUILD)/formal run
 
 mutants:
-	BUILD=$(BUILD)/mutants sh dv/mutants/run.sh
+	+BUILD=$(BUILD)/mutants sh dv/mutants/run.sh
 
 model:
 	$(MAKE) -C model BUILD=$(BUILD)/model run

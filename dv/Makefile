@@ -35,7 +35,7 @@ $(SIM): $(SOURCES) $(HEADERS) $(wildcard $(dir $(FILELIST))*.sv $(dir $(FILELIST
 # Every listed test runs, a known failure does not fail the run
 run: build
 	mkdir -p $(BUILD)/logs
-	sh $(DV)/tests/run_list.sh $(SIM) $(DV)/tests/test_list.txt $(DV)/tests/known_failures.txt \
+	+sh $(DV)/tests/run_list.sh $(SIM) $(DV)/tests/test_list.txt $(DV)/tests/known_failures.txt \
 	  $(DV)/tests/cases $(BUILD)/logs
 
 # Long loads of the capacity tables, run outside CI
@@ -43,7 +43,7 @@ CAPACITY_TIMEOUT ?= 21600
 
 capacity: build
 	mkdir -p $(BUILD)/capacity_logs
-	TEST_TIMEOUT=$(CAPACITY_TIMEOUT) sh $(DV)/tests/run_list.sh $(SIM) $(DV)/tests/capacity_list.txt \
+	+TEST_TIMEOUT=$(CAPACITY_TIMEOUT) sh $(DV)/tests/run_list.sh $(SIM) $(DV)/tests/capacity_list.txt \
 	  $(DV)/tests/known_failures.txt $(DV)/tests/cases $(BUILD)/capacity_logs
 
 # COVERAGE

@@ -13,6 +13,15 @@ jobs=${MUTANT_JOBS:-$(nproc)}
 # Allocator mutant builds with one job each passed 20 minutes on a fully loaded
 # machine, so the limit is 40 minutes per step
 export MUTANT_TIMEOUT=${MUTANT_TIMEOUT:-2400}
+tab=$(printf '\t')
+
+# Mutant builds share a compiler cache, so that split files the mutant leaves
+# unchanged are compiled once. Paths below the mutant folder are hashed
+# relative to the build folder of each copy.
+export CCACHE_DIR=${CCACHE_DIR:-$build/ccache}
+export CCACHE_BASEDIR=$build
+export CCACHE_SLOPPINESS=pch_defines,time_macros,include_file_mtime,include_file_ctime
+mutant_flags=${MUTANT_MAKE_FLAGS:-OPT_FAST=-O1 OPT_GLOBAL=-O1 OBJCACHE=ccache}
 
 if [ ! -r "$table" ]; then
   echo "FAIL mutant table missing"
@@ -23,21 +32,30 @@ results=$build/results.txt
 
 # One mutant: copy, apply, run its unit test, print the verdict
 if [ "${1:-}" = "--one" ]; then
-  id=$2 unit=$3 file=$4 line=$5 old=$6 new=$7 test=$8 waiver=${9:-}
+  row=$(awk -F "$tab" -v id="$2" '$1 == id' "$table")
+  IFS=$tab read -r id unit file line kind old new test waiver <<ROW
+$row
+ROW
+  # The test column names the unit testbench, then any make settings of its run
+  set -- $test
+  bench=$1
+  shift
   work=$build/$id
   rm -rf "$work"
   mkdir -p "$work"
   cp -r "$root/rtl" "$root/dv" "$root/sw" "$work/"
   if ! python3 "$root/dv/mutants/apply.py" "$work/rtl/$file" "$line" "$old" "$new"; then
-    echo "$id $unit $file:$line LINE-GONE"
+    echo "$id $unit $file:$line LINE-GONE" > "$build/$id.verdict"
     exit 0
   fi
 
   # Build apart from the run, so a missing file or a compile error is never a kill
-  timeout "$MUTANT_TIMEOUT" make -C "$work/dv/unit/$test" BUILD="$work/build" JOBS=1 build > "$work/build.log" 2>&1
+  timeout "$MUTANT_TIMEOUT" make -C "$work/dv/unit/$bench" BUILD="$work/build" JOBS=1 $mutant_flags "$@" build \
+    > "$work/build.log" 2>&1
   status=$?
   if [ "$status" -eq 0 ]; then
-    timeout "$MUTANT_TIMEOUT" make -C "$work/dv/unit/$test" BUILD="$work/build" JOBS=1 run > "$work/test.log" 2>&1
+    timeout "$MUTANT_TIMEOUT" make -C "$work/dv/unit/$bench" BUILD="$work/build" JOBS=1 $mutant_flags "$@" run \
+      > "$work/test.log" 2>&1
     status=$?
   fi
   if [ "$status" -eq 124 ]; then
@@ -63,15 +81,47 @@ if [ "${1:-}" = "--one" ]; then
       verdict="UNPROVED"
     fi
   fi
-  echo "$id $unit $file:$line $verdict"
+  echo "$id $unit $file:$line $verdict" > "$build/$id.verdict"
   exit 0
 fi
 
+# Every mutant is a target of a generated makefile. Under a parent make the
+# mutants take job slots from it, otherwise MUTANT_JOBS run at a time. BUILD
+# is set again in each recipe because make passes on the parent's BUILD. The
+# other mutants of a unit wait for its first one, so that their builds find
+# the unchanged files in the compiler cache.
+script=$(cd "$(dirname "$0")" && pwd)/$(basename "$0")
+runs=$build/mutants.mk
+pairs=$(tail -n +2 "$table" | while IFS=$tab read -r id unit rest; do
+  case " $units " in *" $unit "*) echo "$id:$unit" ;; esac
+done)
+ids=""
+leaders=" "
+for pair in $pairs; do
+  id=${pair%%:*}
+  unit=${pair##*:}
+  ids="$ids $id"
+  rm -f "$build/$id.verdict"
+  case "$leaders" in
+    *" $unit:"*)
+      leader=${leaders##*" $unit:"}
+      leader=${leader%% *}
+      ;;
+    *)
+      leaders="$leaders$unit:$id "
+      leader=""
+      ;;
+  esac
+  printf '.PHONY: %s\nall: %s\n%s: %s\n\t+@BUILD=%s sh %s --one %s\n' "$id" "$id" "$id" "$leader" "$build" "$script" "$id"
+done > "$runs"
+case " ${MAKEFLAGS:-} " in
+  *jobserver*) make -k -s -f "$runs" all ;;
+  *) make -k -s -j "$jobs" -f "$runs" all ;;
+esac
 : > "$results"
-tail -n +2 "$table" | while IFS="$(printf '\t')" read -r id unit file line kind old new test waiver; do
-  case " $units " in *" $unit "*) ;; *) continue ;; esac
-  printf '%s\0%s\0%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$unit" "$file" "$line" "$old" "$new" "$test" "${waiver:-}"
-done | xargs -0 -n 8 -P "$jobs" sh "$0" --one | tee "$results"
+for id in $ids; do
+  cat "$build/$id.verdict" 2>/dev/null || echo "$id none none NO-VERDICT"
+done | tee "$results"
 
 if [ ! -s "$results" ]; then
   echo "FAIL no mutant was run"

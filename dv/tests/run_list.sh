@@ -10,7 +10,7 @@ timeout_seconds=${TEST_TIMEOUT:-1200}
 if [ "$sim" = "--one" ]; then
   one=1
   sim=$2 cases=$3 logs=$4 timeout_seconds=$5
-  set -- "$6" "${7:-}"
+  shift 5
 fi
 
 if [ -n "${one:-}" ]; then
@@ -29,7 +29,8 @@ seed_number() {
 # RUN
 run_one() {
   name=$1
-  seed_name=$2
+  seed_name=${2:-}
+  shift 2
   log=$logs/$name.log
   begin=$(date +%s)
   if [ -z "$seed_name" ]; then
@@ -38,24 +39,39 @@ run_one() {
     seed=$(seed_number "$seed_name")
     echo "seed $seed_name $seed" > "$log"
     timeout "$timeout_seconds" "$sim" +test="$name" +seed="$seed" +verilator+seed+"$seed" \
-      +verilator+rand+reset+2 +cases="$cases" >> "$log" 2>&1 < /dev/null
+      +verilator+rand+reset+2 +cases="$cases" "$@" >> "$log" 2>&1 < /dev/null
     echo "exit status $?" >> "$log"
   fi
   echo "seconds $(( $(date +%s) - begin ))" >> "$log"
+
+  # CPU seconds of the run, from the shell's own times of its children
+  times > "$log.cpu"
+  awk 'NR == 2 { split($1 " " $2, t, /[ms ]+/); printf "cpu %d\n", t[1] * 60 + t[2] + t[3] * 60 + t[4] }' \
+    "$log.cpu" >> "$log"
+  rm -f "$log.cpu"
 }
 
-# One test, started by xargs below
+# One test, started by the makefile below
 if [ -n "${one:-}" ]; then
-  run_one "$1" "$2"
+  [ $# -ge 2 ] || set -- "$1" ""
+  run_one "$@"
   exit 0
 fi
 
-# Tests run TEST_JOBS at a time through xargs, because the job table of
-# /bin/sh does not drop finished jobs and cannot bound the parallel runs.
+# Every test is a target of a generated makefile. Under a parent make the runs
+# take job slots from it, otherwise TEST_JOBS run at a time. Words after the
+# seed name in the list are plusargs of the test.
 rm -f "$logs"/*.log
-grep -v '^[[:space:]]*\(#\|$\)' "$list" | while read -r name seed_name rest; do
-  printf '%s\0%s\0' "$name" "$seed_name"
-done | xargs -0 -n 2 -P "$jobs" sh "$0" --one "$sim" "$cases" "$logs" "$timeout_seconds"
+script=$(cd "$(dirname "$0")" && pwd)/$(basename "$0")
+runs=$logs/tests.mk
+grep -v '^[[:space:]]*\(#\|$\)' "$list" | while read -r name seed_name plusargs; do
+  printf '.PHONY: %s\nall: %s\n%s:\n\t@sh %s --one %s %s %s %s %s %s %s\n' "$name" "$name" "$name" \
+    "$script" "$sim" "$cases" "$logs" "$timeout_seconds" "$name" "$seed_name" "$plusargs"
+done > "$runs"
+case " ${MAKEFLAGS:-} " in
+  *jobserver*) make -k -s -f "$runs" all ;;
+  *) make -k -s -j "$jobs" -f "$runs" all ;;
+esac
 
 # SUMMARY
 unexpected=0
@@ -78,8 +94,9 @@ while read -r name seed_name rest; do
     *) verdict="FAIL"; unexpected=$((unexpected + 1)) ;;
   esac
   seconds=$(sed -n 's/^seconds //p' "$log" 2>/dev/null)
+  cpu=$(sed -n 's/^cpu //p' "$log" 2>/dev/null)
   detail=$(grep -m1 "^ERROR\|^ABORT" "$log" 2>/dev/null | cut -c1-100)
-  printf '%-26s %-28s %4ss  %s  %s\n' "$name" "$seed_name" "${seconds:-?}" "$verdict" "$detail"
+  printf '%-26s %-28s %4ss %4ss cpu  %s  %s\n' "$name" "$seed_name" "${seconds:-?}" "${cpu:-?}" "$verdict" "$detail"
 done < "$list"
 
 echo "$total tests, $unexpected unexpected failures"
