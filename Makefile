@@ -8,7 +8,7 @@ YOSYS ?= yosys
 UNIT_TESTS := lookup copy alloc cmd engine regs
 UNIT_RUNS := $(addprefix unit-,$(UNIT_TESTS))
 
-.PHONY: all lint test test-unit $(UNIT_RUNS) test-top elab formal mutants model synth capacity coverage clean
+.PHONY: all lint test test-unit $(UNIT_RUNS) test-top test-long elab formal mutants model synth capacity coverage clean
 
 all: lint elab test
 
@@ -32,6 +32,10 @@ $(UNIT_RUNS): unit-%:
 
 test-top:
 	$(MAKE) -C dv BUILD=$(BUILD)/top run
+
+test-long:
+	$(MAKE) -C dv BUILD=$(BUILD)/top long
+	$(MAKE) -C dv/unit/engine BUILD=$(BUILD)/unit_engine run-long
 
 # ELABORATION
 elab:

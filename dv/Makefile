@@ -22,7 +22,7 @@ ifeq ($(TRACE),1)
 VFLAGS += --trace-fst
 endif
 
-.PHONY: build run capacity coverage clean
+.PHONY: build run long capacity coverage clean
 
 build: $(SIM)
 
@@ -37,6 +37,14 @@ run: build
 	mkdir -p $(BUILD)/logs
 	+sh $(DV)/tests/run_list.sh $(SIM) $(DV)/tests/test_list.txt $(DV)/tests/known_failures.txt \
 	  $(DV)/tests/cases $(BUILD)/logs
+
+# Full sizes of the tests that CI runs reduced, run for a release
+LONG_TIMEOUT ?= 3600
+
+long: build
+	mkdir -p $(BUILD)/long_logs
+	+TEST_TIMEOUT=$(LONG_TIMEOUT) sh $(DV)/tests/run_list.sh $(SIM) $(DV)/tests/long_list.txt \
+	  $(DV)/tests/known_failures.txt $(DV)/tests/cases $(BUILD)/long_logs
 
 # Long loads of the capacity tables, run outside CI
 CAPACITY_TIMEOUT ?= 21600

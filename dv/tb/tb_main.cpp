@@ -38,6 +38,10 @@ int main(int argc, char** argv) {
   context.cases = plusarg(argc, argv, "cases");
   std::string fill = plusarg(argc, argv, "fill_length");
   if (!fill.empty()) context.fill_length = std::strtoul(fill.c_str(), nullptr, 0);
+  std::string commands = plusarg(argc, argv, "commands");
+  if (!commands.empty()) context.commands = std::strtoul(commands.c_str(), nullptr, 0);
+  std::string routes = plusarg(argc, argv, "routes");
+  if (!routes.empty()) context.routes = std::strtoul(routes.c_str(), nullptr, 0);
   printf("TEST %s seed %llu\n", name.c_str(), static_cast<unsigned long long>(context.seed));
 
   uint64_t errors = 0;

@@ -732,7 +732,9 @@ void churn_group(Harness& harness, uint32_t commands) {
   if (harness.model.routes() != churn.start) harness.error("the churn did not end on the starting table");
 }
 
-void test_alloc_churn_group(Harness& harness, TestContext&) { churn_group(harness, 20000); }
+void test_alloc_churn_group(Harness& harness, TestContext& context) {
+  churn_group(harness, context.commands ? context.commands : 20000);
+}
 
 const TestEntry kAllocTests[] = {
     {"alloc_returning_tail_bank", true, test_alloc_returning_tail_bank, nullptr},

@@ -138,8 +138,10 @@ void test_density_bgp(Harness& harness, TestContext&) {
   measure_density(harness, maker.table(kTableVrf), "bgp-ipv4-16k", true);
 }
 
-void test_density_even(Harness& harness, TestContext&) {
-  measure_density(harness, even_ipv4_table("even-ipv4-16k", kTableSize, kTableVrf), "even-ipv4-16k", false);
+void test_density_even(Harness& harness, TestContext& context) {
+  uint32_t count = context.routes ? context.routes : kTableSize;
+  std::string name = count == kTableSize ? "even-ipv4-16k" : "even-ipv4-" + std::to_string(count);
+  measure_density(harness, even_ipv4_table(name, count, kTableVrf), name, false);
 }
 
 // UPDATE RATE

@@ -529,7 +529,9 @@ void test_random(Harness& harness, TestContext&, const RandomPlan& plan) {
 
 void test_random_ipv4(Harness& harness, TestContext& context) { test_random(harness, context, {1, 1500, 4}); }
 void test_random_ipv6(Harness& harness, TestContext& context) { test_random(harness, context, {2, 1200, 4}); }
-void test_random_mixed(Harness& harness, TestContext& context) { test_random(harness, context, {3, 2000, 8}); }
+void test_random_mixed(Harness& harness, TestContext& context) {
+  test_random(harness, context, {3, context.commands ? context.commands : 2000, 8});
+}
 
 void test_measure_latency(Harness& harness, TestContext& context) {
   start(harness);

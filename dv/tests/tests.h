@@ -13,6 +13,8 @@ struct TestContext {
   uint64_t seed = 0;
   std::string cases;  // folder of route tables
   uint32_t fill_length = 48;
+  uint32_t commands = 0;  // +commands=, 0 keeps the test's own count
+  uint32_t routes = 0;    // +routes=, 0 keeps the test's own table size
 };
 
 struct TestEntry {

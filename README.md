@@ -62,7 +62,8 @@ make lint elab test formal mutants
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on the shipped build |
 | `make elab` | Yosys reads the whole design and checks for latches, loops, undriven and multiply driven nets |
-| `make test` | unit testbenches, then the top-level tests of `dv/tests/test_list.txt` |
+| `make test` | unit testbenches and the top-level tests of `dv/tests/test_list.txt`, side by side under `make -j`. A test with plusargs after its seed name runs at a reduced size |
+| `make test-long` | the full sizes of the reduced tests, from `dv/tests/long_list.txt`, and the engine's full-size churn (outside CI, run for a release) |
 | `make formal` | SymbiYosys proofs of the FIFO, update arbiters, reclamation queue, command intake, node bank and root table |
 | `make mutants` | the drawn one-line RTL faults of `dv/mutants/mutants.tsv`, each applied to a copy and run against its unit test; a survivor with an eqy proof in `formal/eqy` passes only if the proof does, and listed survivors are in `dv/mutants/known_survivors.txt` |
 | `make capacity` | the long loads of `dv/tests/capacity_list.txt` (outside CI, several hours) |
@@ -72,7 +73,7 @@ make lint elab test formal mutants
 | `make -C syn gate-test`, `make -C syn gate-rtl` | a top-level test with vectors and expected values from the reference model, on the netlist in Verilator with every cell replaced by its Liberty function, and the same test on the RTL (outside CI, after `make synth`) |
 | `make coverage` | line and branch coverage of the unit testbenches and the top-level list with Verilator, summed per RTL file (outside CI) |
 
-Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys, eqy, g++ and Python 3 are needed. `.ci/run` checks for them and runs the test command.
+Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys, eqy, g++, ccache and Python 3 are needed. `.ci/run` checks for them and runs the test command as `make -j$(nproc)`, in which every model compile, unit testbench, top-level test, proof and mutant takes a job slot of the one make. Run alone, a model build uses `JOBS` compile jobs (2 by default) and the top-level list `TEST_JOBS` runs (2 by default).
 
 ## Measured results
 
