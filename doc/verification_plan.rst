@@ -297,7 +297,7 @@ Proofs and mutants
 
 ``make formal`` proves ordering, exclusive grants and nothing lost or duplicated for the FIFO, the update arbiters, the reclamation queue, the command intake, the node bank and the root table, as ``formal.rst`` describes, and every property is also a concurrent assertion in simulation.
 
-``make mutants`` runs ``dv/mutants/run.sh``. It applies each drawn one-line fault of ``dv/mutants/mutants.tsv`` to a copy of the RTL (with ``dv/mutants/apply.py``), builds that copy's unit testbench and runs its seeds. ``MUTANT_UNITS`` selects units and ``MUTANT_JOBS`` sets the number of mutants run at once. Each mutant gets one verdict:
+``make mutants`` runs ``dv/mutants/run.sh``. It applies each drawn one-line fault of ``dv/mutants/mutants.tsv`` to a copy of the RTL (with ``dv/mutants/apply.py``), builds that copy's unit testbench and runs its seeds. ``MUTANT_UNITS`` selects units and ``MUTANT_JOBS`` sets the number of mutants run at once, unless a parent ``make -j`` gives the job slots. The test column names the unit testbench and can add make settings of its run, such as the seed (``SEEDS=1``) or the test (``TESTS=walkthrough:11``) that kills the mutant. A row with no settings runs the whole unit test, as every listed survivor and proved mutant does. The mutants of a unit share a compiler cache and wait for the first mutant of their unit, whose build fills the cache. Each mutant gets one verdict:
 
 .. list-table::
    :header-rows: 1
