@@ -243,9 +243,7 @@ void churn_against_fresh(Harness& harness, uint32_t family, size_t table_size, u
                   std::to_string(fresh.result_entries));
 }
 
-void test_churn_ipv4(Harness& harness, TestContext& context) {
-  churn_against_fresh(harness, kIpv4, 3072, context.commands ? context.commands : 2500);
-}
+void test_churn_ipv4(Harness& harness, TestContext&) { churn_against_fresh(harness, kIpv4, 3072, 2500); }
 void test_churn_ipv6(Harness& harness, TestContext&) { churn_against_fresh(harness, kIpv6, 2048, 2000); }
 // Full-size runs take more cycles than the harness allows a CI test
 void test_churn_ipv4_full(Harness& harness, TestContext&) {
@@ -405,12 +403,8 @@ void churn_fresh_ipv6(Harness& harness, uint32_t routes, uint32_t commands) {
 }
 
 // CI runs a quarter of each table and of the churn, the full sizes run under make capacity
-void test_churn_fresh_ipv4(Harness& harness, TestContext& context) {
-  churn_fresh_ipv4(harness, 4096, context.commands ? context.commands : 2500);
-}
-void test_churn_fresh_ipv6(Harness& harness, TestContext& context) {
-  churn_fresh_ipv6(harness, 4096, context.commands ? context.commands : 2500);
-}
+void test_churn_fresh_ipv4(Harness& harness, TestContext&) { churn_fresh_ipv4(harness, 4096, 2500); }
+void test_churn_fresh_ipv6(Harness& harness, TestContext&) { churn_fresh_ipv6(harness, 4096, 2500); }
 
 void test_churn_fresh_ipv4_full(Harness& harness, TestContext&) {
   harness.cycle_limit = 200000000;
@@ -525,9 +519,7 @@ void churn_bank_full(Harness& harness, uint32_t regions, double fill_wanted, uin
 
 // 34 regions a block fill the bank to about 90 percent. At 22 the bank stays near 60 percent, where the load
 // itself is not refused, so that the churn runs even when the fuller bank refuses.
-void test_churn_bank_full(Harness& harness, TestContext& context) {
-  churn_bank_full(harness, kBlockRegions, 85, context.commands ? context.commands : 3000);
-}
+void test_churn_bank_full(Harness& harness, TestContext&) { churn_bank_full(harness, kBlockRegions, 85, 3000); }
 void test_churn_bank_busy(Harness& harness, TestContext& context) {
   churn_bank_full(harness, 22, 55, context.commands ? context.commands : 3000);
 }
