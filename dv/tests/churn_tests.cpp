@@ -520,9 +520,7 @@ void churn_bank_full(Harness& harness, uint32_t regions, double fill_wanted, uin
 // 34 regions a block fill the bank to about 90 percent. At 22 the bank stays near 60 percent, where the load
 // itself is not refused, so that the churn runs even when the fuller bank refuses.
 void test_churn_bank_full(Harness& harness, TestContext&) { churn_bank_full(harness, kBlockRegions, 85, 3000); }
-void test_churn_bank_busy(Harness& harness, TestContext& context) {
-  churn_bank_full(harness, 22, 55, context.commands ? context.commands : 3000);
-}
+void test_churn_bank_busy(Harness& harness, TestContext&) { churn_bank_full(harness, 22, 55, 3000); }
 
 void test_churn_bank_full_long(Harness& harness, TestContext&) {
   harness.cycle_limit = 200000000;
