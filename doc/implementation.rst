@@ -742,6 +742,133 @@ On the netlist of run 3 (the design with the split allocator sequencer and group
 
 ``gate-reset`` passed on the netlist of run 1. Icarus took about 28 minutes to compile the netlist, with a peak of 10.3 GB, and about 12 minutes to load and simulate the 68 cycles.
 
+CI run time
+-----------
+
+``.ci/run`` runs ``make -j$(nproc) -k test mutants formal lint elab``. Every job of the run takes a slot of that one make, so the run keeps about as many jobs as the machine has cores:
+
+- Each Verilator model is written as split C++ files (``--output-split 20000 --output-split-cfuncs 5000``, set in ``dv/verilator.mk``). Verilator only writes the C++, and the recipe then runs the generated makefile through ``$(MAKE)``, so the compile of the top-level model and of each unit testbench takes slots from the job server. Run alone, a build uses ``JOBS`` compile jobs.
+- Each unit testbench is a target of its own (``unit-lookup`` and so on).
+- ``dv/tests/run_list.sh`` writes the top-level list as a makefile with one target per test, and ``dv/mutants/run.sh`` does the same for the mutant table. Under a parent make they share its slots, and run alone they take ``TEST_JOBS`` or ``MUTANT_JOBS``.
+- Each proof of ``formal/Makefile`` is a target, so the six proofs run side by side.
+
+The top-level tests go first on the command line because the top-level build and its longest tests are the critical path. The ``-k`` keeps the run going after a failure, so that one run reports every failure.
+
+Compile options
+~~~~~~~~~~~~~~~
+
+Fast code (evaluation) is compiled at ``-O2`` and slow code (construction and initial values, run once) at ``-O0``. The lookup bench keeps ``-O1``. Mutant builds use ``-O1`` throughout, because each runs only a short test. We compared the top-level model built three ways:
+
+.. list-table:: Top-level model build, CPU seconds
+   :header-rows: 1
+   :widths: 50 25 25
+
+   * - Build
+     - CPU
+     - C++ files
+   * - Unsplit at ``-O2``, before this change (earlier CI runs)
+     - about 1,200, all in one compile job
+     - one large file
+   * - Split, fast code ``-O2``, slow code ``-O0``
+     - 679
+     - 113
+   * - Split, fast code ``-O1``, slow code ``-O0``
+     - 461
+     - 113
+
+The ``-O1`` build saves 218 CPU seconds of compile, once per CI run. The top-level tests take about 5,000 CPU seconds, so ``-O1`` pays only if it slows them by less than 4 percent, which we did not measure. We kept ``-O2`` for fast code. The Verilator step itself takes about 45 CPU seconds of the 679. Verilator skips its own step when no RTL changed, and the generated makefile then recompiles only the testbench files that changed, so a testbench edit rebuilds in seconds.
+
+Mutants
+~~~~~~~
+
+Each mutant copies the tree, applies its line and builds only its unit testbench. The mutants of a unit share a ``ccache`` cache with ``CCACHE_BASEDIR`` set to the mutant folder, so the paths of each copy hash alike, and they wait for the first mutant of their unit, whose build fills the cache. A later mutant then recompiles only the split files that its line changes. A mutant's row in ``dv/mutants/mutants.tsv`` can name the seed or the test that kills it (``alloc SEEDS=1``, ``engine TESTS=walkthrough:11``). These were found by running each killed mutant's unit test, test by test or seed by seed, up to its first failure. Every mutant still runs against its own unit test, and the listed survivors (M21, M34) and the mutants proved by eqy (M05, M06) run the whole test.
+
+The nine allocator mutants took 944 CPU seconds in all with ``make -j2 MUTANT_UNITS=alloc mutants``. Only the first of them (M07) builds without the cache. During the search for the killing seeds and tests, on the shared machine, the later allocator mutants built in 54 to 231 seconds elapsed and the later engine mutants in 25 to 129. In earlier CI runs an allocator mutant built one large file at ``-O2`` for about 15 minutes.
+
+Reduced sizes
+~~~~~~~~~~~~~
+
+A test list line can carry plusargs after the seed name, and the tests below run in CI at the size given there. ``make test-long`` runs them at full size from ``dv/tests/long_list.txt``, together with the engine unit bench's full-size churn (``make -C dv/unit/engine run-long``). A release runs ``make test-long``. Each reduced test makes the same checks on fewer commands or routes.
+
+.. list-table:: Tests reduced in CI (CPU seconds)
+   :header-rows: 1
+   :widths: 24 28 20 14 14
+
+   * - Test
+     - CI size
+     - Full size
+     - CI
+     - Full
+   * - ``alloc_churn_group``
+     - 4,000 churn commands
+     - 20,000
+     - 340
+     - about 660
+   * - ``random_mixed``
+     - 1,000 commands
+     - 2,000
+     - 42
+     - 142
+   * - ``density_even``
+     - 4,096 routes
+     - 16,384
+     - 72
+     - 244
+
+The full-size density of ``density_even``, the figure given in the README, therefore comes from ``make test-long``. We also tried 1,000 churn commands for ``churn_ipv4``, ``churn_fresh_ipv4``, ``churn_fresh_ipv6`` and ``churn_bank_busy``. These tests spend most of their time loading their table or bank, so they saved only 20 to 60 CPU seconds each, and ``churn_fresh_ipv6`` then no longer reached its list-to-bitmap and bitmap-to-list events. They keep their own sizes (145, 168, 250 and 205 CPU seconds), and so does ``churn_bank_full`` (300), a known failure whose reason gives the figures of its full churn.
+
+The tests that measure a stated target (``measure_latency``, ``measure_updates``, ``density_bgp``) run at the target's own conditions. Some other tests spend most of their time filling a bank or the whole memory, and a smaller fill would no longer reach the state they check. They stay at full size in CI:
+
+- ``memory_exhausted`` fills the memory until inserts are refused (about 22,000 inserts) and then deletes every route, 3.6 million cycles and about 900 CPU seconds. It is the longest test of the run.
+- ``reg_no_memory_irq`` makes the same fill, 2.2 million cycles and about 560 CPU seconds.
+- ``review_reserve_restore`` fills a bank down to its reserve block, 323 CPU seconds.
+- ``alloc_returning_tail_bank`` fills a bank, about 270 CPU seconds.
+- ``review_early_bank`` loads a bank with small tables, 137 CPU seconds.
+
+``measure_updates`` takes 358 CPU seconds and ``density_bgp`` about 270. The figures marked "about" are estimated from the cycle count, at 4,000 cycles per CPU second, the rate that the fill-type tests with a logged CPU time ran at. The top-level model runs at 1,000 to 5,000 cycles per CPU second, slower when lookups and audits are on.
+
+Measured times
+~~~~~~~~~~~~~~
+
+Each step was measured once on its own with ``/usr/bin/time`` or, for the top-level tests, with the CPU time that ``run_list.sh`` now writes into each log. The machine had 8 cores and was shared with other builds (load average 9 to 12), and these runs used at most four jobs, so elapsed times were 1.5 to 2.7 times the CPU times and only the CPU times are given.
+
+.. list-table:: CPU seconds per CI step
+   :header-rows: 1
+   :widths: 50 20 30
+
+   * - Step
+     - CPU
+     - Note
+   * - ``make lint``
+     - 103
+     -
+   * - ``make elab``
+     - 92
+     -
+   * - Unit testbench builds
+     - 780
+     - lookup 212, copy 185, alloc 188, engine 129, regs 37, cmd 29
+   * - Unit testbench runs
+     - 432
+     - alloc 194, engine 140, copy 54, lookup 31, regs 8, cmd 5
+   * - Top-level model build
+     - 679
+     - about 45 of it in Verilator, on one core
+   * - Top-level tests at CI sizes
+     - about 4,990
+     - 2,006 of it estimated from cycle counts
+   * - ``make formal``
+     - 368
+     - longest proof ``node_bank``, 343 s elapsed
+   * - ``make mutants``
+     - about 2,900
+     - allocator 944 and cmd 29 measured, the other units estimated from their build and run times
+   * - Total
+     - about 10,300
+     -
+
+On eight cores the run takes at least 10,300 / 8 seconds, about 21 minutes, and at least its critical path. The critical path is the top-level build, which takes about 45 seconds in Verilator and 679 CPU seconds of compile shared with the unit and mutant builds, followed by ``memory_exhausted`` (about 900 seconds). We expect about 22 to 25 minutes on eight cores. On two cores the run is bound by CPU, about 86 to 90 minutes. Neither figure has been timed. The full run of ``.ci/run`` on 8 and on 2 cores (``taskset -c 0,1``) is what decides, and its elapsed times belong in the README with the target ``.ci/run``.
+
 What was not run
 ----------------
 

@@ -65,7 +65,7 @@ make lint elab test formal mutants
 | `make test` | unit testbenches and the top-level tests of `dv/tests/test_list.txt`, side by side under `make -j`. A test with plusargs after its seed name runs at a reduced size |
 | `make test-long` | the full sizes of the reduced tests, from `dv/tests/long_list.txt`, and the engine's full-size churn (outside CI, run for a release) |
 | `make formal` | SymbiYosys proofs of the FIFO, update arbiters, reclamation queue, command intake, node bank and root table |
-| `make mutants` | the drawn one-line RTL faults of `dv/mutants/mutants.tsv`, each applied to a copy and run against its unit test; a survivor with an eqy proof in `formal/eqy` passes only if the proof does, and listed survivors are in `dv/mutants/known_survivors.txt` |
+| `make mutants` | the drawn one-line RTL faults of `dv/mutants/mutants.tsv`, each applied to a copy and run against its unit test, or against the seed or test of that unit named in its row; a survivor with an eqy proof in `formal/eqy` passes only if the proof does, and listed survivors are in `dv/mutants/known_survivors.txt` |
 | `make capacity` | the long loads of `dv/tests/capacity_list.txt` (outside CI, several hours) |
 | `make model` | Murphi models with rumur (outside CI, needs the Debian package `rumur`) |
 | `make synth` | ASAP7 synthesis and timing through the OpenROAD flow (outside CI, needs `FLOW_HOME`, about 2 hours and 17 GB) |
