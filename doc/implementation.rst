@@ -855,7 +855,7 @@ Each step was measured once on its own with ``/usr/bin/time`` or, for the top-le
      - 679
      - about 45 of it in Verilator, on one core
    * - Top-level tests at CI sizes
-     - about 4,990
+     - about 5,060
      - 2,006 of it estimated from cycle counts
    * - ``make formal``
      - 368
@@ -864,10 +864,10 @@ Each step was measured once on its own with ``/usr/bin/time`` or, for the top-le
      - about 2,900
      - allocator 944 and cmd 29 measured, the other units estimated from their build and run times
    * - Total
-     - about 10,300
+     - about 10,400
      -
 
-On eight cores the run takes at least 10,300 / 8 seconds, about 21 minutes, and at least its critical path. The critical path is the top-level build, which takes about 45 seconds in Verilator and 679 CPU seconds of compile shared with the unit and mutant builds, followed by ``memory_exhausted`` (about 900 seconds). We expect about 22 to 25 minutes on eight cores. On two cores the run is bound by CPU, about 86 to 90 minutes. Neither figure has been timed. The full run of ``.ci/run`` on 8 and on 2 cores (``taskset -c 0,1``) is what decides, and its elapsed times belong in the README with the target ``.ci/run``.
+On eight cores the run takes at least 10,400 / 8 seconds, about 22 minutes, and at least its critical path. The critical path is the top-level build, which takes about 45 seconds in Verilator and 679 CPU seconds of compile shared with the unit and mutant builds, followed by ``memory_exhausted`` (about 900 seconds). We expect about 23 to 26 minutes on eight cores. On two cores the run is bound by CPU, about 87 to 92 minutes. Neither figure has been timed. The full run of ``.ci/run`` on 8 and on 2 cores (``taskset -c 0,1``) is what decides, and its elapsed times belong in the README with the target ``.ci/run``.
 
 What was not run
 ----------------
