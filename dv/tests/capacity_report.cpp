@@ -2,6 +2,7 @@
 
 #include <algorithm>
 #include <cstdio>
+#include <functional>
 #include <vector>
 
 namespace pys {
@@ -475,6 +476,48 @@ class Reporter {
 
 void report_refusal(const Backdoor& memory, const Command& command, const std::string& name) {
   Reporter(memory, command, name).run();
+}
+
+std::vector<GroupPlace> group_places(const Backdoor& memory, uint32_t family, uint32_t vrf, uint32_t levels) {
+  std::vector<GroupPlace> places;
+  uint32_t root_index = (family << 12) | vrf;
+  if (!memory.root_valid(root_index)) return places;
+  u128 entry = memory.root_entry(root_index);
+
+  std::function<void(uint32_t, uint32_t, uint32_t, uint32_t, u128)> visit = [&](uint32_t code, uint32_t stage,
+                                                                               uint32_t addr, uint32_t level,
+                                                                               u128 path) {
+    if ((code != kCodeList && code != kCodeBitmap) || level >= levels || stage >= kStages) return;
+    NodeView node = decode_node(memory, code, stage, addr, level);
+    GroupPlace place;
+    place.level = level;
+    place.path = path;
+    place.stage = stage;
+    place.leaves = group_count(node, false);
+    place.internals = group_count(node, true);
+    place.leaf_stage = node.leaf_stage;
+    place.internal_stage = node.internal_stage;
+    if (place.internals) place.lowest_child_stage = lowest_child_stage(memory, node, family);
+    places.push_back(place);
+    for (const Child& child : node.children)
+      if (child.code != kCodeLeaf && level < 15)
+        visit(child.code, node.internal_stage, child_addr(node, child.index, child.code, family), level + 1,
+              path | static_cast<u128>(child.index) << (119 - 8 * level));
+  };
+
+  for (uint32_t bit = 0; bit < 2; ++bit) {
+    uint32_t pointer = static_cast<uint32_t>(entry >> (bit ? 43 : 21)) & 0x3fffff;
+    visit(pointer >> 20, (pointer >> 15) & 31, pointer & 0x7fff, 0, static_cast<u128>(bit) << 127);
+  }
+  return places;
+}
+
+std::string memory_blocks(const Backdoor& memory, uint32_t target) {
+  std::string problem;
+  std::vector<MemoryFree> space = free_space(memory, problem);
+  const MemoryFree& one = space[target];
+  return memory_name(target) + ": " + std::to_string(one.free) + " free, " + std::to_string(one.held) +
+         " held, free blocks by order:" + blocks_text(one) + (problem.empty() ? "" : ", " + problem);
 }
 
 }  // namespace pys
