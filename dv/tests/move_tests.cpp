@@ -16,14 +16,13 @@ constexpr double kFillLookupLoad = 0.25;  // lighter while the fillers open and 
 constexpr uint32_t kFirstVrf = 180;
 constexpr uint32_t kNodesPerTable = 512;  // level-1 nodes below the two root pointers of one table
 constexpr uint32_t kRegionBase = 128;     // child index of list region 0
-constexpr uint32_t kSideIndex = 192;      // a leaf in another quarter, which makes an IPv4 leaf node a bitmap node
 constexpr uint32_t kFirstOctet = 0x11;
 constexpr uint32_t kSecondOctet = 0x52;
 constexpr uint32_t kFillers = 512;        // 512 x 64 units at nine regions overflow one bank and its reserve
 constexpr uint32_t kFillRegions = 9;      // 36 units, a block of 64
-constexpr uint32_t kEaters = 64;
-constexpr uint32_t kEaterRegions = 4;     // 16 units, then 20 in a block of 32
-constexpr uint32_t kEatOrder = 5;
+constexpr uint32_t kEaters = 16;
+constexpr uint32_t kEaterRegions = 8;     // 32 units, then 36 in a block of 64
+constexpr uint32_t kEatOrder = 6;
 constexpr uint32_t kEatPasses = 8;
 constexpr uint32_t kReserveOrder = 10;
 constexpr uint32_t kReserveUnits = 1u << kReserveOrder;
@@ -229,7 +228,8 @@ class MoveLoad {
            place.stage + 1, high);
   }
 
-  // Grows eaters by one region until the bank has no block of kEatOrder or more outside its reserve
+  // Grows eaters by one region until the bank has no block of kEatOrder or more outside its reserve. An eater frees
+  // a block of 32 units as it grows, so a pass can leave a new block of 64 behind.
   void eat(uint32_t bank, uint32_t first_eater) {
     for (uint32_t pass = 0; pass < kEatPasses && next_eater_ < kEaters; ++pass) {
       uint32_t spare = spare_units(bank, kEatOrder);
@@ -314,23 +314,23 @@ void test_window_full_ipv6(Harness& harness, TestContext&) { test_window_full(ha
 
 // MOVES
 // The node under test comes first, so that its leaf array takes the lowest empty bank and its list array the
-// bank that the eaters and fillers then fill. The fillers grow past one bank, the eaters take every block of 32
+// bank that the eaters and fillers then fill. The fillers grow past one bank, the eaters take every block of 64
 // units or more that is left outside the reserve, and the last insert needs a block of that size for each group
 // of the node under test.
 enum class Scenario { kGroups, kConversion, kRemoval, kDouble };
 
-constexpr uint32_t kLeafNodes = 36;      // leaf groups spread over 18 banks
+constexpr uint32_t kLeafNodes = 19;      // leaf groups spread over 18 banks, so two share the first
 constexpr uint32_t kSplitIndex = 2;      // a middle leaf of the node under test
-constexpr uint32_t kBitmapIndex = 200;   // region of 17 /24s, a level-2 bitmap node
-constexpr uint32_t kFullListIndex = 201; // region of 16 /24s, a full level-2 list
+constexpr uint32_t kBitmapIndex = 200;   // two regions of 17 /24s, two level-2 bitmap nodes
+constexpr uint32_t kFullListIndex = 202; // region of 16 /24s, a full level-2 list
 constexpr uint32_t kFullList = 16;
 constexpr uint32_t kNodeLists = 8;       // 32 units, 36 after a split
-constexpr uint32_t kNodeListIndex = 32;  // same quarter as the leaves
+constexpr uint32_t kNodeListIndex = 40;  // same quarter as the leaves
 
-// Leaves that fill a block of 16 units, and the leaves of a split node, which fill one of 32 and shrink to more
-// than 16
-uint32_t leaf_count(uint32_t family) { return family == kIpv4 ? 16 : 4; }
-uint32_t split_leaves(uint32_t family) { return family == kIpv4 ? 18 : 6; }
+// Leaves that fill a block of 32 units, and the leaves of a split node, which fill one of 64 and shrink to more
+// than 32
+uint32_t leaf_count(uint32_t family) { return family == kIpv4 ? 32 : 8; }
+uint32_t split_leaves(uint32_t family) { return family == kIpv4 ? 34 : 10; }
 
 void test_moves(Harness& harness, uint32_t family, Scenario scenario, const std::string& name) {
   MoveLoad load(harness, family, name);
@@ -341,12 +341,10 @@ void test_moves(Harness& harness, uint32_t family, Scenario scenario, const std:
 
   // Node under test
   if (scenario == Scenario::kGroups) {
-    for (uint32_t leaf_node = 0; leaf_node < kLeafNodes; ++leaf_node) {
-      load.leaves(leaf_node, 0, leaf_count(family));
-      if (family == kIpv4) load.send(slash24(family, leaf_node, kSideIndex, kFirstOctet));
-    }
+    for (uint32_t leaf_node = 0; leaf_node < kLeafNodes; ++leaf_node) load.leaves(leaf_node, 0, leaf_count(family));
   } else if (scenario == Scenario::kConversion) {
-    for (uint32_t octet = 0; octet <= kFullList; ++octet) load.send(slash24(family, node, kBitmapIndex, octet));
+    for (uint32_t index = kBitmapIndex; index < kBitmapIndex + 2; ++index)
+      for (uint32_t octet = 0; octet <= kFullList; ++octet) load.send(slash24(family, node, index, octet));
     for (uint32_t octet = 0; octet < kFullList; ++octet) load.send(slash24(family, node, kFullListIndex, octet));
     load.region(node, kRegionBase);
   } else {
