@@ -319,7 +319,7 @@ void test_window_full_ipv6(Harness& harness, TestContext&) { test_window_full(ha
 // of the node under test.
 enum class Scenario { kGroups, kConversion, kRemoval, kDouble };
 
-constexpr uint32_t kLeafNodes = 19;      // leaf groups spread over 18 banks, so two share the first
+constexpr uint32_t kLeafNodes = 19;      // leaf groups spread over banks 2 to 19, one bank taking two
 constexpr uint32_t kSplitIndex = 2;      // a middle leaf of the node under test
 constexpr uint32_t kBitmapIndex = 200;   // two regions of 17 /24s, two level-2 bitmap nodes
 constexpr uint32_t kFullListIndex = 202; // region of 16 /24s, a full level-2 list
