@@ -33,12 +33,19 @@ run: build
 	sh $(DV)/tests/run_list.sh $(SIM) $(DV)/tests/test_list.txt $(DV)/tests/known_failures.txt \
 	  $(DV)/tests/cases $(BUILD)/logs
 
-# Long loads of the capacity tables, run outside CI
+# Long loads of the capacity tables, run outside CI. TEST_JOBS defaults to one job per core, fewer when the
+# available memory cannot hold that many runs of CAPACITY_TEST_MB each.
 CAPACITY_TIMEOUT ?= 21600
+CAPACITY_TEST_MB ?= 1024
+CAPACITY_JOBS = $(shell cores=$$(nproc); \
+  memory=$$(awk '/^MemAvailable:/ { print int($$2 / 1024) }' /proc/meminfo); \
+  jobs=$$(( $${memory:-0} / $(CAPACITY_TEST_MB) )); \
+  [ $$jobs -gt $$cores ] && jobs=$$cores; [ $$jobs -lt 1 ] && jobs=1; echo $$jobs)
 
 capacity: build
 	mkdir -p $(BUILD)/capacity_logs
-	TEST_TIMEOUT=$(CAPACITY_TIMEOUT) sh $(DV)/tests/run_list.sh $(SIM) $(DV)/tests/capacity_list.txt \
+	TEST_JOBS=$${TEST_JOBS:-$(CAPACITY_JOBS)} TEST_TIMEOUT=$(CAPACITY_TIMEOUT) \
+	  sh $(DV)/tests/run_list.sh $(SIM) $(DV)/tests/capacity_list.txt \
 	  $(DV)/tests/known_failures.txt $(DV)/tests/cases $(BUILD)/capacity_logs
 
 # COVERAGE

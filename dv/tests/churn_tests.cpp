@@ -507,14 +507,25 @@ void churn_bank_full(Harness& harness, uint32_t regions, double fill_wanted, uin
   if (harness.stats.status_count[kNoMemory] != refused_before)
     harness.error("a churn command completed with no-memory");
 
+  // Groups may move between banks in the churn, so the node banks are compared in total
   settle(harness, "after the churn");
-  for (uint32_t memory = 0; memory <= kResultMemory; ++memory) {
-    uint32_t now = backdoor.free_units(memory);
-    if (now != free_before[memory])
-      harness.error(std::string(memory == kResultMemory ? "result memory" : "bank " + std::to_string(memory)) +
-                    " has " + std::to_string(now) + " free, " + std::to_string(free_before[memory]) +
-                    " before the churn");
+  uint64_t banks_before = 0, banks_now = 0;
+  std::string shifts;
+  for (uint32_t stage = 0; stage < kStages; ++stage) {
+    uint32_t now = backdoor.free_units(stage);
+    banks_before += free_before[stage];
+    banks_now += now;
+    if (now != free_before[stage])
+      shifts += " bank " + std::to_string(stage) + " " + std::to_string(free_before[stage]) + " to " + std::to_string(now);
   }
+  if (!shifts.empty()) printf("INFO free units moved between banks in the churn:%s\n", shifts.c_str());
+  if (banks_now != banks_before)
+    harness.error("the node banks have " + std::to_string(banks_now) + " free units, " + std::to_string(banks_before) +
+                  " before the churn");
+  uint32_t results_now = backdoor.free_units(kResultMemory);
+  if (results_now != free_before[kResultMemory])
+    harness.error("result memory has " + std::to_string(results_now) + " free, " +
+                  std::to_string(free_before[kResultMemory]) + " before the churn");
 }
 
 // 34 regions a block fill the bank to about 90 percent. At 22 the bank stays near 60 percent, where the load

@@ -253,12 +253,21 @@ void test_measure_updates(Harness& harness, TestContext&) {
 }
 
 // CAPACITY
-void run_capacity(Harness& harness, const std::vector<Route>& routes, const std::string& name) {
+// A checked load keeps lookups in 74.4 percent of cycles against the model. Its inserts go one at a time, so that
+// the model can withdraw a refused one, and the others keep up to 16 outstanding with the model following the
+// completions.
+void run_capacity(Harness& harness, const std::vector<Route>& routes, const std::string& name, bool checked = false) {
   start_measure(harness);
   harness.allow_no_memory = true;
-  harness.apply_at_completion = true;
+  harness.apply_at_completion = !checked;
   harness.cycle_limit = ~0ull;
+  const uint32_t window = checked ? 1 : kCapacityWindow;
   printf("INFO table %s lengths: %s\n", name.c_str(), length_histogram(routes).c_str());
+  KeyPool pool;
+  if (checked)
+    harness.set_load(kPortGroupLoad, LoadShape::kEven, [&pool](std::mt19937_64& rng) { return pool.pick(rng); });
+  uint64_t lookups_before = harness.stats.lookups_sent;
+  uint64_t checked_before = harness.stats.results_checked;
 
   uint64_t completions = 0;
   uint64_t refusals = 0;
@@ -280,9 +289,10 @@ void run_capacity(Harness& harness, const std::vector<Route>& routes, const std:
   uint64_t begin = harness.cycle();
   size_t offered = 0;
   while (offered < routes.size() && refusals < kRefusalLimit) {
-    if (harness.beats_queued() == 0 && harness.commands_outstanding() < kCapacityWindow) {
+    if (harness.beats_queued() == 0 && harness.commands_outstanding() < window) {
       const Route& route = routes[offered++];
       harness.insert(route.family, route.vrf, route.prefix, route.length, route.next_hop);
+      if (checked) pool.add(route.family, route.vrf, route.prefix, route.length);
       if (offered % kProgressRoutes == 0) {
         Occupancy occupancy = measure_occupancy(Backdoor::instance());
         printf("INFO %s: %zu routes offered, %zu held, %llu refused, cycle %llu, %.2f bytes per route held\n",
@@ -297,6 +307,14 @@ void run_capacity(Harness& harness, const std::vector<Route>& routes, const std:
   harness.apply_at_completion = false;
   printf("INFO %s: %zu of %zu routes offered in %llu cycles\n", name.c_str(), offered, routes.size(),
          static_cast<unsigned long long>(harness.cycle() - begin));
+  if (checked) {
+    double share = static_cast<double>(harness.stats.lookups_sent - lookups_before) / (harness.cycle() - begin);
+    harness.stop_load();
+    flush_lookups(harness);
+    printf("MEASURE %s: lookups in %.1f percent of cycles through the load, %llu results checked against the model\n",
+           name.c_str(), 100.0 * share, static_cast<unsigned long long>(harness.stats.results_checked - checked_before));
+    if (share < kPortGroupLoad - 0.001) harness.error("lookup load fell below 74.4 percent of cycles");
+  }
 
   AllocatorWatch watch(Backdoor::instance());
   wait_quiet(harness, watch);
@@ -328,6 +346,14 @@ void test_capacity_hosts(Harness& harness, TestContext&) {
   run_capacity(harness, ipv6_host_table("hosts-ipv6", 65536, kTableVrf), "hosts-ipv6");
 }
 
+void test_capacity_vrfs(Harness& harness, TestContext&) {
+  run_capacity(harness, vrf_tables("bgp-ipv4-vrfs", 4096, 64, 0), "bgp-ipv4-vrfs");
+}
+
+void test_capacity_mixed(Harness& harness, TestContext&) {
+  run_capacity(harness, vrf_tables("mixed-vrfs", 1024, 128, 32), "mixed-vrfs", true);
+}
+
 const TestEntry kMeasureTests[] = {
     {"density_bgp", true, test_density_bgp, nullptr},
     {"density_even", true, test_density_even, nullptr},
@@ -336,6 +362,8 @@ const TestEntry kMeasureTests[] = {
     {"capacity_customers", true, test_capacity_customers, nullptr},
     {"capacity_aggregates", true, test_capacity_aggregates, nullptr},
     {"capacity_hosts", true, test_capacity_hosts, nullptr},
+    {"capacity_vrfs", true, test_capacity_vrfs, nullptr},
+    {"capacity_mixed", true, test_capacity_mixed, nullptr},
 };
 
 const TestRegistration kRegistration(kMeasureTests);

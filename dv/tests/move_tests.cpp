@@ -75,7 +75,7 @@ uint32_t spare_units(uint32_t bank, uint32_t order) {
 // stage while it kept its children has moved.
 class GroupWatch {
  public:
-  GroupWatch(Harness& harness, uint32_t family) : harness_(harness), family_(family) {}
+  explicit GroupWatch(uint32_t family) : family_(family) {}
 
   void sample(const std::string& when) {
     std::map<Key, GroupPlace> now;
@@ -142,7 +142,6 @@ class GroupWatch {
     return text.empty() ? " none" : text;
   }
 
-  Harness& harness_;
   uint32_t family_;
   std::map<Key, GroupPlace> places_;
   uint32_t leaf_moves_ = 0;
@@ -155,7 +154,7 @@ class GroupWatch {
 class MoveLoad {
  public:
   MoveLoad(Harness& harness, uint32_t family, const std::string& name)
-      : harness_(harness), family_(family), name_(name), watch_(harness, family) {}
+      : harness_(harness), family_(family), name_(name), watch_(family) {}
 
   void begin() {
     start(harness_);
@@ -262,7 +261,6 @@ class MoveLoad {
                      std::to_string(sent_.size()) + " distinct inserts");
   }
 
-  uint32_t family() const { return family_; }
   GroupWatch& watch() { return watch_; }
 
  private:
@@ -291,8 +289,8 @@ void fill_rounds(MoveLoad& load, uint32_t first_filler, uint32_t bank) {
 }
 
 // WINDOW OF ONE BANK
-// Every filler has a level-3 list below its first region, so under a rule that places the level-3 node in the bank
-// after its level-1 node's list array, that array can move nowhere once its own bank is full of split tails
+// Every filler has a level-3 list below its first region. Under a rule that puts that list in the bank after the
+// filler's list array, the list array can move nowhere once its own bank holds only split tails.
 void test_window_full(Harness& harness, uint32_t family, const std::string& name) {
   MoveLoad load(harness, family, name);
   load.begin();

@@ -2,6 +2,7 @@
 #include <cstdio>
 #include <set>
 
+#include "capacity_report.h"
 #include "test_util.h"
 #include "tests.h"
 
@@ -179,26 +180,64 @@ void test_review_early_bank(Harness& harness, TestContext&) {
   uint32_t root = static_cast<uint32_t>(Backdoor::instance().root_entry(vrf) >> 21) & 0x3fffff;
   printf("INFO level-0 node of vrf %u in stage %u\n", vrf, (root >> 15) & 31);
 
-  // Arrays keep their bank while they have elements, so each bank's share of the table grows with it
+  // Groups may move within their windows, so the table's units are projected per level and held against every
+  // run of banks that a set of levels is confined to. The nodes of a level lie in the narrowest window that the
+  // internal groups of the level above have in memory (node stage + 1 to the lower of the level limit and the
+  // smallest child stage - 1), leaves lie in banks l to 19, and every bank keeps its reserve block.
   const double scale = static_cast<double>(kFullBlocks) / blocks;
-  uint32_t worst = 0;
-  double worst_units = 0;
-  for (uint32_t stage = 0; stage < kStages; ++stage) {
-    double table_units = harness.last_audit.bank_units[stage] - before[stage];
-    double projected = before[stage] + table_units * scale;
-    if (projected > worst_units) {
-      worst_units = projected;
-      worst = stage;
+  double level_units[2][16] = {};  // nodes, leaves
+  for (const ShapeNode& node : harness.last_audit.shape) {
+    if (node.family != kIpv4 || node.vrf != vrf || node.level >= 16) continue;
+    level_units[node.kind == 1][node.level] += node_units(node.kind, kIpv4) * scale;
+  }
+  uint32_t window_low[16], window_high[16];
+  for (uint32_t level = 0; level < 16; ++level) {
+    window_low[level] = level;
+    window_high[level] = std::min<uint32_t>(kStages - 1, 16 + level);
+  }
+  for (const GroupPlace& place : group_places(Backdoor::instance(), kIpv4, vrf, 15)) {
+    if (!place.internals) continue;
+    uint32_t level = place.level + 1;
+    uint32_t low = place.stage + 1;
+    uint32_t high = std::min(window_high[level], place.lowest_child_stage - 1);
+    if (high - std::min(high, low) < window_high[level] - std::min(window_high[level], window_low[level])) {
+      window_low[level] = low;
+      window_high[level] = high;
     }
   }
-  printf("MEASURE projected for %u routes: bank %u would hold %u + (%u - %u) x %.0f = %.0f units of %u\n",
-         kFullBlocks * 1024, worst, before[worst], harness.last_audit.bank_units[worst], before[worst], scale,
-         worst_units, kBankUnits);
-  if (worst_units > kBankUnits) {
-    double at = kFullBlocks * 1024.0 * (kBankUnits - before[worst]) / (worst_units - before[worst]);
-    harness.error("131,072 /24 routes below 0.0.0.0/1 would overflow bank " + std::to_string(worst) + " at about " +
-                  std::to_string(static_cast<uint64_t>(at)) + " routes");
+  for (uint32_t level = 1; level < 4; ++level)
+    printf("INFO level-%u nodes of vrf %u confined to banks %u to %u\n", level, vrf, window_low[level],
+           window_high[level]);
+  const double usable = kBankUnits - 1024.0;
+  double worst_margin = kBankUnits * static_cast<double>(kStages);
+  uint32_t worst_first = 0, worst_last = 0;
+  double worst_units = 0;
+  for (uint32_t first = 0; first < kStages; ++first) {
+    for (uint32_t last = first; last < kStages; ++last) {
+      double units = 0;
+      for (uint32_t stage = first; stage <= last; ++stage) units += before[stage];
+      for (uint32_t level = 0; level < 16; ++level) {
+        if (window_low[level] >= first && window_high[level] <= last) units += level_units[0][level];
+        if (level >= first && last == kStages - 1) units += level_units[1][level];
+      }
+      double margin = usable * (last - first + 1) - units;
+      if (margin < worst_margin) {
+        worst_margin = margin;
+        worst_first = first;
+        worst_last = last;
+        worst_units = units;
+      }
+    }
   }
+  printf("MEASURE projected for %u routes: %.0f node units and %.0f leaf units by level 0 to 3:", kFullBlocks * 1024,
+         level_units[0][0] + level_units[0][1] + level_units[0][2] + level_units[0][3],
+         level_units[1][0] + level_units[1][1] + level_units[1][2] + level_units[1][3]);
+  for (uint32_t level = 0; level < 4; ++level) printf(" %.0f/%.0f", level_units[0][level], level_units[1][level]);
+  printf("\nMEASURE tightest run of banks %u to %u: %.0f units confined there against %.0f usable\n", worst_first,
+         worst_last, worst_units, usable * (worst_last - worst_first + 1));
+  if (worst_margin < 0)
+    harness.error("131,072 /24 routes below 0.0.0.0/1 would not fit banks " + std::to_string(worst_first) + " to " +
+                  std::to_string(worst_last) + " after the early tables");
 }
 
 void test_capacity_early_bank(Harness& harness, TestContext&) {

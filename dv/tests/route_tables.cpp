@@ -183,6 +183,30 @@ std::vector<Route> even_ipv4_table(const std::string& name, uint32_t count, uint
   return routes;
 }
 
+// TABLES IN MANY VRFS
+std::vector<Route> vrf_tables(const std::string& name, uint32_t vrfs, uint32_t ipv4_routes, uint32_t ipv6_routes) {
+  const u128 documentation = static_cast<u128>(0x20010db8u) << 96;
+  std::vector<Route> routes;
+  for (uint32_t vrf = 0; vrf < vrfs; ++vrf) {
+    std::string suffix = " vrf " + std::to_string(vrf);
+    if (ipv4_routes) {
+      std::vector<Route> table = BgpTableMaker(name + suffix, ipv4_routes).table(vrf);
+      routes.insert(routes.end(), table.begin(), table.end());
+    }
+    if (ipv6_routes) {
+      for (Route route : BgpTableMaker(name + " ipv6" + suffix, ipv6_routes).table(vrf)) {
+        route.family = kIpv6;
+        route.prefix = documentation | (route.prefix >> 32);
+        route.length += 32;
+        routes.push_back(route);
+      }
+    }
+  }
+  std::mt19937_64 rng(table_seed(name));
+  shuffle(routes, rng);
+  return routes;
+}
+
 // IPV6 PROFILES
 // Providers hold /32s, each with /48 pools of /56 customers, and every customer announces /64s 0 to 7
 std::vector<Route> ipv6_customer_table(const std::string& name, uint32_t vrf) {

@@ -43,6 +43,10 @@ class BgpTableMaker {
 
 std::vector<Route> even_ipv4_table(const std::string& name, uint32_t count, uint32_t vrf);
 
+// A small BGP-like table in each of VRFs 0 to vrfs - 1, loaded in one random order over all of them. The IPv6
+// tables are BGP-like IPv4 tables moved below 2001:db8::/32.
+std::vector<Route> vrf_tables(const std::string& name, uint32_t vrfs, uint32_t ipv4_routes, uint32_t ipv6_routes);
+
 // IPv6 profiles
 std::vector<Route> ipv6_customer_table(const std::string& name, uint32_t vrf);
 std::vector<Route> ipv6_aggregate_table(const std::string& name, uint32_t vrf);
