@@ -84,6 +84,29 @@ Evenly spread IPv4 table
 
 The comparison table has the same length shares, but every prefix is drawn uniformly over the whole 32-bit space. This is the least clustered case. At 16,384 prefixes about 14,300 of them are alone in their node region, as the specification's memory arithmetic assumes.
 
+Tables in many VRFs
+-------------------
+
+Two capacity profiles spread small BGP-like tables over many VRFs. Each VRF gets its own IPv4 table from the BGP-like generator, named after the profile and the VRF (for example ``bgp-ipv4-vrfs vrf 17``). A table of 64 prefixes draws 12 blocks. An IPv6 table is a BGP-like table of its own name (``mixed-vrfs ipv6 vrf 17``) moved below 2001:db8::/32, so its prefixes lie 32 bits deeper and its leaves take 4 units. All routes of a profile are then shuffled together with the seed of the profile's name, so the VRFs fill side by side.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Profile
+     - VRFs
+     - Routes per VRF
+     - Routes
+   * - ``bgp-ipv4-vrfs``
+     - 0 to 4,095
+     - 64 IPv4
+     - 262,144
+   * - ``mixed-vrfs``
+     - 0 to 1,023
+     - 128 IPv4 and 32 IPv6
+     - 131,072 IPv4 and 32,768 IPv6
+
+At 32 to 128 prefixes a table the exact length shares round to /16 to /24 only, or /48 to /56 below the IPv6 prefix, so these profiles hold none of the rare short and long prefixes. No two routes of a profile are alike, which the reference model confirms by holding every one of them.
+
 IPv6 profiles
 -------------
 
@@ -134,6 +157,12 @@ Named tables
    * - ``hosts-ipv6``
      - 65,536 host routes
      - ``capacity_hosts``
+   * - ``bgp-ipv4-vrfs``
+     - BGP-like, 64 prefixes in each of 4,096 VRFs
+     - ``capacity_vrfs``
+   * - ``mixed-vrfs``
+     - BGP-like, 128 IPv4 and 32 IPv6 prefixes in each of 1,024 VRFs
+     - ``capacity_mixed``
 
 Shape of the 16K tables
 -----------------------
@@ -190,4 +219,8 @@ The free lists are walked every 32 cycles and the tables at every commit. A unit
 Capacity
 ~~~~~~~~
 
-The capacity tests run outside CI under ``make capacity``. Each loads one table into one VRF with up to 16 commands outstanding and no lookups. A no-memory completion does not stop the load, and the first one is reported with the free space and the largest free block of every memory at that point. The load stops after 1,000 refusals. The test then reports the routes held and the bytes per route held, counted as for density, and fails when any route was refused.
+The capacity tests run outside CI under ``make capacity``. Each loads its table with up to 16 commands outstanding and no lookups, and the model follows the completions. A no-memory completion does not stop the load, and the first one is reported with the free space and the largest free block of every memory at that point. The load stops after 1,000 refusals. The test then reports the routes held and the bytes per route held, counted as for density, and fails when any route was refused.
+
+``capacity_mixed`` runs with lookups in 74.4 percent of cycles, evenly spaced, through the whole load, with keys near the prefixes already sent. Every result is checked against the model, so its inserts go one at a time and a refused one can be withdrawn from the model. It reports the lookup share it reached and fails below 74.4 percent.
+
+``make capacity`` runs the tests of ``dv/tests/capacity_list.txt`` with ``TEST_JOBS`` at a time. By default that is one per core, or fewer when the available memory holds fewer runs of ``CAPACITY_TEST_MB`` (1,024 MB). The largest model, that of ``hosts-ipv6``, takes 266 MB on its own.

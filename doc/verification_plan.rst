@@ -119,8 +119,8 @@ Tests
      - Both pass. The full sizes were measured only before bitmap nodes were shrunk, and are listed as known failures until they are run again
    * - Churn
      - Top
-     - After loads and churn, the node kinds in memory are compared with the trie that the specification gives for the same routes, a bitmap node of 13 to 16 entries being accepted in either kind (``churn_ipv4``, ``churn_ipv6``), and a bank filled with small lists is churned with lookups at 74.4 percent of cycles until it ends on its starting table (``churn_bank_full``, ``churn_bank_busy``). Free units of every memory must return to their starting figures.
-     - ``churn_ipv4``, ``churn_ipv6`` and ``churn_bank_busy`` pass. ``churn_bank_full`` fails because its load is refused from about 57 percent of a bank, and is listed as a known failure.
+     - After loads and churn, the node kinds in memory are compared with the trie that the specification gives for the same routes, a bitmap node of 13 to 16 entries being accepted in either kind (``churn_ipv4``, ``churn_ipv6``), and a bank filled with small lists is churned with lookups at 74.4 percent of cycles until it ends on its starting table (``churn_bank_full``, ``churn_bank_busy``). The free units of the result memory, and of the node banks in total, must return to their starting figures. Groups may move between banks in the churn, so the free units of each bank are only reported.
+     - ``churn_ipv4``, ``churn_ipv6`` and ``churn_bank_busy`` pass. ``churn_bank_full`` fails because its fullest bank reaches 68.9 percent of the 85 percent it needs, and is listed as a known failure. Its churn passes, with 952 free units moved from bank 3 to bank 2.
    * - Returning block
      - Top
      - A bank is filled through the command port until its free space, with the ready blocks counted as free, holds no block of orders 6 to 9 and nothing above but the reserve block. A node in that bank keeps nine lists (36 units) in a block of order 6. Deleting a /24 of its middle region collapses the region into a leaf and copies the array down to order 5, and putting the /24 back needs order 6 again, which only the block that the delete freed can give. The delete and the insert are sent back to back, alone and at 74.4 percent lookup load, and must complete as deleted and inserted with the free space of the bank the same as before. The free space is read through the backdoor before the pair and after a rehearsal of each command alone, and the test fails when the state is not reached (``alloc_returning_tail_bank``). Note that a refusal which the engine retries once the allocator is idle also completes as inserted, so the test shows that the command is served but not whether the drain or the retry served it. The same case in the result memory, with a 33-entry result array, needs the memory filled by about 390,000 inserts and runs with ``make capacity`` (``alloc_returning_tail_result``).
@@ -136,15 +136,77 @@ Tests
    * - Second review cases
      - Top
      - IPv6 /128 pairs below their own /64s, an early small table before a large one and /17 regions holding two prefixes, each measured at a size CI can run and projected to full size (``review_ipv6_pairs``, ``review_early_bank``, ``review_pair_density``), and the reserve broken by a small delete in a bank whose only large free block is the reserve (``review_reserve_restore``).
-     - ``review_reserve_restore`` passes. The other three fail and are listed as known failures
+     - ``review_reserve_restore`` passes. ``review_early_bank`` passes since its projection follows moves (below). The other two fail and are listed as known failures
+   * - Window of one bank, IPv4
+     - Top
+     - The bank fill below with 512 fillers and nothing else. Every filler also holds two /32s below the first /24 of its first region, which makes a level-3 list below that region's level-2 node. A list array that grows to 36 units once its bank holds only split tails must then move, and under a rule that puts the level-3 lists in the next bank its window is its own bank (``window_full_ipv4``).
+     - Fails on the current rule and is listed as a known failure. The first no-memory comes at insert 10,166 of 10,240, in the last round, with bank 2 holding about 13,000 free units in blocks of 4 to 16 units besides the reserve and every one of the 512 groups confined to bank 2.
+   * - Window of one bank, IPv6
+     - Top
+     - The same load with the same prefixes in IPv6 (``window_full_ipv6``).
+     - Fails the same way, first no-memory at insert 10,166, and is listed as a known failure
+   * - Leaf and internal group moves, IPv4
+     - Top
+     - The bank fill with 19 leaf nodes of 32 leaves each as the nodes under test, which spreads their leaf arrays over banks 2 to 19 with two of them in the filled bank. The fillers have no children below their regions, so their list arrays may move when the last round does not fit. The last inserts add a 33rd leaf to every leaf node, which needs a block of 64 units (``move_groups_ipv4``).
+     - Passes. 27 filler groups moved from bank 2 to bank 3 in the last round, and the leaf group of the first leaf node moved from bank 2 to bank 5. The second leaf node that the fill was meant to put in bank 2 went to bank 4.
+   * - Leaf and internal group moves, IPv6
+     - Top
+     - The same with 8 leaves of 4 units each, growing to 9 (``move_groups_ipv6``).
+     - Passes, with 26 filler groups moved and the first leaf node's leaf group moved from bank 2 to bank 5
+   * - Conversion move, IPv4
+     - Top
+     - The node under test holds two level-2 bitmap nodes (32 units), a full level-2 list of 16 /24s and one more list, all in the filled bank. The 17th /24 of the full list converts it, so the node's bitmap array must grow to 48 units and its internal group must move (``move_conversion_ipv4``).
+     - Passes, with the node's internal group moved from bank 2 to bank 3
+   * - Conversion move, IPv6
+     - Top
+     - The same in IPv6 (``move_conversion_ipv6``).
+     - Passes, with the node's internal group moved from bank 2 to bank 3
+   * - Removal move, IPv4
+     - Top
+     - The node under test holds 34 leaves (34 units) in the filled bank and no lists. A second /24 in the region of its third leaf splits that leaf, and the removal copy of the leaf array (33 units) cannot stay in its bank, so the leaf group must move while the new list array is placed afresh (``move_removal_ipv4``).
+     - Passes, with the leaf group moved from bank 2 to bank 4 and the new list array placed in bank 2
+   * - Removal move, IPv6
+     - Top
+     - The same with 10 leaves of 4 units each, shrinking to 9 (``move_removal_ipv6``).
+     - Passes, with the leaf group moved from bank 2 to bank 4 and the new list array placed in bank 2
+   * - Double move, IPv4
+     - Top
+     - The node under test holds 34 leaves and 8 lists in one quarter, both groups in the filled bank. Splitting its third leaf grows the list array to 36 units and shrinks the leaf array to 33, so both groups must move in one command (``move_double_ipv4``).
+     - Fails on the current rule, which moves one group per command, and is listed as a known failure. The internal group could move to banks 3 to 18, and the removal copy is then refused in bank 2 (no-memory at insert 9,527).
+   * - Double move, IPv6
+     - Top
+     - The same with 10 leaves of 4 units each (``move_double_ipv6``).
+     - Fails the same way, internal window banks 2 to 6 (no-memory at insert 9,503), and is listed as a known failure
    * - Capacity
      - Top
-     - 256K BGP-like IPv4 routes, both IPv6 profiles of the design review, 64K random /128 routes, and full-size versions of the second review cases and churn tests, loaded through the update path by ``make capacity``.
-     - ``capacity_customers`` and ``capacity_aggregates`` pass, ``capacity_ipv4`` and ``capacity_hosts`` fail, and ``capacity_second_vrf`` (a second table loaded after churn in the first) fails (see the README). ``churn_fresh_ipv4_full`` and ``churn_fresh_ipv6_full`` pass (see Node kinds below). The other full-size review and churn runs have not been run.
+     - 256K BGP-like IPv4 routes in one VRF and as 64 routes in each of 4,096 VRFs, both IPv6 profiles of the design review, 64K random /128 routes, 131,072 IPv4 and 32,768 IPv6 routes over 1,024 VRFs with lookups in 74.4 percent of cycles checked through the whole load (``route_tables.rst``), and full-size versions of the second review cases and churn tests, loaded through the update path by ``make capacity``.
+     - ``capacity_customers`` and ``capacity_aggregates`` pass, ``capacity_ipv4`` and ``capacity_hosts`` fail, and ``capacity_second_vrf`` (a second table loaded after churn in the first) fails (see the README). ``churn_fresh_ipv4_full`` and ``churn_fresh_ipv6_full`` pass (see Node kinds below). The other full-size review and churn runs have not been run, and neither have ``capacity_vrfs`` and ``capacity_mixed``.
    * - Registers
      - Top and unit
      - Reset values, every access type, unmapped accesses, counters against the model's counts after a random run, atomic wide reads while counting, the interrupt raised and cleared for each error source, reset in mid-traffic on every port and an access on every port in the first cycle after reset. The C header is checked against the RTL register package.
      - Passes (``reg_*`` tests and the register unit testbench)
+
+Early table projection
+----------------------
+
+``review_early_bank`` loads three small IPv6 tables and a small IPv4 table into fresh memory, then 8 /9 blocks of /24 quads (8,192 routes) into VRF 144, and projects the quad table to 128 blocks (131,072 routes). Because a group may move within its window, the projection is made per level and not per bank. The table's node units of each level are scaled by 16. The nodes of a level are confined to the narrowest window that an internal group of the level above has in memory, which runs from its node's stage + 1 to the lower of the level limit and the smallest child stage of its nodes - 1. Leaves are confined to banks l to 19. For every run of banks the test adds the units confined to it and the units the early tables hold there, and it fails when that exceeds the run's banks less one reserve block each. The projection counts whole banks and ignores split tails, so passing it is necessary and not sufficient. ``capacity_early_bank`` loads the full table.
+
+On the current design the level-2 nodes of the quad table may use banks 2 to 18, the projected table needs 133,184 node units, and the tightest run is bank 1 alone with 2,120 units, so the test passes.
+
+Bank fill
+---------
+
+The window and move tests (``dv/tests/move_tests.cpp``) fill the bank that takes the list arrays of level-1 nodes, and then send one insert that needs a large block for a group in that bank. Level-1 node n is the /9 of the top nine bits of n in VRF 180, or in VRF 181 from node 512 on. A region is a /17 below it that holds two /24s, which makes a level-2 list node, one 4-unit element of the node's list array. The top level has no backdoor write into the allocator's list heads and counts, so the bank is filled through the command port and its state is read through the backdoor. After reset the load runs in this order:
+
+- the node under test, so that its first leaf array takes the lowest empty bank after its node and its first list array the earliest bank with headroom;
+- 16 eaters of eight regions and 512 fillers of one region, whose list arrays open in the same bank;
+- the fillers grow one region a round to nine regions, 36 units each in a block of 64, which is more than one bank holds besides its reserve;
+- the eaters grow to nine regions while the bank of the node under test still has a free block of 64 units or more outside its reserve;
+- the insert that needs a block of 64 units for a group of the node under test.
+
+Lookups run in 25 percent of cycles while the fillers open and grow, and in 74.4 percent of cycles from their last round on, with every result checked against the model. Commands are kept four deep. The audit runs after the first region, after eight and nine regions, after the last insert and at the end, and every eighth route is probed at the end. A no-memory completion ends the test at once, after the path of the refused insert and the free blocks of every memory have been printed.
+
+Each test logs the banks of the level-1 groups, the number of groups whose internal window is one bank, the groups that changed bank between audits, and the free blocks of the filled bank by order, so that the state a test aims at can be checked in its log. The move counts are reported and not required, because a placement rule may leave these loads no reason to move. A run takes 9,500 to 10,240 inserts and 650,000 to 700,000 cycles, which was 150 to 220 seconds with two of these tests sharing the eight-core machine at a load average of about 12. The fill cannot be made much smaller, because every block of 64 units must hold part of an array and the arrays that grow past a power of two use a little over half of their blocks.
 
 Node kinds
 ----------

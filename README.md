@@ -112,13 +112,14 @@ Each line is a missing feature, a missed or unmeasured target, a failing test or
 - No internal error can be provoked through the ports, so the ENGINE and ALLOC sources are tested only by the allocator and engine unit tests.
 - Two of the four capacity loads miss their target (`make capacity`, measured on the design with the allocator sequencer split and group moves, before the conversion moves and the reserve restore). `capacity_ipv4` gets its first no-memory at route 42,124 of 262,144, with 66 refusals in the first 65,536 routes (the run was stopped there). `capacity_hosts` gets its first at route 18,023 of 65,536 and holds 21,096 routes at 1,000 refusals. Each refusal is a split whose level-1 list array in bank 2 must grow past a power of two while bank 2 holds only split tails and its reserve block, and the group cannot move, because its node is in bank 1 and its list nodes have children in bank 3. `PLACE_EARLY` counts tails as headroom, which is what leaves these groups a window of one bank. Meeting the target needs a change to that placement or move rule.
 - Loading `bgp-ipv4-16k` into a second VRF after 10,000 churn commands in the first (`capacity_second_vrf`, in `make capacity`) refused 3 routes, the first at its 16,009th route with 32,392 routes in memory, each a conversion whose parent's group in bank 2 could not move. It was measured before conversions could move that group and has not been run since.
-- `capacity_early_bank`, `capacity_ipv6_pairs` and `capacity_pair_density` have not been run.
-- Only one group moves per command, so a split that needs both of its node's groups moved completes with no-memory. A conversion moves its parent's internal group only when the bitmap array is refused, not when the parent's list array or the new bitmap node's leaf array is refused after it. An internal move of a split keeps no room after its new bank for the rest of the chain (found by reasoning).
-- Conversion moves, removal moves and the restart of a move in a later bank are covered only by the engine unit tests `convert_move` and `split_removal_move`. No random or top-level test causes them, and no IPv6 move is tested.
+- `capacity_early_bank`, `capacity_ipv6_pairs`, `capacity_pair_density`, `capacity_vrfs` and `capacity_mixed` have not been run.
+- Only one group moves per command, so a split that needs both of its node's groups moved completes with no-memory (`move_double_ipv4`, `move_double_ipv6`). A conversion moves its parent's internal group only when the bitmap array is refused, not when the parent's list array or the new bitmap node's leaf array is refused after it. An internal move of a split keeps no room after its new bank for the rest of the chain (found by reasoning).
+- The restart of a move in a later bank is covered only by the engine unit tests `convert_move` and `split_removal_move`. Conversion moves, removal moves and moves of leaf and internal groups run at the top level in both families (`move_conversion_*`, `move_removal_*`, `move_groups_*`), but no random test causes them.
+- A list array whose level-2 nodes have children in the next bank cannot move at all, so once its bank holds only split tails its growth completes with no-memory (`window_full_ipv4`, `window_full_ipv6`).
 - A move of a bitmap node's internal group reads up to 256 nodes one at a time, so that insert can take well over the 400-cycle share of one update at one million updates per second. No test measures it.
 - A copy between two banks waits at each switch between them, because the update paths give the copier one memory at a time: 160 cycles against 130 for a 64-element bitmap array (`make -C dv/unit/copy run`).
-- `review_early_bank` still projects the level-2 bank of a 131,072-route /24 table to overflow at about 32,700 routes. Its projection is linear per bank and ignores moves, so it cannot show whether moves carry the load. The full-size load (`capacity_early_bank`) has not been run.
-- A bank whose list arrays grow by copying refuses their growth while about a third of it is free, because the tail of a split block only serves smaller arrays (`churn_bank_full` had 10,096 free units in blocks of 4 to 32 at its first refusal before group moves were built). The allocator follows its specification here. With group moves built the load is no longer refused, but bank 2 reaches 69.3 percent, short of the test's 85 percent, and after the churn 952 free units have moved between banks 2 and 3 while the total is unchanged. The test's per-bank checks assume that arrays keep their bank.
+- `review_early_bank` now projects a 131,072-route /24 table per level within the windows its groups have, and passes. That projection ignores split tails, and the full-size load (`capacity_early_bank`) has not been run.
+- A bank whose list arrays grow by copying refuses their growth while about a third of it is free, because the tail of a split block only serves smaller arrays (`churn_bank_full` had 10,096 free units in blocks of 4 to 32 at its first refusal before group moves were built). The allocator follows its specification here. With group moves built the load is no longer refused, but bank 2 reaches 68.9 percent, short of the test's 85 percent. The test now compares the free units of the node banks in total, and that check passes with 952 free units moved between banks 2 and 3 in the churn.
 - `review_reserve_restore` fills its bank until the reserve is the only free block of order 9 or more (about 4,300 other units stay free in smaller blocks), not until an insert is refused, because group moves carry refused growth to the next bank. It reads the use and return of the reserve from the free lists, not from the allocator's flag, and audits the fill only at its end. The Murphi publication models leave out the restore's second anchor write.
 - IPv6 internal nodes have no path compression. A /128 pair below its own /64 costs 32 units on levels 8 to 15, so stages 8 to 19 hold 12,288 such pairs instead of 32,768 (`review_ipv6_pairs`).
 - A /17 region holding two prefixes costs a 32-byte list and two results, 18.76 bytes per prefix against the 16-byte density target (`review_pair_density`). A 2-unit list for up to four entries is not built. The BGP-like table of the density target meets it.
