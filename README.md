@@ -62,9 +62,10 @@ make lint elab test formal mutants
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on the shipped build |
 | `make elab` | Yosys reads the whole design and checks for latches, loops, undriven and multiply driven nets |
-| `make test` | unit testbenches, then the top-level tests of `dv/tests/test_list.txt` |
+| `make test` | unit testbenches and the top-level tests of `dv/tests/test_list.txt`, side by side under `make -j`. A test with plusargs after its seed name runs at a reduced size |
+| `make test-long` | the full sizes of the reduced tests, from `dv/tests/long_list.txt`, and the engine's full-size churn (outside CI, run for a release) |
 | `make formal` | SymbiYosys proofs of the FIFO, update arbiter, reclamation queue, command intake, node bank and root table |
-| `make mutants` | the drawn one-line RTL faults of `dv/mutants/mutants.tsv`, each applied to a copy and run against its unit test; a survivor with an eqy proof in `formal/eqy` passes only if the proof does, and listed survivors are in `dv/mutants/known_survivors.txt` |
+| `make mutants` | the drawn one-line RTL faults of `dv/mutants/mutants.tsv`, each applied to a copy and run against its unit test, or against the seed or test of that unit named in its row; a survivor with an eqy proof in `formal/eqy` passes only if the proof does, and listed survivors are in `dv/mutants/known_survivors.txt` |
 | `make capacity` | the long loads of `dv/tests/capacity_list.txt` (outside CI, several hours) |
 | `make model` | Murphi models with rumur (outside CI, needs the Debian package `rumur`) |
 | `make synth` | ASAP7 synthesis and timing through the OpenROAD flow (outside CI, needs `FLOW_HOME`, about 2 hours and 17 GB) |
@@ -72,7 +73,7 @@ make lint elab test formal mutants
 | `make -C syn gate-test`, `make -C syn gate-rtl` | a top-level test with vectors and expected values from the reference model, on the netlist in Verilator with every cell replaced by its Liberty function, and the same test on the RTL (outside CI, after `make synth`) |
 | `make coverage` | line and branch coverage of the unit testbenches and the top-level list with Verilator, summed per RTL file (outside CI) |
 
-Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys, eqy, g++ and Python 3 are needed. `.ci/run` checks for them and runs the test command.
+Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys, eqy, g++, ccache and Python 3 are needed. `.ci/run` checks for them and runs the test command as `make -j$(nproc)`, in which every model compile, unit testbench, top-level test, proof and mutant takes a job slot of the one make. Run alone, a model build uses `JOBS` compile jobs (2 by default) and the top-level list `TEST_JOBS` runs (2 by default).
 
 ## Measured results
 
@@ -110,13 +111,14 @@ Each line is a missing feature, a missed or unmeasured target, a failing test or
 - No internal error can be provoked through the ports, so the ENGINE and ALLOC sources and the internal-error completion status are tested only by the allocator, engine and register unit tests.
 - Two of the four capacity loads miss their target (`make capacity`, measured on the design with the allocator sequencer split and group moves, before the conversion moves and the reserve restore). `capacity_ipv4` gets its first no-memory at route 42,124 of 262,144, with 66 refusals in the first 65,536 routes (the run was stopped there). `capacity_hosts` gets its first at route 18,023 of 65,536 and holds 21,096 routes at 1,000 refusals. Each refusal is a split whose level-1 list array in bank 2 must grow past a power of two while bank 2 holds only split tails and its reserve block, and the group cannot move, because its node is in bank 1 and its list nodes have children in bank 3. `PLACE_EARLY` counts tails as headroom, which is what leaves these groups a window of one bank. Meeting the target needs a change to that placement or move rule.
 - Loading `bgp-ipv4-16k` into a second VRF after 10,000 churn commands in the first (`capacity_second_vrf`, in `make capacity`) refused 3 routes, the first at its 16,009th route with 32,392 routes in memory, each a conversion whose parent's group in bank 2 could not move. It was measured before conversions could move that group and has not been run since.
-- `capacity_early_bank`, `capacity_ipv6_pairs` and `capacity_pair_density` have not been run.
-- Only one group moves per command, so a split that needs both of its node's groups moved completes with no-memory. A conversion moves its parent's internal group only when the bitmap array is refused, not when the parent's list array or the new bitmap node's leaf array is refused after it. An internal move of a split keeps no room after its new bank for the rest of the chain (found by reasoning).
-- Conversion moves, removal moves and the restart of a move in a later bank are covered only by the engine unit tests `convert_move` and `split_removal_move`. No random or top-level test causes them, and no IPv6 move is tested.
+- `capacity_early_bank`, `capacity_ipv6_pairs`, `capacity_pair_density`, `capacity_vrfs` and `capacity_mixed` have not been run.
+- Only one group moves per command, so a split that needs both of its node's groups moved completes with no-memory (`move_double_ipv4`, `move_double_ipv6`). A conversion moves its parent's internal group only when the bitmap array is refused, not when the parent's list array or the new bitmap node's leaf array is refused after it. An internal move of a split keeps no room after its new bank for the rest of the chain (found by reasoning).
+- The restart of a move in a later bank is covered only by the engine unit tests `convert_move` and `split_removal_move`. Conversion moves, removal moves and moves of leaf and internal groups run at the top level in both families (`move_conversion_*`, `move_removal_*`, `move_groups_*`), but no random test causes them.
+- A list array whose level-2 nodes have children in the next bank cannot move at all, so once its bank holds only split tails its growth completes with no-memory (`window_full_ipv4`, `window_full_ipv6`).
 - A move of a bitmap node's internal group reads up to 256 nodes one at a time, so that insert can take well over the 400-cycle share of one update at one million updates per second. No test measures it.
 - A copy between two banks waits at each switch between them, because the update paths give the copier one memory at a time: 160 cycles against 130 for a 64-element bitmap array (`make -C dv/unit/copy run`).
-- `review_early_bank` still projects the level-2 bank of a 131,072-route /24 table to overflow at about 32,700 routes. Its projection is linear per bank and ignores moves, so it cannot show whether moves carry the load. The full-size load (`capacity_early_bank`) has not been run.
-- A bank whose list arrays grow by copying refuses their growth while about a third of it is free, because the tail of a split block only serves smaller arrays (`churn_bank_full` had 10,096 free units in blocks of 4 to 32 at its first refusal before group moves were built). The allocator follows its specification here. With group moves built the load is no longer refused, but bank 2 reaches 69.3 percent, short of the test's 85 percent, and after the churn 952 free units have moved between banks 2 and 3 while the total is unchanged. The test's per-bank checks assume that arrays keep their bank.
+- `review_early_bank` now projects a 131,072-route /24 table per level within the windows its groups have, and passes. That projection ignores split tails, and the full-size load (`capacity_early_bank`) has not been run.
+- A bank whose list arrays grow by copying refuses their growth while about a third of it is free, because the tail of a split block only serves smaller arrays (`churn_bank_full` had 10,096 free units in blocks of 4 to 32 at its first refusal before group moves were built). The allocator follows its specification here. With group moves built the load is no longer refused, but bank 2 reaches 68.9 percent, short of the test's 85 percent. The test now compares the free units of the node banks in total, and that check passes with 952 free units moved between banks 2 and 3 in the churn.
 - `review_reserve_restore` fills its bank until the reserve is the only free block of order 9 or more (about 4,300 other units stay free in smaller blocks), not until an insert is refused, because group moves carry refused growth to the next bank. It reads the use and return of the reserve from the free lists, not from the allocator's flag, and audits the fill only at its end. The Murphi publication models leave out the restore's second anchor write.
 - IPv6 internal nodes have no path compression. A /128 pair below its own /64 costs 32 units on levels 8 to 15, so stages 8 to 19 hold 12,288 such pairs instead of 32,768 (`review_ipv6_pairs`).
 - A /17 region holding two prefixes costs a 32-byte list and two results, 18.76 bytes per prefix against the 16-byte density target (`review_pair_density`). A 2-unit list for up to four entries is not built. The BGP-like table of the density target meets it.
