@@ -22,7 +22,7 @@ ifeq ($(TRACE),1)
 VFLAGS += --trace-fst
 endif
 
-.PHONY: build run capacity placement coverage clean
+.PHONY: build run long capacity placement coverage clean
 
 build: $(SIM)
 
@@ -35,15 +35,30 @@ $(SIM): $(SOURCES) $(HEADERS) $(wildcard $(dir $(FILELIST))*.sv $(dir $(FILELIST
 # Every listed test runs, a known failure does not fail the run
 run: build
 	mkdir -p $(BUILD)/logs
-	sh $(DV)/tests/run_list.sh $(SIM) $(DV)/tests/test_list.txt $(DV)/tests/known_failures.txt \
+	+sh $(DV)/tests/run_list.sh $(SIM) $(DV)/tests/test_list.txt $(DV)/tests/known_failures.txt \
 	  $(DV)/tests/cases $(BUILD)/logs
 
-# Long loads of the capacity tables, run outside CI
+# Full sizes of the tests that CI runs reduced, run for a release
+LONG_TIMEOUT ?= 3600
+
+long: build
+	mkdir -p $(BUILD)/long_logs
+	+TEST_TIMEOUT=$(LONG_TIMEOUT) sh $(DV)/tests/run_list.sh $(SIM) $(DV)/tests/long_list.txt \
+	  $(DV)/tests/known_failures.txt $(DV)/tests/cases $(BUILD)/long_logs
+
+# Long loads of the capacity tables, run outside CI. TEST_JOBS defaults to one job per core, fewer when the
+# available memory cannot hold that many runs of CAPACITY_TEST_MB each.
 CAPACITY_TIMEOUT ?= 21600
+CAPACITY_TEST_MB ?= 1024
+CAPACITY_JOBS = $(shell cores=$$(nproc); \
+  memory=$$(awk '/^MemAvailable:/ { print int($$2 / 1024) }' /proc/meminfo); \
+  jobs=$$(( $${memory:-0} / $(CAPACITY_TEST_MB) )); \
+  [ $$jobs -gt $$cores ] && jobs=$$cores; [ $$jobs -lt 1 ] && jobs=1; echo $$jobs)
 
 capacity: build
 	mkdir -p $(BUILD)/capacity_logs
-	TEST_TIMEOUT=$(CAPACITY_TIMEOUT) sh $(DV)/tests/run_list.sh $(SIM) $(DV)/tests/capacity_list.txt \
+	+TEST_JOBS=$${TEST_JOBS:-$(CAPACITY_JOBS)} TEST_TIMEOUT=$(CAPACITY_TIMEOUT) \
+	  sh $(DV)/tests/run_list.sh $(SIM) $(DV)/tests/capacity_list.txt \
 	  $(DV)/tests/known_failures.txt $(DV)/tests/cases $(BUILD)/capacity_logs
 
 # Placement model of the capacity loads, run outside CI

@@ -38,6 +38,10 @@ int main(int argc, char** argv) {
   context.cases = plusarg(argc, argv, "cases");
   std::string fill = plusarg(argc, argv, "fill_length");
   if (!fill.empty()) context.fill_length = std::strtoul(fill.c_str(), nullptr, 0);
+  std::string commands = plusarg(argc, argv, "commands");
+  if (!commands.empty()) context.commands = std::strtoul(commands.c_str(), nullptr, 0);
+  std::string routes = plusarg(argc, argv, "routes");
+  if (!routes.empty()) context.routes = std::strtoul(routes.c_str(), nullptr, 0);
   printf("TEST %s seed %llu\n", name.c_str(), static_cast<unsigned long long>(context.seed));
 
   uint64_t errors = 0;
@@ -52,11 +56,12 @@ int main(int argc, char** argv) {
     }
     errors = harness.errors();
     const pys::Stats& stats = harness.stats;
-    printf("STATS cycles %llu lookups %llu checked %llu commands %llu completions %llu audits %llu no-memory %llu\n",
+    printf("STATS cycles %llu lookups %llu checked %llu commands %llu completions %llu audits %llu no-memory %llu "
+           "unexpected-status %llu\n",
            static_cast<unsigned long long>(harness.cycle()), static_cast<unsigned long long>(stats.lookups_sent),
            static_cast<unsigned long long>(stats.results_checked), static_cast<unsigned long long>(stats.commands),
            static_cast<unsigned long long>(stats.completions), static_cast<unsigned long long>(stats.audits),
-           static_cast<unsigned long long>(stats.no_memory));
+           static_cast<unsigned long long>(stats.no_memory), static_cast<unsigned long long>(stats.unexpected_statuses));
   }
   printf("RESULT %s %s errors %llu\n", name.c_str(), errors ? "FAIL" : "PASS", static_cast<unsigned long long>(errors));
   return errors ? 1 : 0;

@@ -13,7 +13,7 @@ Paysandu-LPM is a longest-prefix-match route lookup block for IPv4 and IPv6 unic
                root table  bank 0   ...    bank 19              result memory   status)
                    |          |               |                       |
                    +----------+-------+-------+-----------------------+
-                                      | update paths, one arbiter per memory (idle cycles only)
+                                      | update bus row and link paths, a grant per memory (idle cycles only)
                  +--------------------+---------------------+
                  |                    |                     |
            +-----------+        +-----------+        +-------------+
@@ -32,7 +32,7 @@ Paysandu-LPM is a longest-prefix-match route lookup block for IPv4 and IPv6 unic
 - 8,192 tables (IPv4 and IPv6, 4,096 VRFs each), /0 to /32 and /0 to /128 prefixes, 20-bit next-hop indices, hit, default or miss.
 - Bitmap nodes (16 units), list nodes (4 units), 1-unit IPv4 leaves and 4-unit IPv6 leaves, per-quarter child arrays with popcount indexing, two child stages per node.
 - Node memory of 20 banks of 32,768 64-bit units and a result memory of 393,216 entries, each behind a lookup port with priority and a registered update port that performs a held request in the next cycle the lookups leave free.
-- One update arbiter per memory, so accesses to different memories proceed in the same cycle.
+- One update bus row shared by the engine and the copier, a narrow link path per allocator sequencer and a grant per memory, so allocator accesses to different memories proceed in the same cycle as each other and as one engine or copier access.
 - Update engine with walk, plan, copy-on-write build, write fence, a commit counted from the answer of its anchor write, commit spacing of one pipeline latency, deferred reclamation, and completions in command order with the table version.
 - Deletes collapse a list left with a single route, and the chain of single-entry lists above it, into one leaf, and rebuild a bitmap node left with 12 entries or fewer as a list. Growing and shrinking thresholds leave a gap, so one route inserted and deleted at the boundary never rebuilds a node.
 - A copied array whose bank refuses it on an insert moves with its whole group to another legal bank, with one commit for the new stage and every new base, and tries later banks when the first one cannot hold the rest of the group. This covers new leaf children, splits, the removal copy of a split and the parent's arrays in a list-to-bitmap conversion. The copier reads the source bank and writes the destination bank.
@@ -62,9 +62,10 @@ make lint elab test formal mutants
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on the shipped build |
 | `make elab` | Yosys reads the whole design and checks for latches, loops, undriven and multiply driven nets |
-| `make test` | unit testbenches, then the top-level tests of `dv/tests/test_list.txt` |
-| `make formal` | SymbiYosys proofs of the FIFO, update arbiters, reclamation queue, command intake, node bank and root table |
-| `make mutants` | the drawn one-line RTL faults of `dv/mutants/mutants.tsv`, each applied to a copy and run against its unit test; a survivor with an eqy proof in `formal/eqy` passes only if the proof does, and listed survivors are in `dv/mutants/known_survivors.txt` |
+| `make test` | unit testbenches and the top-level tests of `dv/tests/test_list.txt`, side by side under `make -j`. A test with plusargs after its seed name runs at a reduced size |
+| `make test-long` | the full sizes of the reduced tests, from `dv/tests/long_list.txt`, and the engine's full-size churn (outside CI, run for a release) |
+| `make formal` | SymbiYosys proofs of the FIFO, update arbiter, reclamation queue, command intake, node bank and root table |
+| `make mutants` | the drawn one-line RTL faults of `dv/mutants/mutants.tsv`, each applied to a copy and run against its unit test, or against the seed or test of that unit named in its row; a survivor with an eqy proof in `formal/eqy` passes only if the proof does, and listed survivors are in `dv/mutants/known_survivors.txt` |
 | `make capacity` | the long loads of `dv/tests/capacity_list.txt` (outside CI, several hours) |
 | `make placement` | the placement model: every capacity load and the cases of the placement review replayed through the specified placement rule with skip nodes and 2-unit lists and in the earlier formats, the IPv6 loads and review cases through the skip rows it replaced, and the loads through the rule it replaces, on a model of the banks (outside CI, about 50 seconds, fails when a required load is not placed in full) |
 | `make model` | Murphi models with rumur (outside CI, needs the Debian package `rumur`) |
@@ -73,7 +74,7 @@ make lint elab test formal mutants
 | `make -C syn gate-test`, `make -C syn gate-rtl` | a top-level test with vectors and expected values from the reference model, on the netlist in Verilator with every cell replaced by its Liberty function, and the same test on the RTL (outside CI, after `make synth`) |
 | `make coverage` | line and branch coverage of the unit testbenches and the top-level list with Verilator, summed per RTL file (outside CI) |
 
-Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys, eqy, g++ and Python 3 are needed. `.ci/run` checks for them and runs the test command.
+Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys, eqy, g++, ccache and Python 3 are needed. `.ci/run` checks for them and runs the test command as `make -j$(nproc)`, in which every model compile, unit testbench, top-level test, proof and mutant takes a job slot of the one make. Run alone, a model build uses `JOBS` compile jobs (2 by default) and the top-level list `TEST_JOBS` runs (2 by default).
 
 ## Measured results
 
@@ -83,7 +84,7 @@ Each figure names the make target that measured it.
 | --- | --- | --- | --- |
 | Lookups accepted | `make test` (`measure_latency`) | 20,000 lookups in 20,000 cycles | one per cycle |
 | Lookup latency, IPv4 and IPv6 | `make test` (`measure_latency`) | 46 cycles, minimum and maximum | identical, at most 48 |
-| Update rate, 2,000 single-prefix updates into the loaded BGP-like 16K table, lookups in 74.4 percent of cycles, clock stopped when the allocator is quiet | `make test` (`measure_updates`) | 84.3 cycles per update, 4.74 million per second | at least 1 million per second |
+| Update rate, 2,000 single-prefix updates into the loaded BGP-like 16K table, lookups in 74.4 percent of cycles, clock stopped when the allocator is quiet | `make test` (`measure_updates`) | 84.8 cycles per update, 4.72 million per second | at least 1 million per second |
 | Reclamation lag at 74.4 percent lookup load, 2,476 unlinked blocks | `make test` (`reclaim_lag`) | at most 518 cycles | 6,500 cycles, the allocator specification's bound |
 | Density, BGP-like 16K IPv4 table (`bgp-ipv4-16k`), every allocated block | `make test` (`density_bgp`) | 11.09 bytes per prefix | at most 16 |
 | Density, evenly spread 16K IPv4 table, for information | `make test` (`density_even`) | 13.19 bytes per prefix | |
@@ -97,7 +98,7 @@ Each figure names the make target that measured it.
 | Worst setup slack at the slow corner on data pins, before placement, full design (run 3) | `make synth` | +204.3 ps after resizing, no failing endpoint | 0 ps or more |
 | Standard cells and macros, same design | `make synth` | 1,069,037 standard cells, 126,373.6 um2, 863 macros | |
 | Worst setup slack of the update engine alone, conversion counts registered | `make -C syn synth DESIGN_NAME=pys_lpm_upd_engine` | +159.4 ps | 0 ps or more |
-| Update arbiters alone, AND-OR select | `make -C syn synth DESIGN_NAME=pys_lpm_upd_arb` | 106,373 cells, 10,765.3 um2 (197,451 cells in run 3) | |
+| Update arbiter alone, shared bus row | `make -C syn synth DESIGN_NAME=pys_lpm_upd_arb` | 57,302 cells, 5,666.0 um2 (106,373 with a request path per memory, 197,451 in run 3), timing not reported | |
 | Netlist of run 3, top-level test against the reference model | `make -C syn gate-test` | passes, 11 completions and 17 results in 2,857 cycles | passes |
 | Netlist of run 3 from unknown values | `make -C syn gate-reset` | passes, every control output known | passes |
 
@@ -111,13 +112,14 @@ Each line is a missing feature, a missed or unmeasured target, a failing test or
 - No internal error can be provoked through the ports, so the ENGINE and ALLOC sources and the internal-error completion status are tested only by the allocator, engine and register unit tests.
 - Two of the four capacity loads miss their target (`make capacity`, measured on the design with the allocator sequencer split and group moves, before the conversion moves and the reserve restore). `capacity_ipv4` gets its first no-memory at route 42,124 of 262,144, with 66 refusals in the first 65,536 routes (the run was stopped there). `capacity_hosts` gets its first at route 18,023 of 65,536 and holds 21,096 routes at 1,000 refusals. Each refusal is a split whose level-1 list array in bank 2 must grow past a power of two while bank 2 holds only split tails and its reserve block, and the group cannot move, because its node is in bank 1 and its list nodes have children in bank 3. `PLACE_EARLY` counts tails as headroom, which is what leaves these groups a window of one bank. Meeting the target needs a change to that placement or move rule.
 - Loading `bgp-ipv4-16k` into a second VRF after 10,000 churn commands in the first (`capacity_second_vrf`, in `make capacity`) refused 3 routes, the first at its 16,009th route with 32,392 routes in memory, each a conversion whose parent's group in bank 2 could not move. It was measured before conversions could move that group and has not been run since.
-- `capacity_early_bank`, `capacity_ipv6_pairs` and `capacity_pair_density` have not been run.
-- Only one group moves per command, so a split that needs both of its node's groups moved completes with no-memory. A conversion moves its parent's internal group only when the bitmap array is refused, not when the parent's list array or the new bitmap node's leaf array is refused after it. An internal move of a split keeps no room after its new bank for the rest of the chain (found by reasoning).
-- Conversion moves, removal moves and the restart of a move in another bank of its window are covered only by the engine unit tests `convert_move`, `split_removal_move`, `split_both_move` and `unadmitted_move`. No random or top-level test causes them, and no IPv6 move is tested.
+- `capacity_early_bank`, `capacity_ipv6_pairs`, `capacity_pair_density`, `capacity_vrfs` and `capacity_mixed` have not been run.
+- Only one group moves per command, so a split that needs both of its node's groups moved completes with no-memory (`move_double_ipv4`, `move_double_ipv6`). A conversion moves its parent's internal group only when the bitmap array is refused, not when the parent's list array or the new bitmap node's leaf array is refused after it. An internal move of a split keeps no room after its new bank for the rest of the chain (found by reasoning).
+- The restart of a move in a later bank is covered only by the engine unit tests `convert_move` and `split_removal_move`. Conversion moves, removal moves and moves of leaf and internal groups run at the top level in both families (`move_conversion_*`, `move_removal_*`, `move_groups_*`), but no random test causes them.
+- A list array whose level-2 nodes have children in the next bank cannot move at all, so once its bank holds only split tails its growth completes with no-memory (`window_full_ipv4`, `window_full_ipv6`).
 - A move of a bitmap node's internal group reads up to 256 nodes one at a time, so that insert can take well over the 400-cycle share of one update at one million updates per second. No test measures it.
 - A copy between two banks waits at each switch between them, because the update paths give the copier one memory at a time: 160 cycles against 130 for a 64-element bitmap array (`make -C dv/unit/copy run`).
-- `review_early_bank` still projects the level-2 bank of a 131,072-route /24 table to overflow at about 32,700 routes. Its projection is linear per bank and ignores moves, so it cannot show whether moves carry the load. The full-size load (`capacity_early_bank`) has not been run.
-- A bank whose list arrays grow by copying refuses their growth while about a third of it is free, because the tail of a split block only serves smaller arrays (`churn_bank_full` had 10,096 free units in blocks of 4 to 32 at its first refusal before group moves were built). The allocator follows its specification here. With group moves built the load is no longer refused, but bank 2 reaches 69.3 percent, short of the test's 85 percent, and after the churn 952 free units have moved between banks 2 and 3 while the total is unchanged. The test's per-bank checks assume that arrays keep their bank.
+- `review_early_bank` now projects a 131,072-route /24 table per level within the windows its groups have, and passes. That projection ignores split tails, and the full-size load (`capacity_early_bank`) has not been run.
+- A bank whose list arrays grow by copying refuses their growth while about a third of it is free, because the tail of a split block only serves smaller arrays (`churn_bank_full` had 10,096 free units in blocks of 4 to 32 at its first refusal before group moves were built). The allocator follows its specification here. With group moves built the load is no longer refused, but bank 2 reaches 68.9 percent, short of the test's 85 percent. The test now compares the free units of the node banks in total, and that check passes with 952 free units moved between banks 2 and 3 in the churn.
 - `review_reserve_restore` fills its bank until the reserve is the only free block of order 9 or more (about 4,300 other units stay free in smaller blocks), not until an insert is refused, because group moves carry refused growth to the next bank. It reads the use and return of the reserve from the free lists, not from the allocator's flag, and audits the fill only at its end. The Murphi publication models leave out the restore's second anchor write.
 - IPv6 internal nodes have no path compression. A /128 pair below its own /64 costs 32 units on levels 8 to 15, so stages 8 to 19 hold 12,288 such pairs instead of 32,768 (`review_ipv6_pairs`).
 - A /17 region holding two prefixes costs a 32-byte list and two results, 18.76 bytes per prefix against the 16-byte density target (`review_pair_density`). A 2-unit list for up to four entries is not built. The BGP-like table of the density target meets it.
@@ -126,9 +128,9 @@ Each line is a missing feature, a missed or unmeasured target, a failing test or
 - The returning-block test of the result memory (`alloc_returning_tail_result`) needs the memory filled by about 390,000 inserts. It is in the `make capacity` list and has not been run. Its bank counterpart and the free-and-allocation test run in CI.
 - No port or register shows whether an allocation was served by the allocator's drain or by the engine's retry after idle, so `alloc_returning_tail_bank` shows only that the command is served.
 - A list group that empties opens again wherever `PLACE_EARLY` then points, so after churn in a full bank its array can sit in another bank (40 units moved from bank 2 to bank 3 in a probe). `alloc_churn_group` keeps one region of every node to keep free units comparable.
-- The last full `make synth` (run 3) is of the design before the internal error sources, the reserve restore, the conversion and removal moves, the registered conversion counts, the AND-OR arbiters and the update stall flags of the memories. The AND-OR arbiters and the registered conversion counts were synthesized only as units (`make -C syn synth DESIGN_NAME=...`), and the others not at all.
+- The last full `make synth` (run 3) is of the design before the internal error sources, the reserve restore, the conversion and removal moves, the registered conversion counts, the shared update bus row and the update stall flags of the memories. The update arbiter with the shared bus row and the registered conversion counts were synthesized only as units (`make -C syn synth DESIGN_NAME=...`), and the others not at all.
 - The worst path before placement in run 3, the engine's list-to-bitmap conversion (47 cells), has 204.3 ps of slack before any wire delay. With the conversion counts registered, the engine unit's worst path is `bus_rsp_valid_i` to the shrink unit's `left_q` load enable at +159.4 ps, 15 of its 41 cells buffers, with the input at its 500 ps budget. Hold slack with an ideal clock is -1.9 ps at the fast corner, from a node bank write-data flop straight into a macro, to be fixed after clock tree synthesis.
-- The update arbiters hold 106,373 cells in a unit synthesis (197,451 in run 3, before the AND-OR select), 40,058 of them buffers. Removing the per-memory copies of the write data would need a change to the update bus and the bank wrapper ports. The new arbiter's unit timing was not reported.
+- The update arbiter with the shared bus row holds 57,302 cells in a unit synthesis (106,373 with a request path per memory), most of its logic now in the answers to the engine and the copier. Its timing report did not finish, so the bus row path has no measured slack.
 - The netlist checks have run on the run 3 netlist only, so not on the design as it stands. `make -C syn gate-test` passes there (42 minutes from the netlist rewrite to the result, most of it the Verilator and C++ builds), and so does `make -C syn gate-reset` (42 minutes in Icarus). `gate-test` is two-state, so unknown values are checked only by `gate-reset`, and no planted netlist fault has been run through it. The Liberty functions of the cells were compared with the platform's Verilog models once, for the 75 cell types of run 2, outside any make target.
 - Two drawn mutants survive and are listed in `dv/mutants/known_survivors.txt`, which is the limit of two. M21 (reset value of the engine's completion-sent flag) is equivalent by inspection, since every path into the only state that reads the flag clears it, and its eqy proof over the flattened engine (26,988 partitions) was stopped. The eqy proof of M34 (reset value of a placement valid flop) in `formal/eqy` does not finish. M05 and M06 are proved equivalent by eqy in `make mutants`.
 - The reclamation queue proof is bounded to depth 64. The allocator's range queue and sequencers and the result memory have no proof.
