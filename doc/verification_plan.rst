@@ -411,7 +411,7 @@ Proofs and mutants
 
 Listed survivors and waived rows count together, and more than two of them fail the run.
 
-The table is drawn by ``dv/mutants/draw.py`` from a named seed, and rows are only added. Its candidates skip comments, declarations, assertions, elaboration checks and check-only code. The register block's share was drawn after the rest with ``--seed regs-share --share regs``, which gives the unit its share of 30 among every unit's candidate lines. That share is two rows (M39 in control logic and M40 in data logic), and both are killed by the register unit test.
+The table is drawn by ``dv/mutants/draw.py`` from a named seed, and rows are only added. Its candidates skip comments, declarations, assertions, elaboration checks and check-only code. The register block's share was drawn after the rest with ``--seed regs-share --share regs``, which gives the unit its share of 30 among every unit's candidate lines. That share is two rows (M39 in control logic and M40 in data logic), and both are killed by the register unit test. M36 left the table when the bank choice of the allocator was rewritten for the placement counts, because its line is gone, so the table holds 31 rows.
 
 The unit testbenches of the register block, the command path and the copier take named seeds, hashed to numbers as in the top-level test list. The lookup unit test still takes numbered seeds, because two of three named seeds missed one coverage bin each (``list child rank 3+`` and ``read stage 1``). Its table builder reaches those only by chance.
 
