@@ -219,7 +219,7 @@ We match only the top-level ports and the registers (names ending in ``_q``), so
      - Not finished
      - Stopped after 11 min
    * - M21
-     - ``cpl_done_q`` of ``pys_lpm_upd_engine``
+     - ``cpl_done_q`` of ``pys_lpm_upd_control``, inside ``pys_lpm_upd_engine``
      - the whole flattened engine
      - Not finished
      - Stopped at 26,988 partitions, those of the command state failing induction

@@ -3,7 +3,7 @@ Update engine
 
 The update engine applies one route command at a time. It walks the table through the update access bus, decides what has to change, takes the blocks it needs from the allocator, builds every new node and array in those blocks, waits until all of them are written, and publishes the change with one write to the anchor. The blocks that the commit unlinks go to the reclamation queue and the completion carries the new table version. A lookup therefore sees the table before the command or after it, never a mix.
 
-The engine is ``pys_lpm_upd_engine``. It holds the command state machine with the command, plan and walk records, and is built from the units below. The path unit holds the registers filled along the walk and contains the walk unit, with its node decoders, and the plan unit, with the kind unit. The blocks unit holds the allocator handshake and the record of the blocks a command has taken. The apply unit contains the step order, the shrink unit, the move unit and the build.
+The engine is ``pys_lpm_upd_engine`` and is built from the units below. The control unit holds the command state machine with the command, plan and walk records. The path unit holds the registers filled along the walk and contains the walk unit, with its node decoders, and the plan unit, with the kind unit. The blocks unit holds the allocator handshake and the record of the blocks a command has taken. The apply unit contains the step order, the shrink unit, the move unit and the build.
 
 .. list-table::
    :header-rows: 1
@@ -11,6 +11,8 @@ The engine is ``pys_lpm_upd_engine``. It holds the command state machine with th
 
    * - Module
      - Job
+   * - ``pys_lpm_upd_control``
+     - The command state machine, the command, plan and walk records, the bottom node of a split, and the retries after a refusal
    * - ``pys_lpm_upd_path``
      - The registers filled along the walk (parent pointer, node facts, path pointers, key position and stored leaf) and the checks that end a walk as an internal error
    * - ``pys_lpm_upd_walk``

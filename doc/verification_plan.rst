@@ -422,7 +422,7 @@ Line and branch coverage
 
 The requirement is 90 percent of the lines and branches, with a reason for every exclusion. No exclusion is defined yet.
 
-So far only the unit part of the target has been run, with one build job per unit, and the allocator's coverage build did not finish. The top-level list has not been run with coverage. ``pys_lpm_top.sv`` and the eleven allocator and reclamation files therefore have no figure, and the summary fails for them. The table gives every file that the other five unit testbenches reach below 100 percent. A line counts once, however many instances and builds reach it. The figures predate the move of the engine's path registers and allocation record into ``pys_lpm_upd_path.sv`` and ``pys_lpm_upd_blocks.sv``, so the engine's row also counts the lines that now lie in those two files.
+So far only the unit part of the target has been run, with one build job per unit, and the allocator's coverage build did not finish. The top-level list has not been run with coverage. ``pys_lpm_top.sv`` and the eleven allocator and reclamation files therefore have no figure, and the summary fails for them. The table gives every file that the other five unit testbenches reach below 100 percent. A line counts once, however many instances and builds reach it. The figures predate the move of the engine's path registers, allocation record and command state machine into ``pys_lpm_upd_path.sv``, ``pys_lpm_upd_blocks.sv`` and ``pys_lpm_upd_control.sv``, so the engine's row also counts the lines that now lie in those three files.
 
 .. list-table::
    :header-rows: 1

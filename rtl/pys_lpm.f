@@ -46,6 +46,7 @@ pys_lpm_upd_access.sv
 pys_lpm_upd_finish.sv
 pys_lpm_upd_restore.sv
 pys_lpm_upd_blocks.sv
+pys_lpm_upd_control.sv
 pys_lpm_upd_engine.sv
 pys_lpm_regs_counter.sv
 pys_lpm_regs.sv

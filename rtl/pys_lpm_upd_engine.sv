@@ -54,26 +54,24 @@ module pys_lpm_upd_engine
   output logic                error_o
 );
 
-  // REGISTERS
-  upd_state_e                state_q;
-  logic                      started_q;
-  logic                      retried_q;
-  logic                      no_shrink_q;
-  logic                      shrink_retried_q;
-  logic                      shrink_wait_q;
-  logic                      move_again_q;
-  cmd_t                      cmd_q;
-  walk_t                     walk_q;
-  plan_t                     plan_q;
-  bottom_t                   bottom_q;
-  logic                      cpl_done_q;
+  // COMMAND STATE
+  upd_state_e                state;
+  logic                      started;
+  logic                      retried;
+  logic                      no_shrink;
+  logic                      move_later;
+  cmd_t                      cmd;
+  walk_t                     walk;
+  plan_t                     plan;
+  bottom_t                   bottom;
+  logic                      cpl_done;
 
   // COMMAND VIEW
   logic       [         4:0] leaf_units;
   logic       [RootIdxW-1:0] root_index;
 
-  assign leaf_units = (cmd_q.family == FAM_IPV6) ? 5'(Leaf6Units) : 5'(Leaf4Units);
-  assign root_index = {cmd_q.family, cmd_q.vrf};
+  assign leaf_units = (cmd.family == FAM_IPV6) ? 5'(Leaf6Units) : 5'(Leaf4Units);
+  assign root_index = {cmd.family, cmd.vrf};
 
   // WALK PATH AND PLAN
   logic                        rsp_read;
@@ -100,11 +98,11 @@ module pys_lpm_upd_engine
   pys_lpm_upd_path u_path (
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),
-    .state_i        (state_q),
-    .cmd_i          (cmd_q),
-    .walk_i         (walk_q),
-    .plan_i         (plan_q),
-    .no_shrink_i    (no_shrink_q),
+    .state_i        (state),
+    .cmd_i          (cmd),
+    .walk_i         (walk),
+    .plan_i         (plan),
+    .no_shrink_i    (no_shrink),
     .rsp_read_i     (rsp_read),
     .bus_rsp_i      (bus_rsp_i),
     .capture_o      (dec_capture),
@@ -174,17 +172,17 @@ module pys_lpm_upd_engine
   pys_lpm_upd_apply u_apply (
     .clk_i              (clk_i),
     .rst_ni             (rst_ni),
-    .state_i            (restore_rebase ? StCommit : state_q),
+    .state_i            (restore_rebase ? StCommit : state),
     .state_d_i          (dec_state),
     .capture_i          (dec_capture),
     .step_i             (step),
     .chain_index_i      (chain_index),
     .last_stage_i       (last_stage),
     .retry_i            (alloc_retry),
-    .cmd_i              (cmd_q),
+    .cmd_i              (cmd),
     .plan_d_i           (plan_d),
-    .plan_i             (plan_q),
-    .walk_i             (walk_q),
+    .plan_i             (plan),
+    .walk_i             (walk),
     .parent_ptr_i       (parent_ptr),
     .facts_i            (facts),
     .leaf_units_i       (leaf_units),
@@ -197,7 +195,7 @@ module pys_lpm_upd_engine
     .bottom_leaf_i      (bottom_leaf),
     .new_leaf_i         (new_leaf),
     .new_hop_i          (leaf_new_hop),
-    .bottom_i           (bottom_q),
+    .bottom_i           (bottom),
     .ins_ptr_i          (ins_ptr),
     .conv_ptr_i         (conv_ptr),
     .rem_ptr_i          (restore_rebase ? restore_ptr : rem_ptr),
@@ -247,9 +245,9 @@ module pys_lpm_upd_engine
   pys_lpm_upd_access u_access (
     .clk_i            (clk_i),
     .rst_ni           (rst_ni),
-    .state_i          (state_q),
+    .state_i          (state),
     .step_i           (step),
-    .walk_i           (walk_q),
+    .walk_i           (walk),
     .root_index_i     (root_index),
     .build_copy_i     (build_copy),
     .build_write_i    (build_write),
@@ -292,16 +290,16 @@ module pys_lpm_upd_engine
   pys_lpm_upd_finish u_finish (
     .clk_i              (clk_i),
     .rst_ni             (rst_ni),
-    .state_i            (state_q),
-    .plan_i             (plan_q),
+    .state_i            (state),
+    .plan_i             (plan),
     .path_ptr_i         (path_ptr),
     .log_i              (log),
     .log_count_i        (log_count),
-    .family_i           (cmd_q.family),
+    .family_i           (cmd.family),
     .leaf_units_i       (leaf_units),
     .version_i          (version_o),
-    .tag_i              (cmd_q.tag),
-    .cpl_done_i         (cpl_done_q),
+    .tag_i              (cmd.tag),
+    .cpl_done_i         (cpl_done),
     .shrink_free_valid_i(shrink_free_valid),
     .shrink_free_i      (shrink_free),
     .keep_old_i         (restore_busy),
@@ -334,8 +332,8 @@ module pys_lpm_upd_engine
   pys_lpm_upd_restore u_restore (
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),
-    .start_i        (start_frees && plan_q.rem.need && rem_ptr.from_reserve),
-    .rem_i          (plan_q.rem),
+    .start_i        (start_frees && plan.rem.need && rem_ptr.from_reserve),
+    .rem_i          (plan.rem),
     .rem_ptr_i      (rem_ptr),
     .anchor_i       (commit_write),
     .alloc_idle_i   (alloc_idle_i),
@@ -364,14 +362,14 @@ module pys_lpm_upd_engine
 
   logic kind_refused;  // the refused command was a collapse or a shrink
 
-  assign kind_refused = (plan_q.plan == PlanCollapse) || (plan_q.plan == PlanShrink);
-  assign start_frees = (state_q == StCommitAnswer) && rsp_write;
+  assign kind_refused = (plan.plan == PlanCollapse) || (plan.plan == PlanShrink);
+  assign start_frees = (state == StCommitAnswer) && rsp_write;
   assign skip_frees  = (dec_capture && (dec_state == StFinish))
-                    || ((state_q == StIdle) && cmd_valid_i && started_q && cmd_i.malformed)
-                    || ((state_q == StFailFree) && fail_done && !kind_refused && retried_q
-                        && !move_again_q)
+                    || ((state == StIdle) && cmd_valid_i && started && cmd_i.malformed)
+                    || ((state == StFailFree) && fail_done && !kind_refused && retried
+                        && !move_later)
                     || walk_error;
-  assign fail_start = ((state_q == StAlloc) && alloc_answer && !alloc_rsp_i.ok && !move_start
+  assign fail_start = ((state == StAlloc) && alloc_answer && !alloc_rsp_i.ok && !move_start
                        && !alloc_retry_start)
                    || move_give_up;
 
@@ -381,11 +379,11 @@ module pys_lpm_upd_engine
   pys_lpm_upd_blocks u_blocks (
     .clk_i              (clk_i),
     .rst_ni             (rst_ni),
-    .state_i            (state_q),
+    .state_i            (state),
     .start_i            (dec_capture && (dec_state == StAlloc)),
-    .command_i          (cmd_valid_i && started_q),
+    .command_i          (cmd_valid_i && started),
     .fail_done_i        (fail_done),
-    .move_again_i       (move_again_q),
+    .move_again_i       (move_later),
     .move_start_i       (move_start),
     .alt_refused_i      (alt_refused),
     .alt_unadmitted_i   (alt_unadmitted),
@@ -431,260 +429,58 @@ module pys_lpm_upd_engine
     end
   end
 
-  // COMMAND START
-  // A new command and a retry both start from a plan that changes nothing
-  plan_t empty_plan;
-
-  assign empty_plan = idle_plan(plan_q);
-
   // CONTROL
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      state_q          <= StIdle;
-      started_q        <= 1'b0;
-      retried_q        <= 1'b0;
-      no_shrink_q      <= 1'b0;
-      shrink_retried_q <= 1'b0;
-      shrink_wait_q    <= 1'b0;
-      move_again_q     <= 1'b0;
-      cmd_q            <= '0;
-      walk_q           <= '0;
-      plan_q           <= '0;
-      bottom_q         <= '0;
-      cpl_done_q       <= 1'b0;
-    end else begin
-      started_q <= 1'b1;
-
-      // Plan
-      if (dec_capture) begin
-        state_q <= dec_state;
-        plan_q  <= plan_d;
-        walk_q  <= walk_d;
-        if (state_q == StLeafDecode) begin
-          bottom_q             <= split_bottom;
-          bottom_q.leaf_need   <= split_bottom.leaf_need && (plan_d.plan == PlanSplit);
-          bottom_q.result_need <= split_bottom.result_need && (plan_d.plan == PlanSplit);
-        end
-        if (dec_state == StFinish) begin
-          plan_q.path_free <= 1'b0;
-          cpl_done_q       <= 1'b0;
-        end
-      end
-
-      unique case (state_q)
-        StIdle: begin
-          if (cmd_valid_i && started_q) begin
-            cmd_q            <= cmd_i;
-            retried_q        <= 1'b0;
-            no_shrink_q      <= 1'b0;
-            shrink_retried_q <= 1'b0;
-            plan_q           <= empty_plan;
-            walk_q           <= '0;
-            bottom_q         <= '0;
-            if (cmd_i.malformed) begin
-              plan_q.status <= ST_MALFORMED;
-              cpl_done_q    <= 1'b0;
-              state_q       <= StFinish;
-            end else begin
-              state_q <= StRootRead;
-            end
-          end
-        end
-
-        StRootRead: begin
-          if (bus_load) begin
-            state_q <= StRootWait;
-          end
-        end
-
-        StNodeRead: begin
-          if (bus_load) begin
-            state_q <= StNodeWait;
-          end
-        end
-
-        StNodeWait: begin
-          if (rsp_read) begin
-            state_q <= StInfo;
-          end
-        end
-
-        StInfo: begin
-          state_q <= StDecode;
-        end
-
-        StLeafRead: begin
-          if (bus_load) begin
-            state_q <= StLeafWait;
-          end
-        end
-
-        StLeafWait: begin
-          if (rsp_read) begin
-            state_q <= StLeafPrep;
-          end
-        end
-
-        StCollapseRead: begin
-          if (bus_load) begin
-            state_q <= StCollapseWait;
-          end
-        end
-
-        StCollapseWait: begin
-          if (rsp_read) begin
-            state_q <= StEmpty;
-          end
-        end
-
-        StLeafPrep: begin
-          state_q <= StLeafDecode;
-        end
-
-        StAlloc: begin
-          if (step == StepDone) begin
-            state_q <= StBuild;
-          end
-          if (alloc_answer) begin
-            if (move_start) begin
-              state_q <= StMoveRead;
-              // A slice of the parent's list array would stay in the old bank, so a conversion
-              // that moves copies the list array and frees it whole
-              if ((plan_q.plan == PlanConvert) && plan_q.rem_slice) begin
-                plan_q.rem.need <= 1'b1;
-                plan_q.rem_slice <= 1'b0;
-                plan_q.fix[0] <= block(
-                    MEM_BANK,
-                    plan_q.rem.req.stage_lo,
-                    plan_q.rem.src,
-                    scale(
-                        plan_q.rem.count, plan_q.rem.elem),
-                    array_resv(
-                        cmd_q.family, CODE_LIST, scale(plan_q.rem.count, plan_q.rem.elem))
-                );
-              end
-            end else if (!alloc_rsp_i.ok && !alloc_retry_start) begin
-              move_again_q <= move_again;
-              state_q      <= StFailFree;
-            end
-          end
-        end
-
-        StMoveRead: begin
-          if (move_give_up) begin
-            move_again_q <= move_fallback;
-            state_q      <= StFailFree;
-          end else if (!move_scan_left) begin
-            state_q <= StAlloc;
-          end else if (bus_load) begin
-            state_q <= StMoveWait;
-          end
-        end
-
-        StMoveWait: begin
-          if (rsp_read) begin
-            state_q <= StMoveRead;
-          end
-        end
-
-        StBuild: begin
-          if (step == StepDone) begin
-            state_q <= StCommit;
-          end
-        end
-
-        StCommit: begin
-          if (bus_load) begin
-            state_q <= StCommitWait;
-          end
-        end
-
-        StCommitWait: begin
-          if (commit_take) begin
-            state_q <= StCommitAnswer;
-          end
-        end
-
-        StCommitAnswer: begin
-          if (rsp_write) begin
-            cpl_done_q <= 1'b0;
-            state_q    <= StFinish;
-          end
-        end
-
-        StFinish: begin
-          if (cpl_take) begin
-            cpl_done_q <= 1'b1;
-          end
-          if ((cpl_done_q || cpl_take) && frees_done) begin
-            state_q <= StIdle;
-          end
-        end
-
-        StFailFree: begin
-          if (fail_done) begin
-            move_again_q <= 1'b0;
-            if (move_again_q) begin
-              // The moving group takes its blocks again in a later bank
-              state_q <= StAlloc;
-            end else if (kind_refused && !shrink_retried_q) begin
-              shrink_wait_q <= 1'b1;
-              state_q       <= StFailIdle;
-            end else if (kind_refused) begin
-              // A collapse or shrink never causes no-memory, so walk again for the plain delete
-              no_shrink_q <= 1'b1;
-              plan_q      <= empty_plan;
-              walk_q      <= '0;
-              bottom_q    <= '0;
-              state_q     <= StRootRead;
-            end else if (retried_q) begin
-              plan_q        <= empty_plan;
-              plan_q.status <= ST_NO_MEMORY;
-              cpl_done_q    <= 1'b0;
-              state_q       <= StFinish;
-            end else begin
-              state_q <= StFailIdle;
-            end
-          end
-        end
-
-        StFailIdle: begin
-          // Walk once more after the reclamation queue has drained
-          if (alloc_idle_i) begin
-            retried_q        <= retried_q || !shrink_wait_q;
-            shrink_retried_q <= shrink_retried_q || shrink_wait_q;
-            shrink_wait_q    <= 1'b0;
-            plan_q           <= empty_plan;
-            walk_q           <= '0;
-            bottom_q         <= '0;
-            state_q          <= StRootRead;
-          end
-        end
-
-        default: begin
-        end
-      endcase
-
-      // The walk has allocated and written nothing, so the command ends here
-      if (walk_error) begin
-        plan_q        <= empty_plan;
-        plan_q.status <= ST_INTERNAL;
-        cpl_done_q    <= 1'b0;
-        state_q       <= StFinish;
-      end
-    end
-  end
+  pys_lpm_upd_control u_control (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .cmd_valid_i     (cmd_valid_i),
+    .cmd_ready_o     (cmd_ready_o),
+    .cmd_i           (cmd_i),
+    .capture_i       (dec_capture),
+    .capture_state_i (dec_state),
+    .plan_d_i        (plan_d),
+    .walk_d_i        (walk_d),
+    .split_bottom_i  (split_bottom),
+    .walk_error_i    (walk_error),
+    .bus_load_i      (bus_load),
+    .rsp_read_i      (rsp_read),
+    .rsp_write_i     (rsp_write),
+    .commit_take_i   (commit_take),
+    .step_i          (step),
+    .alloc_answer_i  (alloc_answer),
+    .alloc_ok_i      (alloc_rsp_i.ok),
+    .retry_start_i   (alloc_retry_start),
+    .alloc_idle_i    (alloc_idle_i),
+    .move_start_i    (move_start),
+    .move_again_i    (move_again),
+    .move_give_up_i  (move_give_up),
+    .move_fallback_i (move_fallback),
+    .move_scan_left_i(move_scan_left),
+    .cpl_take_i      (cpl_take),
+    .frees_done_i    (frees_done),
+    .fail_done_i     (fail_done),
+    .kind_refused_i  (kind_refused),
+    .state_o         (state),
+    .started_o       (started),
+    .retried_o       (retried),
+    .no_shrink_o     (no_shrink),
+    .move_later_o    (move_later),
+    .cmd_o           (cmd),
+    .walk_o          (walk),
+    .plan_o          (plan),
+    .bottom_o        (bottom),
+    .cpl_done_o      (cpl_done)
+  );
 
   // OUTPUTS
-  assign cmd_ready_o = (state_q == StIdle) && started_q;
-  assign busy_o      = (state_q != StIdle) || cpl_valid_o || free_valid_o;
+  assign busy_o      = (state != StIdle) || cpl_valid_o || free_valid_o;
   assign commit_o    = commit_done;
   assign cpl_event_o = cpl_take;
   assign error_o     = error_q;
 
   // Parts of the command used only by the units below
   logic unused_cmd;
-  assign unused_cmd = ^{cmd_q.malformed, cmd_q.nh};
+  assign unused_cmd = ^{cmd.malformed, cmd.nh};
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -692,22 +488,20 @@ module pys_lpm_upd_engine
   initial error_allowed = $test$plusargs("internal_error_allowed");
 `endif
   `PYS_ASSERT(error_unprovoked_a, !error_o || error_allowed, clk_i, rst_ni)
-  `PYS_ASSERT_KNOWN(state_known_a, state_q, clk_i, rst_ni)
-  `PYS_ASSERT(restore_in_finish_a, restore_busy |-> (state_q == StFinish), clk_i, rst_ni)
+  `PYS_ASSERT(restore_in_finish_a, restore_busy |-> (state == StFinish), clk_i, rst_ni)
   `PYS_ASSERT(restore_ports_alone_a, restore_busy |-> !access_bus_valid && !access_copy_valid,
               clk_i, rst_ni)
-  `PYS_ASSERT(alloc_in_state_a, alloc_valid_o |-> (state_q == StAlloc), clk_i, rst_ni)
-  `PYS_COVER(retry_c, (state_q == StFailIdle) && alloc_idle_i, clk_i, rst_ni)
-  `PYS_COVER(convert_c, commit_o && (plan_q.plan == PlanConvert), clk_i, rst_ni)
-  `PYS_COVER(split_c, commit_o && (plan_q.plan == PlanSplit), clk_i, rst_ni)
-  `PYS_COVER(empty_path_c, commit_o && plan_q.path_free, clk_i, rst_ni)
-  `PYS_COVER(collapse_c, commit_o && (plan_q.plan == PlanCollapse), clk_i, rst_ni)
-  `PYS_COVER(collapse_refused_c, (state_q == StFailFree) && (plan_q.plan == PlanCollapse), clk_i,
+  `PYS_ASSERT(alloc_in_state_a, alloc_valid_o |-> (state == StAlloc), clk_i, rst_ni)
+  `PYS_COVER(retry_c, (state == StFailIdle) && alloc_idle_i, clk_i, rst_ni)
+  `PYS_COVER(convert_c, commit_o && (plan.plan == PlanConvert), clk_i, rst_ni)
+  `PYS_COVER(split_c, commit_o && (plan.plan == PlanSplit), clk_i, rst_ni)
+  `PYS_COVER(empty_path_c, commit_o && plan.path_free, clk_i, rst_ni)
+  `PYS_COVER(collapse_c, commit_o && (plan.plan == PlanCollapse), clk_i, rst_ni)
+  `PYS_COVER(collapse_refused_c, (state == StFailFree) && (plan.plan == PlanCollapse), clk_i,
              rst_ni)
-  `PYS_COVER(shrink_c, commit_o && (plan_q.plan == PlanShrink), clk_i, rst_ni)
-  `PYS_COVER(shrink_at_root_c, commit_o && (plan_q.plan == PlanShrink) && plan_q.anchor_root,
-             clk_i, rst_ni)
-  `PYS_COVER(shrink_refused_c, (state_q == StFailFree) && (plan_q.plan == PlanShrink), clk_i,
+  `PYS_COVER(shrink_c, commit_o && (plan.plan == PlanShrink), clk_i, rst_ni)
+  `PYS_COVER(shrink_at_root_c, commit_o && (plan.plan == PlanShrink) && plan.anchor_root, clk_i,
              rst_ni)
+  `PYS_COVER(shrink_refused_c, (state == StFailFree) && (plan.plan == PlanShrink), clk_i, rst_ni)
 
 endmodule
