@@ -143,7 +143,7 @@ The top-level tests in ``dv/tests/reg_tests.cpp`` go through the APB4 port of ``
      - Wide reads, with gaps of up to 40 cycles between the halves, while a lookup enters in every cycle for 30,000 cycles.
    * - ``reg_interrupts``
      - The malformed error masked, enabled, recorded first and last, and cleared, with ``irq_o`` following, and no error from successful commands.
-   * - ``reg_no_memory_irq``
+   * - ``memory_exhausted``
      - Memory filled until an insert is refused, then NO_MEMORY, the records with the refused tags, ``irq_o``, CNT_CMD_NO_MEMORY, the low-water marks and the clear. A replace, a delete, a delete of the same prefix and a malformed command follow on the full memory, and each of the six CNT_CMD_* counters must equal the completions of its status.
    * - ``reg_reset_traffic``
      - Four resets, each landing with lookups, commands, completions held back and APB4 transfers in flight and ``irq_o`` high, then a lookup, a command, completion ready and APB4 reads in the first cycle after reset, with the counters restarting from zero.

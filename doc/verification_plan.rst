@@ -71,7 +71,7 @@ Tests
      - Passes (``replace_absent``)
    * - Memory exhausted
      - Top
-     - Fill the banks until an insert fails in mid-update. It completes as no-memory, the version does not advance, the table and the audit are unchanged, and every route can then be deleted without a failure.
+     - Fill the banks until an insert fails in mid-update. It completes as no-memory, the version does not advance, the table and the audit are unchanged, and every route can then be deleted without a failure. The same fill serves the register and completion status checks of a full memory (Registers and Completion statuses below).
      - Passes (``memory_exhausted``, about eight minutes)
    * - Root replacement
      - Top
@@ -187,8 +187,8 @@ Tests
      - Passes (``reg_*`` tests and the register unit testbench)
    * - Completion statuses
      - Top and model
-     - ``reg_no_memory_irq`` reaches inserted and no-memory by filling memory, then sends a replace, a delete, the same delete again and a malformed command on the full memory. Each of the six statuses must be reached, and each CNT_CMD_* counter must equal the completions of its status as the harness decodes them. The internal-error status (code 6) cannot be reached through the ports. The harness decodes it by name and counts it as an unexpected status, which fails any test. ``model_selftest`` decodes every code of the status field and checks its name.
-     - Passes (``reg_no_memory_irq``, about eight and a half minutes, and ``model_selftest``)
+     - ``memory_exhausted`` reaches inserted and no-memory by filling memory, then sends a replace, a delete, the same delete again and a malformed command on the full memory. Each of the six statuses must be reached, and each CNT_CMD_* counter must equal the completions of its status as the harness decodes them. The internal-error status (code 6) cannot be reached through the ports. The harness decodes it by name and counts it as an unexpected status, which fails any test. ``model_selftest`` decodes every code of the status field and checks its name.
+     - Passes (``memory_exhausted`` and ``model_selftest``)
    * - Stall counter without lookups
      - Top
      - 900 inserts, replaces and deletes with no lookup at all, clustered so that lists grow into bitmap nodes and arrays are copied, with completions taken at once so that deferred frees overlap the next command. With no lookup a held update request is performed in the next cycle, so CNT_UPD_STALL must read zero at every read during the run and after it. The run fails unless frees were seen queued while the engine held a command and another one waited (``stall_no_lookups``).
@@ -342,7 +342,7 @@ Cover points are either ``PYS_COVER`` properties in the RTL or counters in a tes
      - Exists (command path test)
    * - Completion status
      - Each of inserted, replaced, deleted, not-found, no-memory and malformed at the top level
-     - Exists (``reg_no_memory_irq``)
+     - Exists (``memory_exhausted``)
    * - Node-kind transitions
      - Each change of the shape model in both families: none to leaf, leaf to list, list to bitmap, bitmap to list, list to leaf, a chain to one leaf, leaf to none, a bitmap node kept in the gap after its own delete and one kept over a delete below it
      - Exists (``node_transitions``)

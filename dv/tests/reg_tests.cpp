@@ -548,8 +548,10 @@ void test_reg_interrupts(Harness& harness, TestContext&) {
   settle(harness, "after the interrupt checks");
 }
 
-// Memory runs out, which sets NO_MEMORY with the refused command's tag and raises the interrupt
-void test_reg_no_memory_irq(Harness& harness, TestContext&) {
+// FULL MEMORY
+// The register checks of a refusal share the one fill to no-memory with the delete checks, because the fill is
+// the longest part of the CI run.
+void test_memory_exhausted(Harness& harness, TestContext& context) {
   start(harness);
   RegPort port(harness);
   harness.allow_no_memory = true;
@@ -560,31 +562,42 @@ void test_reg_no_memory_irq(Harness& harness, TestContext&) {
   port.write(PYS_LPM_IRQ_ENABLE_OFFSET, PYS_LPM_IRQ_ENABLE_NO_MEMORY_MASK);
   port.expect(PYS_LPM_ERR_STATUS_OFFSET, 0, "ERR_STATUS before the fill");
 
-  // The fill pattern of the memory exhaustion test, IPv6 /48 pairs
-  std::vector<uint32_t> refused_tags;
-  uint64_t completions = 0;
-  harness.on_completion = [&](const Command& command, const Completion& completion) {
-    ++completions;
-    if (completion.status == kNoMemory) refused_tags.push_back(command.tag);
-  };
+  // Pairs of /48s that differ in their last bits, so the second of each builds lists on levels 1 to 5. Every
+  // level window of IPv6 internal nodes then fills at the same pace, which needs the fewest commands.
+  // +fill_length=128 builds chains down to level 15 instead.
   const uint32_t limit = 40000;
+  const uint32_t length = context.fill_length;
+  if (length < 48 || length > 128) harness.fatal("fill length must lie in 48 to 128");
   uint32_t sent = 0;
-  while (refused_tags.empty() && sent < limit) {
+  std::vector<Route> refused;
+  std::vector<uint32_t> refused_tags;
+  harness.on_completion = [&](const Command& command, const Completion& completion) {
+    if (completion.status != kNoMemory) return;
+    refused.push_back({command.family, command.vrf, command.prefix, command.length, command.next_hop});
+    refused_tags.push_back(command.tag);
+  };
+  while (refused.empty() && sent < limit) {
     if (harness.commands_outstanding() + harness.beats_queued() / 3 < 4) {
       uint32_t chain = sent / 2;
+      uint32_t member = 1 + sent % 2;
       u128 prefix = (static_cast<u128>(chain & 511) << 119) | (static_cast<u128>(0x5a5a5a5a) << 88) |
-                    (static_cast<u128>(1 + sent % 2) << 80);
-      harness.insert(kIpv6, 200 + chain / 512, prefix, 48, (sent + 1) & 0xfffff);
+                    (static_cast<u128>(member) << (128 - length));
+      harness.insert(kIpv6, 200 + chain / 512, prefix, length, (sent + 1) & 0xfffff);
       ++sent;
+      if (sent % 2000 == 0)
+        printf("INFO cycle %llu: %u inserts sent\n", static_cast<unsigned long long>(harness.cycle()), sent);
     }
     harness.tick();
   }
   drain(harness);
   harness.on_completion = nullptr;
   harness.run(4);
-  if (refused_tags.empty()) harness.fatal("memory never ran out within " + std::to_string(limit) + " inserts");
+  printf("INFO fill: %u inserts, %zu routes held, %zu refused, first refused tag %u, cycle %llu\n", sent,
+         harness.model.route_count(), refused.size(), refused_tags.empty() ? 0 : refused_tags.front(),
+         static_cast<unsigned long long>(harness.cycle()));
+  if (refused.empty()) harness.fatal("memory never ran out within " + std::to_string(limit) + " inserts");
 
-  printf("INFO %u inserts, %zu refused, first refused tag %u\n", sent, refused_tags.size(), refused_tags[0]);
+  // Error registers and interrupt of the refusal
   if (!harness.irq()) harness.error("irq_o low after a no-memory completion");
   port.expect(PYS_LPM_ERR_STATUS_OFFSET, PYS_LPM_ERR_STATUS_NO_MEMORY_MASK, "ERR_STATUS after no-memory");
   port.expect(PYS_LPM_ERR_FIRST_OFFSET, error_record(PYS_LPM_ERR_FIRST_KIND_NO_MEMORY, refused_tags.front()),
@@ -596,7 +609,7 @@ void test_reg_no_memory_irq(Harness& harness, TestContext&) {
     harness.error("CNT_CMD_NO_MEMORY reads " + std::to_string(no_memory) + " for " +
                   std::to_string(refused_tags.size()) + " refused commands");
 
-  // Low-water marks sit at or below the free counts of a full memory, and a write takes the count
+  // Low-water marks sit at or below the free counts of a full memory
   for (uint32_t bank = 0; bank < kStages; ++bank) {
     uint32_t low = port.read(PYS_LPM_BANK_LOW_OFFSET(bank));
     uint32_t free_units = port.read(PYS_LPM_BANK_FREE_OFFSET(bank));
@@ -629,6 +642,35 @@ void test_reg_no_memory_irq(Harness& harness, TestContext&) {
                     std::to_string(value) + " for " + std::to_string(harness.stats.status_count[status]) +
                     " completions");
   }
+
+  // The table is unchanged after the refusals
+  harness.apply_at_completion = false;
+  harness.audit(false, "after no-memory");
+  std::string usage;
+  for (uint32_t stage = 0; stage < kStages; ++stage) usage += " " + std::to_string(harness.last_audit.bank_units[stage]);
+  printf("INFO units reachable per bank:%s, result entries %u\n", usage.c_str(), harness.last_audit.result_entries);
+  for (const Route& lost : refused) probe(harness, lost.family, lost.vrf, lost.prefix, lost.length);
+  flush_lookups(harness);
+
+  // Deletes succeed on a full memory
+  harness.allow_no_memory = false;
+  std::vector<Route> routes = harness.model.routes();
+  for (size_t i = 0; i < routes.size() && i < 32; ++i) {
+    harness.remove(routes[i].family, routes[i].vrf, routes[i].prefix, routes[i].length);
+    drain(harness);
+  }
+  harness.audit(false, "after deletes on a full memory");
+  if (harness.errors()) harness.fatal("deletes failed on a full memory, the rest of the test would only repeat it");
+
+  // Then everything goes and every block returns
+  routes = harness.model.routes();
+  for (size_t i = 0; i < routes.size(); ++i) {
+    harness.remove(routes[i].family, routes[i].vrf, routes[i].prefix, routes[i].length);
+    harness.run_until([&harness] { return harness.commands_outstanding() + harness.beats_queued() / 3 < 4; }, 100000,
+                      "deletes to complete");
+  }
+  settle(harness, "after deleting every route");
+  if (harness.model.route_count() != 0) harness.error("model still holds routes");
 }
 
 // RESET
@@ -717,7 +759,7 @@ const TestEntry kRegTests[] = {
     {"reg_counters", true, test_reg_counters, nullptr},
     {"reg_wide_reads", true, test_reg_wide_reads, nullptr},
     {"reg_interrupts", true, test_reg_interrupts, nullptr},
-    {"reg_no_memory_irq", true, test_reg_no_memory_irq, nullptr},
+    {"memory_exhausted", true, test_memory_exhausted, nullptr},
     {"reg_reset_traffic", true, test_reg_reset_traffic, nullptr},
 };
 

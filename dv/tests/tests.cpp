@@ -364,74 +364,6 @@ void test_review_deep_host(Harness& harness, TestContext& context) {
   settle(harness, "after a /128 below a level-0 node");
 }
 
-void test_memory_exhausted(Harness& harness, TestContext& context) {
-  start(harness);
-  harness.allow_no_memory = true;
-  harness.apply_at_completion = true;
-  harness.audit_each_commit = false;
-  harness.set_command_gaps(0, 0);
-  harness.set_completion_ready(1.0);
-
-  // Pairs of /48s that differ in their last bits, so the second of each builds lists on levels 1 to 5. Every
-  // level window of IPv6 internal nodes then fills at the same pace, which needs the fewest commands.
-  // +fill_length=128 builds chains down to level 15 instead.
-  const uint32_t limit = 40000;
-  const uint32_t length = context.fill_length;
-  if (length < 48 || length > 128) harness.fatal("fill length must lie in 48 to 128");
-  uint32_t sent = 0;
-  std::vector<Route> refused;
-  harness.on_completion = [&](const Command& command, const Completion& completion) {
-    if (completion.status == kNoMemory)
-      refused.push_back({command.family, command.vrf, command.prefix, command.length, command.next_hop});
-  };
-  while (refused.empty() && sent < limit) {
-    if (harness.commands_outstanding() + harness.beats_queued() / 3 < 4) {
-      uint32_t chain = sent / 2;
-      uint32_t member = 1 + sent % 2;
-      u128 prefix = (static_cast<u128>(chain & 511) << 119) | (static_cast<u128>(0x5a5a5a5a) << 88) |
-                    (static_cast<u128>(member) << (128 - length));
-      harness.insert(kIpv6, 200 + chain / 512, prefix, length, (sent + 1) & 0xfffff);
-      ++sent;
-      if (sent % 2000 == 0)
-        printf("INFO cycle %llu: %u inserts sent\n", static_cast<unsigned long long>(harness.cycle()), sent);
-    }
-    harness.tick();
-  }
-  drain(harness);
-  harness.apply_at_completion = false;
-  printf("INFO fill: %u inserts, %zu routes held, %zu refused, cycle %llu\n", sent, harness.model.route_count(),
-         refused.size(), static_cast<unsigned long long>(harness.cycle()));
-  if (refused.empty()) harness.fatal("memory never ran out within " + std::to_string(limit) + " inserts");
-
-  // The table is unchanged after the refusals
-  harness.audit(false, "after no-memory");
-  std::string usage;
-  for (uint32_t stage = 0; stage < kStages; ++stage) usage += " " + std::to_string(harness.last_audit.bank_units[stage]);
-  printf("INFO units reachable per bank:%s, result entries %u\n", usage.c_str(), harness.last_audit.result_entries);
-  for (const Route& lost : refused) probe(harness, lost.family, lost.vrf, lost.prefix, lost.length);
-  flush_lookups(harness);
-
-  // Deletes succeed on a full memory
-  harness.allow_no_memory = false;
-  std::vector<Route> routes = harness.model.routes();
-  for (size_t i = 0; i < routes.size() && i < 32; ++i) {
-    harness.remove(routes[i].family, routes[i].vrf, routes[i].prefix, routes[i].length);
-    drain(harness);
-  }
-  harness.audit(false, "after deletes on a full memory");
-  if (harness.errors()) harness.fatal("deletes failed on a full memory, the rest of the test would only repeat it");
-
-  // Then everything goes and every block returns
-  routes = harness.model.routes();
-  for (size_t i = 0; i < routes.size(); ++i) {
-    harness.remove(routes[i].family, routes[i].vrf, routes[i].prefix, routes[i].length);
-    harness.run_until([&harness] { return harness.commands_outstanding() + harness.beats_queued() / 3 < 4; }, 100000,
-                      "deletes to complete");
-  }
-  settle(harness, "after deleting every route");
-  if (harness.model.route_count() != 0) harness.error("model still holds routes");
-}
-
 struct RandomPlan {
   uint32_t families;  // bit 0 IPv4, bit 1 IPv6
   uint32_t commands;
@@ -909,7 +841,6 @@ const TestEntry kTests[] = {
     {"review_doc_order", true, test_review_doc_order, nullptr},
     {"review_shared_row", true, test_review_shared_row, nullptr},
     {"review_deep_host", true, test_review_deep_host, nullptr},
-    {"memory_exhausted", true, test_memory_exhausted, nullptr},
     {"random_ipv4", true, test_random_ipv4, nullptr},
     {"random_ipv6", true, test_random_ipv6, nullptr},
     {"random_mixed", true, test_random_mixed, nullptr},
