@@ -819,13 +819,38 @@ The full-size density of ``density_even``, the figure given in the README, there
 
 The tests that measure a stated target (``measure_latency``, ``measure_updates``, ``density_bgp``) run at the target's own conditions. Some other tests spend most of their time filling a bank or the whole memory, and a smaller fill would no longer reach the state they check. They stay at full size in CI:
 
-- ``memory_exhausted`` fills the memory until inserts are refused (about 22,000 inserts) and then deletes every route, 3.6 million cycles and about 900 CPU seconds. It is the longest test of the run.
-- ``reg_no_memory_irq`` makes the same fill, 2.2 million cycles and about 560 CPU seconds.
+- ``memory_exhausted`` fills the memory until inserts are refused (about 22,000 inserts), makes the register and completion status checks of a full memory and then deletes every route, 3.6 million cycles and about 900 CPU seconds. It is the longest test of the run.
 - ``review_reserve_restore`` fills a bank down to its reserve block, 323 CPU seconds.
 - ``alloc_returning_tail_bank`` fills a bank, about 270 CPU seconds.
 - ``review_early_bank`` loads a bank with small tables, 137 CPU seconds.
 
 ``measure_updates`` takes 358 CPU seconds and ``density_bgp`` about 270. The figures marked "about" are estimated from the cycle count, at 4,000 cycles per CPU second, the rate that the fill-type tests with a logged CPU time ran at. The top-level model runs at 1,000 to 5,000 cycles per CPU second, slower when lookups and audits are on.
+
+Shared fills
+~~~~~~~~~~~~
+
+Two fills ran more than once in CI. ``reg_no_memory_irq`` made the fill of ``memory_exhausted`` again only to read the error registers, the interrupt and the CNT_CMD counters and to reach every completion status on a full memory. Those checks now run in ``memory_exhausted`` between its fill and its deletes, and ``reg_no_memory_irq`` was removed. The removal and conversion moves of one family now share one bank fill (``move_removal_conversion_ipv4``, ``move_removal_conversion_ipv6``), and the tests on their own fills run in ``make test-long``. The move of leaf groups cannot join them, because its leaf nodes and the removal node both need their first leaf array in the filled bank, and only the first leaf array placed is sure to get it.
+
+.. list-table:: CPU seconds of the tests that shared a fill, from ``run_list.sh``
+   :header-rows: 1
+   :widths: 50 25 25
+
+   * - Test
+     - Before
+     - After
+   * - ``reg_no_memory_irq``
+     - 511
+     - removed
+   * - ``move_removal_ipv4`` and ``move_conversion_ipv4``
+     - 171 and 140
+     - 174
+   * - ``move_removal_ipv6`` and ``move_conversion_ipv6``
+     - 155 and 159
+     - 169
+
+The CI list is about 790 CPU seconds shorter. The added checks in ``memory_exhausted`` cost a few hundred cycles on top of its 3.6 million. Both runs of ``memory_exhausted`` in this comparison reached the 1,200-second time-out of ``run_list.sh`` during the deletes (716 and 720 CPU seconds), because the machine ran at a load average of 15 to 18.
+
+We also ran the passing move tests with no lookups until the last fill round. They checked a third of the lookups and took 4 to 18 percent less CPU time (164 and 167 seconds for the shared tests and 151 and 146 for ``move_groups_*``, against 174, 169, 184 and 175 with lookups). That is at most about 100 CPU seconds for the four, within the spread of runs on the loaded machine, so the fill keeps its lookups.
 
 Measured times
 ~~~~~~~~~~~~~~

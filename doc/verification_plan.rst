@@ -155,19 +155,19 @@ Tests
      - Passes, with 26 filler groups moved and the first leaf node's leaf group moved from bank 2 to bank 5
    * - Conversion move, IPv4
      - Top
-     - The node under test holds two level-2 bitmap nodes (32 units), a full level-2 list of 16 /24s and one more list, all in the filled bank. The 17th /24 of the full list converts it, so the node's bitmap array must grow to 48 units and its internal group must move (``move_conversion_ipv4``).
+     - The node under test holds two level-2 bitmap nodes (32 units), a full level-2 list of 16 /24s and one more list, all in the filled bank. The 17th /24 of the full list converts it, so the node's bitmap array must grow to 48 units and its internal group must move (``move_removal_conversion_ipv4``, and ``move_conversion_ipv4`` on its own fill).
      - Passes, with the node's internal group moved from bank 2 to bank 3
    * - Conversion move, IPv6
      - Top
-     - The same in IPv6 (``move_conversion_ipv6``).
+     - The same in IPv6 (``move_removal_conversion_ipv6``, and ``move_conversion_ipv6`` on its own fill).
      - Passes, with the node's internal group moved from bank 2 to bank 3
    * - Removal move, IPv4
      - Top
-     - The node under test holds 34 leaves (34 units) in the filled bank and no lists. A second /24 in the region of its third leaf splits that leaf, and the removal copy of the leaf array (33 units) cannot stay in its bank, so the leaf group must move while the new list array is placed afresh (``move_removal_ipv4``).
+     - The node under test holds 34 leaves (34 units) in the filled bank and no lists. A second /24 in the region of its third leaf splits that leaf, and the removal copy of the leaf array (33 units) cannot stay in its bank, so the leaf group must move while the new list array is placed afresh (``move_removal_conversion_ipv4``, and ``move_removal_ipv4`` on its own fill).
      - Passes, with the leaf group moved from bank 2 to bank 4 and the new list array placed in bank 2
    * - Removal move, IPv6
      - Top
-     - The same with 10 leaves of 4 units each, shrinking to 9 (``move_removal_ipv6``).
+     - The same with 10 leaves of 4 units each, shrinking to 9 (``move_removal_conversion_ipv6``, and ``move_removal_ipv6`` on its own fill).
      - Passes, with the leaf group moved from bank 2 to bank 4 and the new list array placed in bank 2
    * - Double move, IPv4
      - Top
@@ -233,9 +233,11 @@ The window and move tests (``dv/tests/move_tests.cpp``) fill the bank that takes
 - the eaters grow to nine regions while the bank of the node under test still has a free block of 64 units or more outside its reserve;
 - the insert that needs a block of 64 units for a group of the node under test.
 
+The removal and conversion moves of one family share a fill in CI (``move_removal_conversion_ipv4``, ``move_removal_conversion_ipv6``). The removal node is set up first, so that its leaf array takes the lowest empty bank, and the conversion node second, so that its list and bitmap arrays open in the bank that the fillers then fill. The eaters run again before each last insert, because the removal move frees a block of 64 units in that bank. The shared test fails unless the removal node's leaf group and the conversion node's internal group each leave the filled bank at their last insert. ``move_removal_*`` and ``move_conversion_*`` run on their own fills in ``make test-long``.
+
 Lookups run in 25 percent of cycles while the fillers open and grow, and in 74.4 percent of cycles from their last round on, with every result checked against the model. Commands are kept four deep. The audit runs after the first region, after eight and nine regions, after the last insert and at the end, and every eighth route is probed at the end. A no-memory completion ends the test at once, after the path of the refused insert and the free blocks of every memory have been printed.
 
-Each test logs the banks of the level-1 groups, the number of groups whose internal window is one bank, the groups that changed bank between audits, and the free blocks of the filled bank by order, so that the state a test aims at can be checked in its log. The move counts are reported and not required, because a placement rule may leave these loads no reason to move. A run takes 9,500 to 10,240 inserts and 650,000 to 700,000 cycles, which was 150 to 220 seconds with two of these tests sharing the eight-core machine at a load average of about 12. The fill cannot be made much smaller, because every block of 64 units must hold part of an array and the arrays that grow past a power of two use a little over half of their blocks.
+Each test logs the banks of the level-1 groups, the number of groups whose internal window is one bank, the groups that changed bank between audits, and the free blocks of the filled bank by order, so that the state a test aims at can be checked in its log. Outside the shared test the move counts are reported and not required, because a placement rule may leave these loads no reason to move. A run takes 9,500 to 10,240 inserts and 650,000 to 700,000 cycles, which was 150 to 220 seconds with two of these tests sharing the eight-core machine at a load average of about 12. The fill cannot be made much smaller, because every block of 64 units must hold part of an array and the arrays that grow past a power of two use a little over half of their blocks.
 
 Node kinds
 ----------

@@ -38,7 +38,7 @@ run: build
 	+sh $(DV)/tests/run_list.sh $(SIM) $(DV)/tests/test_list.txt $(DV)/tests/known_failures.txt \
 	  $(DV)/tests/cases $(BUILD)/logs
 
-# Full sizes of the tests that CI runs reduced, run for a release
+# Full sizes of the tests that CI runs reduced or on a shared fill, run for a release
 LONG_TIMEOUT ?= 3600
 
 long: build

@@ -2,6 +2,7 @@
 #include <cstdio>
 #include <map>
 #include <tuple>
+#include <vector>
 
 #include "capacity_report.h"
 #include "test_util.h"
@@ -330,25 +331,36 @@ constexpr uint32_t kNodeListIndex = 40;  // same quarter as the leaves
 uint32_t leaf_count(uint32_t family) { return family == kIpv4 ? 32 : 8; }
 uint32_t split_leaves(uint32_t family) { return family == kIpv4 ? 34 : 10; }
 
-void test_moves(Harness& harness, uint32_t family, Scenario scenario, const std::string& name) {
+// Scenarios that share one fill take consecutive nodes, each set up before the eaters and fillers, and each last
+// insert follows its own round of eaters. The removal node must come first, so that its leaf array takes the
+// emptiest bank before the others place anything.
+void test_moves(Harness& harness, uint32_t family, const std::vector<Scenario>& scenarios, const std::string& name) {
   MoveLoad load(harness, family, name);
   load.begin();
-  const uint32_t node = 0;
-  const uint32_t first_eater = scenario == Scenario::kGroups ? kLeafNodes : 1;
+  std::vector<uint32_t> nodes;
+  uint32_t first_eater = 0;
+  for (Scenario scenario : scenarios) {
+    nodes.push_back(first_eater);
+    first_eater += scenario == Scenario::kGroups ? kLeafNodes : 1;
+  }
   const uint32_t first_filler = first_eater + kEaters;
 
-  // Node under test
-  if (scenario == Scenario::kGroups) {
-    for (uint32_t leaf_node = 0; leaf_node < kLeafNodes; ++leaf_node) load.leaves(leaf_node, 0, leaf_count(family));
-  } else if (scenario == Scenario::kConversion) {
-    for (uint32_t index = kBitmapIndex; index < kBitmapIndex + 2; ++index)
-      for (uint32_t octet = 0; octet <= kFullList; ++octet) load.send(slash24(family, node, index, octet));
-    for (uint32_t octet = 0; octet < kFullList; ++octet) load.send(slash24(family, node, kFullListIndex, octet));
-    load.region(node, kRegionBase);
-  } else {
-    load.leaves(node, 0, split_leaves(family));
-    if (scenario == Scenario::kDouble)
-      for (uint32_t region = 0; region < kNodeLists; ++region) load.region(node, kNodeListIndex + region);
+  // Nodes under test
+  for (size_t i = 0; i < scenarios.size(); ++i) {
+    const uint32_t node = nodes[i];
+    if (scenarios[i] == Scenario::kGroups) {
+      for (uint32_t leaf_node = node; leaf_node < node + kLeafNodes; ++leaf_node)
+        load.leaves(leaf_node, 0, leaf_count(family));
+    } else if (scenarios[i] == Scenario::kConversion) {
+      for (uint32_t index = kBitmapIndex; index < kBitmapIndex + 2; ++index)
+        for (uint32_t octet = 0; octet <= kFullList; ++octet) load.send(slash24(family, node, index, octet));
+      for (uint32_t octet = 0; octet < kFullList; ++octet) load.send(slash24(family, node, kFullListIndex, octet));
+      load.region(node, kRegionBase);
+    } else {
+      load.leaves(node, 0, split_leaves(family));
+      if (scenarios[i] == Scenario::kDouble)
+        for (uint32_t region = 0; region < kNodeLists; ++region) load.region(node, kNodeListIndex + region);
+    }
   }
 
   // Eaters and fillers
@@ -356,28 +368,57 @@ void test_moves(Harness& harness, uint32_t family, Scenario scenario, const std:
     for (uint32_t region = 0; region < kEaterRegions; ++region) load.region(first_eater + eater, kRegionBase + region);
   for (uint32_t filler = 0; filler < kFillers; ++filler) load.region(first_filler + filler, kRegionBase);
   load.checkpoint("after the first region of every filler");
-  load.print_node(node, "node under test");
-  GroupPlace place;
-  bool found = load.watch().find(node, place);
-  uint32_t bank = load.watch().internal_bank();
-  if (found && place.internals) bank = place.internal_stage;
-  if (found && scenario == Scenario::kRemoval) bank = place.leaf_stage;
-  fill_rounds(load, first_filler, bank);
-  load.eat(bank, first_eater);
-  load.print_node(node, "node under test before the last insert");
-
-  // Last insert
-  if (scenario == Scenario::kGroups) {
-    for (uint32_t leaf_node = 0; leaf_node < kLeafNodes; ++leaf_node)
-      load.send(slash24(family, leaf_node, leaf_count(family), kFirstOctet));
-  } else if (scenario == Scenario::kConversion) {
-    load.send(slash24(family, node, kFullListIndex, kFullList));
-  } else {
-    load.send(slash24(family, node, kSplitIndex, kSecondOctet));
+  std::vector<uint32_t> banks;
+  for (size_t i = 0; i < scenarios.size(); ++i) {
+    load.print_node(nodes[i], "node under test");
+    GroupPlace place;
+    bool found = load.watch().find(nodes[i], place);
+    uint32_t bank = load.watch().internal_bank();
+    if (found && place.internals) bank = place.internal_stage;
+    if (found && scenarios[i] == Scenario::kRemoval) bank = place.leaf_stage;
+    banks.push_back(bank);
   }
-  load.checkpoint("after the last insert");
-  load.print_node(node, "node under test after the last insert");
+  for (uint32_t bank : banks)
+    if (bank != banks.front())
+      harness.error("the groups under test sit in banks " + std::to_string(banks.front()) + " and " +
+                    std::to_string(bank) + ", one fill cannot fill both");
+  fill_rounds(load, first_filler, banks.front());
+
+  // Last inserts
+  for (size_t i = 0; i < scenarios.size(); ++i) {
+    const uint32_t node = nodes[i];
+    load.eat(banks.front(), first_eater);
+    load.print_node(node, "node under test before the last insert");
+    GroupPlace before;
+    bool found = load.watch().find(node, before);
+    if (scenarios[i] == Scenario::kGroups) {
+      for (uint32_t leaf_node = node; leaf_node < node + kLeafNodes; ++leaf_node)
+        load.send(slash24(family, leaf_node, leaf_count(family), kFirstOctet));
+    } else if (scenarios[i] == Scenario::kConversion) {
+      load.send(slash24(family, node, kFullListIndex, kFullList));
+    } else {
+      load.send(slash24(family, node, kSplitIndex, kSecondOctet));
+    }
+    load.checkpoint("after the last insert");
+    load.print_node(node, "node under test after the last insert");
+
+    // A shared fill must still force the move of its scenario
+    if (scenarios.size() < 2) continue;
+    GroupPlace after;
+    if (!found || !load.watch().find(node, after)) {
+      harness.error("node " + std::to_string(node) + " not found around its last insert");
+    } else if (scenarios[i] == Scenario::kRemoval && after.leaf_stage == before.leaf_stage) {
+      harness.error("the leaf group of the removal node stayed in bank " + std::to_string(before.leaf_stage));
+    } else if (scenarios[i] == Scenario::kConversion && after.internal_stage == before.internal_stage) {
+      harness.error("the internal group of the conversion node stayed in bank " +
+                    std::to_string(before.internal_stage));
+    }
+  }
   load.end();
+}
+
+void test_moves(Harness& harness, uint32_t family, Scenario scenario, const std::string& name) {
+  test_moves(harness, family, std::vector<Scenario>{scenario}, name);
 }
 
 void test_move_groups_ipv4(Harness& harness, TestContext&) {
@@ -398,6 +439,12 @@ void test_move_removal_ipv4(Harness& harness, TestContext&) {
 void test_move_removal_ipv6(Harness& harness, TestContext&) {
   test_moves(harness, kIpv6, Scenario::kRemoval, "move_removal_ipv6");
 }
+void test_move_removal_conversion_ipv4(Harness& harness, TestContext&) {
+  test_moves(harness, kIpv4, {Scenario::kRemoval, Scenario::kConversion}, "move_removal_conversion_ipv4");
+}
+void test_move_removal_conversion_ipv6(Harness& harness, TestContext&) {
+  test_moves(harness, kIpv6, {Scenario::kRemoval, Scenario::kConversion}, "move_removal_conversion_ipv6");
+}
 void test_move_double_ipv4(Harness& harness, TestContext&) {
   test_moves(harness, kIpv4, Scenario::kDouble, "move_double_ipv4");
 }
@@ -414,6 +461,8 @@ const TestEntry kMoveTests[] = {
     {"move_conversion_ipv6", true, test_move_conversion_ipv6, nullptr},
     {"move_removal_ipv4", true, test_move_removal_ipv4, nullptr},
     {"move_removal_ipv6", true, test_move_removal_ipv6, nullptr},
+    {"move_removal_conversion_ipv4", true, test_move_removal_conversion_ipv4, nullptr},
+    {"move_removal_conversion_ipv6", true, test_move_removal_conversion_ipv6, nullptr},
     {"move_double_ipv4", true, test_move_double_ipv4, nullptr},
     {"move_double_ipv6", true, test_move_double_ipv6, nullptr},
 };

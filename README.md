@@ -63,7 +63,7 @@ make lint elab test formal mutants
 | `make lint` | Verilator `-Wall` and slang on the shipped build |
 | `make elab` | Yosys reads the whole design and checks for latches, loops, undriven and multiply driven nets |
 | `make test` | unit testbenches and the top-level tests of `dv/tests/test_list.txt`, side by side under `make -j`. A test with plusargs after its seed name runs at a reduced size |
-| `make test-long` | the full sizes of the reduced tests, from `dv/tests/long_list.txt`, and the engine's full-size churn (outside CI, run for a release) |
+| `make test-long` | the full sizes of the reduced tests and the removal and conversion moves on their own fills, from `dv/tests/long_list.txt`, and the engine's full-size churn (outside CI, run for a release) |
 | `make formal` | SymbiYosys proofs of the FIFO, update arbiters, reclamation queue, command intake, node bank and root table |
 | `make mutants` | the drawn one-line RTL faults of `dv/mutants/mutants.tsv`, each applied to a copy and run against its unit test, or against the seed or test of that unit named in its row; a survivor with an eqy proof in `formal/eqy` passes only if the proof does, and listed survivors are in `dv/mutants/known_survivors.txt` |
 | `make capacity` | the long loads of `dv/tests/capacity_list.txt` (outside CI, several hours) |
@@ -113,7 +113,7 @@ Each line is a missing feature, a missed or unmeasured target, a failing test or
 - Loading `bgp-ipv4-16k` into a second VRF after 10,000 churn commands in the first (`capacity_second_vrf`, in `make capacity`) refused 3 routes, the first at its 16,009th route with 32,392 routes in memory, each a conversion whose parent's group in bank 2 could not move. It was measured before conversions could move that group and has not been run since.
 - `capacity_early_bank`, `capacity_ipv6_pairs`, `capacity_pair_density`, `capacity_vrfs` and `capacity_mixed` have not been run.
 - Only one group moves per command, so a split that needs both of its node's groups moved completes with no-memory (`move_double_ipv4`, `move_double_ipv6`). A conversion moves its parent's internal group only when the bitmap array is refused, not when the parent's list array or the new bitmap node's leaf array is refused after it. An internal move of a split keeps no room after its new bank for the rest of the chain (found by reasoning).
-- The restart of a move in a later bank is covered only by the engine unit tests `convert_move` and `split_removal_move`. Conversion moves, removal moves and moves of leaf and internal groups run at the top level in both families (`move_conversion_*`, `move_removal_*`, `move_groups_*`), but no random test causes them.
+- The restart of a move in a later bank is covered only by the engine unit tests `convert_move` and `split_removal_move`. Conversion moves, removal moves and moves of leaf and internal groups run at the top level in both families (`move_removal_conversion_*`, `move_groups_*`), but no random test causes them.
 - A list array whose level-2 nodes have children in the next bank cannot move at all, so once its bank holds only split tails its growth completes with no-memory (`window_full_ipv4`, `window_full_ipv6`).
 - A move of a bitmap node's internal group reads up to 256 nodes one at a time, so that insert can take well over the 400-cycle share of one update at one million updates per second. No test measures it.
 - A copy between two banks waits at each switch between them, because the update paths give the copier one memory at a time: 160 cycles against 130 for a 64-element bitmap array (`make -C dv/unit/copy run`).
