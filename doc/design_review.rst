@@ -306,7 +306,7 @@ The revision of the plan after the first capacity loads (group windows, IPv6 pat
 Placement rule
 --------------
 
-The first placement rule of the specification (an IPv4 gap, admission by usable headroom less a flat reservation per IPv6 group, and moves of both groups of a node) was reviewed before its RTL in the same way, with variants of the placement model. Every row below was fixed by revising the rule in the specification (Placement of nodes in stages). The revised rule is not built, so no test covers it yet, and the RTL still places by the earliest bank with 4,096 free units.
+The first placement rule of the specification (an IPv4 gap, admission by usable headroom less a flat reservation per IPv6 group, and moves of both groups of a node) was reviewed before its RTL in the same way, with variants of the placement model. Every row below was fixed by revising the rule in the specification (Placement of nodes in stages). The revised rule is built except for the restart order of F6 and the two conversion refusals listed under Not built in the update engine section. The top-level tests ``window_full_ipv4``, ``window_full_ipv6``, ``move_double_ipv4`` and ``move_double_ipv6``, which fail on the rule it replaced, pass on it. No capacity load has been run on it.
 
 .. list-table::
    :header-rows: 1
@@ -321,32 +321,32 @@ The first placement rule of the specification (an IPv4 gap, admission by usable 
      - Capacity missed
      - A bank reserves the units of the IPv6 list and bitmap arrays it holds, not a flat figure per group. An IPv6 first list or bitmap array spends at most one spare stage unless neither of the two banks after its node admits it.
      - Placement model case F1, top-level test with the small VRFs loaded before the customer profile
-     - Specified, not built. The model places both loads in full.
+     - Built, no top-level test of this load. The model places both loads in full.
    * - F2. 3,640 IPv6 VRFs of 18 routes, one after another. A level-0 list fell back to bank 0 with its list child in bank 1, so its conversion had only bank 0, which was full. Refused at route 35,748.
      - False no-memory
      - Each level-0 list reserves 16 units in its bank, and its conversion's bitmap node is placed in the list's own bank when it fits there.
      - Placement model case F2, top-level test of late level-0 conversions with the early banks pre-filled through the backdoor
-     - Specified, not built. The model places all 65,520 routes.
+     - Built, no top-level test of this load. The model places all 65,520 routes.
    * - F3. 128 IPv4 VRFs with a 16-entry level-0 list, the 4,096-VRF profile in the other VRFs, then one more /16 in each of the 128. Banks 0 to 3 were at 97 percent with only the reserve, so 110 of 128 conversions were refused.
      - False no-memory
      - As F2, for both families.
      - Placement model case F3, the same top-level test in IPv4
-     - Specified, not built. The model refuses no conversion.
+     - Built, no top-level test of this load. The model refuses no conversion.
    * - F4. 20,480 IPv6 hosts under 256 level-1 lists that convert after their groups opened in bank 2. One leaf array per group was placed in bank 3, so 253 groups had a window of one bank, and a quarter array was refused at route 8,662 while banks 3 to 19 were 94 percent free.
      - False no-memory, capacity missed
      - IPv6 leaf arrays prefer node stage + 2 onwards, and a node whose parent is a bitmap node opens its list or bitmap array at node stage + 2 when that bank admits it, so such groups keep a window of at least two banks.
      - Placement model case F4 and ``capacity_hosts``
-     - Specified, not built. The model places the case and ``hosts-ipv6`` in full.
+     - Built. The model places the case and ``hosts-ipv6`` in full, and ``window_full_ipv4`` and ``window_full_ipv6`` pass. ``capacity_hosts`` not run.
    * - F5. IPv4 groups entered a bank whose headroom IPv6 groups had reserved and grew there by exact copies, which were never admission-tested. The bank's usable headroom fell to 1,536 against 24,576 reserved, and an IPv6 group with a one-bank window was refused.
      - False no-memory
      - A copy of a group that reserves nothing stays in its bank only when the bank admits it, and otherwise the group moves, admitting banks first. A group copies in place without admission only when no bank of its window can take it.
      - Placement model case F5, top-level test with an IPv4 table growing in a bank that holds IPv6 bitmap groups
-     - Specified, not built. The model places every part.
+     - Built, no top-level test of this load. The model places every part.
    * - F6. A split moves a level-1 bitmap node's internal group (12 units) into bank 5, whose one free 1,024-unit block the node's leaf group then needs for its four arrays. The leaf context marked bank 5 and the internal context kept it, so the command answered no-memory although both groups fit.
      - False no-memory
      - A refusal in a moving group gives back every block of the command, including the other group's move, and places the refused group first when the allocation starts again. The refused bank is not marked when the other group held blocks in it.
      - Placement model case ``restart``, top-level test ``double_move_shared_bank``
-     - Specified, not built. The model places the split with one restart.
+     - Not built. The engine's restart is not led by the refused context and answers no-memory here. The model places the split with one restart.
    * - F7. The worst command was given as about 4,600 cycles plus 12,000 for further banks, but a split moving both groups of an IPv4 level-0 node can try 34 banks, each restart returns up to 11 blocks at up to 78 accesses each, and the no-memory rule repeats it all.
      - Understated figure
      - The bound is stated with both contexts, the restarts and the retry, and ``move_bitmap_group`` measures the worst move.
