@@ -140,11 +140,11 @@ Tests
    * - Window of one bank, IPv4
      - Top
      - The bank fill below with 512 fillers and nothing else. Every filler also holds two /32s below the first /24 of its first region, which makes a level-3 list below that region's level-2 node. A list array that grows to 36 units once its bank holds only split tails must then move, and under a rule that puts the level-3 lists in the next bank its window is its own bank (``window_full_ipv4``).
-     - Fails on the current rule and is listed as a known failure. The first no-memory comes at insert 10,166 of 10,240, in the last round, with bank 2 holding about 13,000 free units in blocks of 4 to 16 units besides the reserve and every one of the 512 groups confined to bank 2.
+     - Passes with the placement rule of the specification. On the rule it replaced it failed at insert 10,166 of 10,240, in the last round, with bank 2 holding about 13,000 free units in blocks of 4 to 16 units besides the reserve and every one of the 512 groups confined to bank 2.
    * - Window of one bank, IPv6
      - Top
      - The same load with the same prefixes in IPv6 (``window_full_ipv6``).
-     - Fails the same way, first no-memory at insert 10,166, and is listed as a known failure
+     - Passes. On the rule it replaced it failed the same way, first no-memory at insert 10,166
    * - Leaf and internal group moves, IPv4
      - Top
      - The bank fill with 19 leaf nodes of 32 leaves each as the nodes under test, which spreads their leaf arrays over banks 2 to 19 with two of them in the filled bank. The fillers have no children below their regions, so their list arrays may move when the last round does not fit. The last inserts add a 33rd leaf to every leaf node, which needs a block of 64 units (``move_groups_ipv4``).
@@ -172,11 +172,11 @@ Tests
    * - Double move, IPv4
      - Top
      - The node under test holds 34 leaves and 8 lists in one quarter, both groups in the filled bank. Splitting its third leaf grows the list array to 36 units and shrinks the leaf array to 33, so both groups must move in one command (``move_double_ipv4``).
-     - Fails on the current rule, which moves one group per command, and is listed as a known failure. The internal group could move to banks 3 to 18, and the removal copy is then refused in bank 2 (no-memory at insert 9,527).
+     - Passes, both groups moving in one command. The rule it replaced moved one group per command and failed at insert 9,527, the removal copy refused in bank 2 after the internal group had moved.
    * - Double move, IPv6
      - Top
      - The same with 10 leaves of 4 units each (``move_double_ipv6``).
-     - Fails the same way, internal window banks 2 to 6 (no-memory at insert 9,503), and is listed as a known failure
+     - Passes. The rule it replaced failed the same way at insert 9,503
    * - Capacity
      - Top
      - 256K BGP-like IPv4 routes in one VRF and as 64 routes in each of 4,096 VRFs, both IPv6 profiles of the design review, 64K random /128 routes, 131,072 IPv4 and 32,768 IPv6 routes over 1,024 VRFs with lookups in 74.4 percent of cycles checked through the whole load (``route_tables.rst``), and full-size versions of the second review cases and churn tests, loaded through the update path by ``make capacity``.
