@@ -35,11 +35,12 @@ Paysandu-LPM is a longest-prefix-match route lookup block for IPv4 and IPv6 unic
 - One update bus row shared by the engine and the copier, a narrow link path per allocator sequencer and a grant per memory, so allocator accesses to different memories proceed in the same cycle as each other and as one engine or copier access.
 - Update engine with walk, plan, copy-on-write build, write fence, a commit counted from the answer of its anchor write, commit spacing of one pipeline latency, deferred reclamation, and completions in command order with the table version.
 - Deletes collapse a list left with a single route, and the chain of single-entry lists above it, into one leaf, and rebuild a bitmap node left with 12 entries or fewer as a list. Growing and shrinking thresholds leave a gap, so one route inserted and deleted at the boundary never rebuilds a node.
-- A copied array whose bank refuses it on an insert moves with its whole group to another legal bank, with one commit for the new stage and every new base, and tries later banks when the first one cannot hold the rest of the group. This covers new leaf children, splits, the removal copy of a split and the parent's arrays in a list-to-bitmap conversion. The copier reads the source bank and writes the destination bank.
+- Placement by group windows. IPv4 first arrays prefer the bank four stages after their node, IPv6 first internal arrays go one or two stages after it, and a bank admits a block only while its usable headroom (free units in blocks of order 6 or more, less the reserve and the reservations of its IPv6 groups) covers it. The allocator keeps the usable count and the reservations per bank and ranks the banks in its five-cycle choice.
+- A copied array that its bank refuses or does not admit on an insert moves with its whole group to another bank of its window, with one commit for the new stage and every new base, and tries every other bank of the window before no-memory. A split can move both groups of its node in one command. This covers new leaf children, splits, the removal copy of a split and the parent's arrays in a list-to-bitmap conversion. The copier reads the source bank and writes the destination bank.
 - A delete whose array had to be cut from the reserve block of a full memory copies it back into the old array after the commit and frees the reserve block again before the next command, so the reserve is whole for the next large delete.
 - A buddy allocator sequencer per bank and for the result memory, each with its own free lists, range queue, ready blocks and head-bit RAM, exact-size arrays, order-checked merges, a sweep after reset and a no-memory answer given only after every pending tail and free of the memory has reached its lists.
-- The allocator reports frees outside a memory, second frees that it can see and frees that would take a bank's reserved count below zero, and the engine reports corrupt nodes met by a walk and answers it never asked for, each to its own ERR_STATUS bit.
-- APB4 register block with status, free units and low-water marks per memory, the table version, 48-bit counters of lookups and commands read atomically, sticky errors with the first and last failing command tag, an interrupt with its mask, and a C header generated from the same register table as the RTL package (`sw/pys_lpm_regs.h`, by `sw/gen_regs.py`).
+- The allocator reports frees outside a memory, second frees that it can see and frees that would take a bank's reserved count below zero, and the engine reports corrupt nodes met by a walk and answers it never asked for, each to its own ERR_STATUS bit. A command that the engine abandons for such an error completes with its own status, internal error.
+- APB4 register block with status, free units and low-water marks per memory, the table version, 48-bit counters of lookups and commands read atomically, sticky errors with the first and last failing command tag, an interrupt with its mask, a count of the cycles in which lookups keep a held update request waiting (CNT_UPD_STALL), and a C header generated from the same register table as the RTL package, with the command opcodes and completion statuses (`sw/pys_lpm_regs.h`, by `sw/gen_regs.py`).
 
 ## Documents
 
@@ -84,13 +85,14 @@ Each figure names the make target that measured it.
 | --- | --- | --- | --- |
 | Lookups accepted | `make test` (`measure_latency`) | 20,000 lookups in 20,000 cycles | one per cycle |
 | Lookup latency, IPv4 and IPv6 | `make test` (`measure_latency`) | 46 cycles, minimum and maximum | identical, at most 48 |
-| Update rate, 2,000 single-prefix updates into the loaded BGP-like 16K table, lookups in 74.4 percent of cycles, clock stopped when the allocator is quiet | `make test` (`measure_updates`) | 84.8 cycles per update, 4.72 million per second | at least 1 million per second |
-| Reclamation lag at 74.4 percent lookup load, 2,476 unlinked blocks | `make test` (`reclaim_lag`) | at most 518 cycles | 6,500 cycles, the allocator specification's bound |
+| Update rate, 2,000 single-prefix updates into the loaded BGP-like 16K table, lookups in 74.4 percent of cycles, clock stopped when the allocator is quiet | `make test` (`measure_updates`) | 86.1 cycles per update, 4.65 million per second | at least 1 million per second |
+| Reclamation lag at 74.4 percent lookup load, 2,529 unlinked blocks | `make test` (`reclaim_lag`) | at most 390 cycles | 6,500 cycles, the allocator specification's bound |
 | Density, BGP-like 16K IPv4 table (`bgp-ipv4-16k`), every allocated block | `make test` (`density_bgp`) | 11.09 bytes per prefix | at most 16 |
-| Density, evenly spread 16K IPv4 table, for information | `make test` (`density_even`) | 13.19 bytes per prefix | |
+| Density, evenly spread IPv4 table, for information | `make test` (`density_even`, 4,096 routes), `make test-long` (16,384 routes) | 13.06 bytes per prefix at 4,096 routes, 13.19 at 16,384 on the placement rule this design replaced | |
 | Update engine alone, root table and result memory busy 74.4 percent | `make test` (engine unit test, `cost`) | 64.3 cycles per command on average, 113 at worst | |
 | Churned against fresh table, `bgp-ipv4-16k` after 10,000 inserts and deletes that end on the same routes | `make capacity` (`churn_fresh_ipv4_full`) | 17,841 node units churned, 17,565 fresh, with 23 bitmap nodes of 13 to 16 entries, so 276 units over, exactly the bound | at most 12 units per such node, the update engine specification's bound |
 | Same, the table placed below 2001:db8::/32 | `make capacity` (`churn_fresh_ipv6_full`) | 25,420 node units churned, 25,108 fresh, 26 such nodes, 312 units over | same bound |
+| Capacity, 256K BGP-like IPv4 routes, placement model only | `make placement` | every route placed, fullest bank 70 percent, 321 internal group moves | 262,144 routes |
 | Capacity, 256K BGP-like IPv4 routes | `make capacity` (`capacity_ipv4`) | first no-memory at route 42,124, 66 refusals in the first 65,536 routes (stopped there) | 262,144 routes |
 | Capacity, 8,192 IPv6 /56s with eight /64s each | `make capacity` (`capacity_customers`) | all 65,536 routes, 7.15 bytes per route | 65,536 routes |
 | Capacity, 64K IPv6 /48s eight to a /41 | `make capacity` (`capacity_aggregates`) | all 65,536 routes, 7.08 bytes per route | 65,536 routes |
@@ -102,7 +104,7 @@ Each figure names the make target that measured it.
 | Netlist of run 3, top-level test against the reference model | `make -C syn gate-test` | passes, 11 completions and 17 results in 2,857 cycles | passes |
 | Netlist of run 3 from unknown values | `make -C syn gate-reset` | passes, every control output known | passes |
 
-The capacity figures were measured on the design with the allocator sequencer split and group moves, before the conversion moves and the reserve restore. Run 3 of the synthesis is of the same design. Its worst path is the engine's list-to-bitmap conversion, and area by unit is in the implementation notes. Runs 1 and 2, of earlier designs, gave +189.4 and +209.1 ps. The update-rate run also reports that up to 1,490 bank units and 65,614 result entries were held at once by the reclamation queue, returning tails and ready blocks. Its reclamation lag has a median of 735 cycles, but one block was seen free only after 23,930 cycles, an upper bound because a block parked in a ready block is seen only when it is used. The placed-and-routed figures have not been measured.
+The `make capacity` figures were measured on the design with the allocator sequencer split and group moves, before the conversion moves, the reserve restore and the placement rule of the specification, and none has been run on the placement rule. `make placement` replays the capacity profiles on modelled banks with no lookups, deletes or reclamation lag, and places every required profile in full under the rule that is built (the pairs of `capacity_ipv6_pairs` only with skip nodes, which are not built). Run 3 of the synthesis is of the same design. Its worst path is the engine's list-to-bitmap conversion, and area by unit is in the implementation notes. Runs 1 and 2, of earlier designs, gave +189.4 and +209.1 ps. The update-rate run also reports that up to 1,404 bank units and 65,386 result entries were held at once by the reclamation queue, returning tails and ready blocks. Its reclamation lag has a median of 486 cycles, but one block was seen free only after 19,004 cycles, an upper bound because a block parked in a ready block is seen only when it is used. The placed-and-routed figures have not been measured.
 
 ## Known issues
 
@@ -110,32 +112,31 @@ Each line is a missing feature, a missed or unmeasured target, a failing test or
 
 - The allocator catches a second free only when a free block starts at the freed block or its buddy heads a larger free block. The check before each push adds three cycles to every free.
 - No internal error can be provoked through the ports, so the ENGINE and ALLOC sources and the internal-error completion status are tested only by the allocator, engine and register unit tests.
-- Two of the four capacity loads miss their target (`make capacity`, measured on the design with the allocator sequencer split and group moves, before the conversion moves and the reserve restore). `capacity_ipv4` gets its first no-memory at route 42,124 of 262,144, with 66 refusals in the first 65,536 routes (the run was stopped there). `capacity_hosts` gets its first at route 18,023 of 65,536 and holds 21,096 routes at 1,000 refusals. Each refusal is a split whose level-1 list array in bank 2 must grow past a power of two while bank 2 holds only split tails and its reserve block, and the group cannot move, because its node is in bank 1 and its list nodes have children in bank 3. `PLACE_EARLY` counts tails as headroom, which is what leaves these groups a window of one bank. Meeting the target needs a change to that placement or move rule.
+- No capacity load has been run on the placement rule of the specification, so whether the block holds 256K IPv4 or 64K IPv6 routes through the update path is not measured. On the rule it replaced, two of the four capacity loads missed their target (`make capacity`, measured on the design with the allocator sequencer split and group moves, before the conversion moves and the reserve restore). `capacity_ipv4` gets its first no-memory at route 42,124 of 262,144, with 66 refusals in the first 65,536 routes (the run was stopped there). `capacity_hosts` gets its first at route 18,023 of 65,536 and holds 21,096 routes at 1,000 refusals. Each refusal is a split whose level-1 list array in bank 2 must grow past a power of two while bank 2 holds only split tails and its reserve block, and the group cannot move, because its node is in bank 1 and its list nodes have children in bank 3. That rule counted tails as headroom, which is what left these groups a window of one bank. The placement model places both loads in full under the new rule.
 - Loading `bgp-ipv4-16k` into a second VRF after 10,000 churn commands in the first (`capacity_second_vrf`, in `make capacity`) refused 3 routes, the first at its 16,009th route with 32,392 routes in memory, each a conversion whose parent's group in bank 2 could not move. It was measured before conversions could move that group and has not been run since.
 - `capacity_early_bank`, `capacity_ipv6_pairs`, `capacity_pair_density`, `capacity_vrfs` and `capacity_mixed` have not been run.
-- Only one group moves per command, so a split that needs both of its node's groups moved completes with no-memory (`move_double_ipv4`, `move_double_ipv6`). A conversion moves its parent's internal group only when the bitmap array is refused, not when the parent's list array or the new bitmap node's leaf array is refused after it. An internal move of a split keeps no room after its new bank for the rest of the chain (found by reasoning).
+- Two parts of the placement rule are not built. A restart after a move is refused in its new bank is not led by the refused group, so a split whose two groups fit only in one bank, and only when the leaf group takes its large block first, completes with no-memory (review case F6, no test). A conversion refused at its parent's list array after the bitmap array was granted, or at the new bitmap node's leaf array, does not move and completes with no-memory.
+- The worst command time of a move with both groups and restarts is estimated at about 860,000 cycles in the update engine specification and not measured (`move_bitmap_group` is specified and not written).
 - The restart of a move in a later bank is covered only by the engine unit tests `convert_move` and `split_removal_move`. Conversion moves, removal moves and moves of leaf and internal groups run at the top level in both families (`move_removal_conversion_*`, `move_groups_*`), but no random test causes them.
-- A list array whose level-2 nodes have children in the next bank cannot move at all, so once its bank holds only split tails its growth completes with no-memory (`window_full_ipv4`, `window_full_ipv6`).
 - A move of a bitmap node's internal group reads up to 256 nodes one at a time, so that insert can take well over the 400-cycle share of one update at one million updates per second. No test measures it.
 - A copy between two banks waits at each switch between them, because the update paths give the copier one memory at a time: 160 cycles against 130 for a 64-element bitmap array (`make -C dv/unit/copy run`).
 - `review_early_bank` now projects a 131,072-route /24 table per level within the windows its groups have, and passes. That projection ignores split tails, and the full-size load (`capacity_early_bank`) has not been run.
 - A bank whose list arrays grow by copying refuses their growth while about a third of it is free, because the tail of a split block only serves smaller arrays (`churn_bank_full` had 10,096 free units in blocks of 4 to 32 at its first refusal before group moves were built). The allocator follows its specification here. With group moves built the load is no longer refused, but bank 2 reaches 68.9 percent, short of the test's 85 percent. The test now compares the free units of the node banks in total, and that check passes with 952 free units moved between banks 2 and 3 in the churn.
 - `review_reserve_restore` fills its bank until the reserve is the only free block of order 9 or more (about 4,300 other units stay free in smaller blocks), not until an insert is refused, because group moves carry refused growth to the next bank. It reads the use and return of the reserve from the free lists, not from the allocator's flag, and audits the fill only at its end. The Murphi publication models leave out the restore's second anchor write.
-- IPv6 internal nodes have no path compression. A /128 pair below its own /64 costs 32 units on levels 8 to 15, so stages 8 to 19 hold 12,288 such pairs instead of 32,768 (`review_ipv6_pairs`).
+- IPv6 internal nodes have no path compression. A /128 pair below its own /64 costs 32 units on levels 8 to 15, so stages 8 to 19 hold 12,288 such pairs instead of 32,768 (`review_ipv6_pairs`). Skip nodes and 2-unit lists are specified and reviewed, with their bit layouts, walk-stage decode, update cases and memory arithmetic, and are not built. Their placement rows for skip targets were changed after that review, when the placement model showed the reviewed rows refusing `capacity_ipv6_pairs` at route 15,858, and the changed rows have not been reviewed.
 - A /17 region holding two prefixes costs a 32-byte list and two results, 18.76 bytes per prefix against the 16-byte density target (`review_pair_density`). A 2-unit list for up to four entries is not built. The BGP-like table of the density target meets it.
 - A bitmap node left with one prefix or one leaf child is not collapsed into a leaf. This arises only after a shrink was left out for lack of memory.
 - Completion and freeing do not overlap the walk of the next command.
 - The returning-block test of the result memory (`alloc_returning_tail_result`) needs the memory filled by about 390,000 inserts. It is in the `make capacity` list and has not been run. Its bank counterpart and the free-and-allocation test run in CI.
 - No port or register shows whether an allocation was served by the allocator's drain or by the engine's retry after idle, so `alloc_returning_tail_bank` shows only that the command is served.
-- A list group that empties opens again wherever `PLACE_EARLY` then points, so after churn in a full bank its array can sit in another bank (40 units moved from bank 2 to bank 3 in a probe). `alloc_churn_group` keeps one region of every node to keep free units comparable.
-- The last full `make synth` (run 3) is of the design before the internal error sources, the reserve restore, the conversion and removal moves, the registered conversion counts, the shared update bus row and the update stall flags of the memories. The update arbiter with the shared bus row and the registered conversion counts were synthesized only as units (`make -C syn synth DESIGN_NAME=...`), and the others not at all.
+- A list group that empties opens again wherever the placement rule then points, so after churn in a full bank its array can sit in another bank (40 units moved from bank 2 to bank 3 in a probe). `alloc_churn_group` keeps one region of every node to keep free units comparable.
+- The last full `make synth` (run 3) is of the design before the internal error sources, the reserve restore, the conversion and removal moves, the registered conversion counts, the shared update bus row, the update stall flags of the memories and the placement counts and reservations of the allocator. The update arbiter with the shared bus row and the registered conversion counts were synthesized only as units (`make -C syn synth DESIGN_NAME=...`), and the others not at all.
 - The worst path before placement in run 3, the engine's list-to-bitmap conversion (47 cells), has 204.3 ps of slack before any wire delay. With the conversion counts registered, the engine unit's worst path is `bus_rsp_valid_i` to the shrink unit's `left_q` load enable at +159.4 ps, 15 of its 41 cells buffers, with the input at its 500 ps budget. Hold slack with an ideal clock is -1.9 ps at the fast corner, from a node bank write-data flop straight into a macro, to be fixed after clock tree synthesis.
 - The update arbiter with the shared bus row holds 57,302 cells in a unit synthesis (106,373 with a request path per memory), most of its logic now in the answers to the engine and the copier. Its timing report did not finish, so the bus row path has no measured slack.
 - The netlist checks have run on the run 3 netlist only, so not on the design as it stands. `make -C syn gate-test` passes there (42 minutes from the netlist rewrite to the result, most of it the Verilator and C++ builds), and so does `make -C syn gate-reset` (42 minutes in Icarus). `gate-test` is two-state, so unknown values are checked only by `gate-reset`, and no planted netlist fault has been run through it. The Liberty functions of the cells were compared with the platform's Verilog models once, for the 75 cell types of run 2, outside any make target.
 - Two drawn mutants survive and are listed in `dv/mutants/known_survivors.txt`, which is the limit of two. M21 (reset value of the engine's completion-sent flag) is equivalent by inspection, since every path into the only state that reads the flag clears it, and its eqy proof over the flattened engine (26,988 partitions) was stopped. The eqy proof of M34 (reset value of a placement valid flop) in `formal/eqy` does not finish. M05 and M06 are proved equivalent by eqy in `make mutants`.
 - The reclamation queue proof is bounded to depth 64. The allocator's range queue and sequencers and the result memory have no proof.
-- The full-size engine churn test runs only from `make -C dv/unit/engine run-long`, about 7 minutes, outside CI.
+- The full sizes of the reduced tests and the engine's full-size churn run only in `make test-long`, outside CI, and have not been run on the design as it stands.
 - The lookup unit testbench still takes numbered seeds, because the named seeds tried miss two of its coverage bins (`list child rank 3+`, `read stage 1`).
 - `make coverage` has been run only for five unit testbenches (lookup, copy, cmd, regs, engine), at 99.2 percent of lines and 99.1 percent of branch arms. The top-level list and the allocator unit have not run with coverage, and no exclusions are defined. The engine bench takes every read request at once, so the wait arms of the engine's read states are never reached there.
-- The update engine module has about 730 lines of logic and the allocator sequencer about 610, above the 600-line split point of the house style.
 - Placement and routing (`make pnr`) is not run.
