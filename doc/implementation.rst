@@ -796,7 +796,7 @@ Fast code (evaluation) is compiled at ``-O2`` and slow code (construction and in
      - 461
      - 113
 
-The ``-O1`` build saves 218 CPU seconds of compile, once per CI run. The top-level tests take about 5,000 CPU seconds, so ``-O1`` pays only if it slows them by less than 4 percent, which we did not measure. We kept ``-O2`` for fast code. The Verilator step itself takes about 45 CPU seconds of the 679. Verilator skips its own step when no RTL changed, and the generated makefile then recompiles only the testbench files that changed, so a testbench edit rebuilds in seconds.
+The ``-O1`` build saves 218 CPU seconds of compile, once per CI run. The top-level tests take about 5,000 CPU seconds, so ``-O1`` pays only if it slows them by less than 4 percent, which we did not measure. We kept ``-O2`` for fast code. The Verilator step itself takes about 45 CPU seconds of the 679. An edit of one testbench file was seen to rebuild the whole model (about 9 CPU minutes), so a testbench edit does not rebuild in seconds as the generated makefile might suggest.
 
 Mutants
 ~~~~~~~
