@@ -221,7 +221,7 @@ uint32_t held_after_first(Harness& harness, uint32_t memory, const Route& route)
 // frees is the only one that the insert can take.
 constexpr uint32_t kTargetRegions = 9;
 constexpr uint32_t kMiddleRegion = 4;
-constexpr uint32_t kFillers = 64;
+constexpr uint32_t kFillers = 96;
 constexpr uint32_t kEaters = 4;
 
 bool returning_state(Harness& harness, uint32_t bank, const std::string& when) {
