@@ -116,6 +116,7 @@ Each line is a missing feature, a missed or unmeasured target, a failing test or
 - Loading `bgp-ipv4-16k` into a second VRF after 10,000 churn commands in the first (`capacity_second_vrf`, in `make capacity`) refused 3 routes, the first at its 16,009th route with 32,392 routes in memory, each a conversion whose parent's group in bank 2 could not move. It was measured before conversions could move that group and has not been run since.
 - `capacity_early_bank`, `capacity_ipv6_pairs`, `capacity_pair_density`, `capacity_vrfs` and `capacity_mixed` have not been run.
 - Two parts of the placement rule are not built. A restart after a move is refused in its new bank is not led by the refused group, so a split whose two groups fit only in one bank, and only when the leaf group takes its large block first, completes with no-memory (review case F6, no test). A conversion refused at its parent's list array after the bitmap array was granted, or at the new bitmap node's leaf array, does not move and completes with no-memory.
+- A probe of `alloc_returning_tail_bank` saw IPv4 list groups move out of their bank when they grew while the bank still seemed to have room (a testbench estimate of 1,472 units of spare against a copy of about 60 units). The estimate counts ready blocks as free and is taken before each growth, not at the refusal, so it is not confirmed that the bank's spare covered the copy. The test now grows 96 fillers instead of 64 to reach its state.
 - The worst command time of a move with both groups and restarts is estimated at about 860,000 cycles in the update engine specification and not measured (`move_bitmap_group` is specified and not written).
 - The restart of a move in a later bank is covered only by the engine unit tests `convert_move` and `split_removal_move`. Conversion moves, removal moves and moves of leaf and internal groups run at the top level in both families (`move_removal_conversion_*`, `move_groups_*`), but no random test causes them.
 - A move of a bitmap node's internal group reads up to 256 nodes one at a time, so that insert can take well over the 400-cycle share of one update at one million updates per second. No test measures it.
