@@ -226,7 +226,7 @@ We match only the top-level ports and the registers (names ending in ``_q``), so
 
 The times are those of the proof step of ``dv/mutants/run.sh``, with eqy running one job, on a machine busy with other runs.
 
-M34 is not equivalent in ``pys_lpm_alloc_place`` alone, because the mutated flop makes one result in the third cycle after reset. The front end ignores it unless it has taken a request, and it takes one only after ``sweep_done_i``, which the allocator raises when every memory's sequencer has swept its 2,048 head-bit rows. The wrapper ``formal/eqy/pys_lpm_alloc_front_equiv.sv`` therefore drives ``sweep_done_i`` from one real ``pys_lpm_alloc_head_bits`` and a free input standing for the other sequencers, and the RAM of the head bits is the four-row model of the proofs above. The wrapper reports ``alloc_ready_o`` one cycle late, because the front end reads its own ready output and a matched output port would become a cut point that frees the request handshake.
+Since the bank choice was rewritten for the placement counts, M34 is killed by the allocator unit test in ``make mutants``, so its proof no longer runs there. The rest of this paragraph and the next describe the proof on the earlier bank choice. M34 is not equivalent in ``pys_lpm_alloc_place`` alone, because the mutated flop makes one result in the third cycle after reset. The front end ignores it unless it has taken a request, and it takes one only after ``sweep_done_i``, which the allocator raises when every memory's sequencer has swept its 2,048 head-bit rows. The wrapper ``formal/eqy/pys_lpm_alloc_front_equiv.sv`` therefore drives ``sweep_done_i`` from one real ``pys_lpm_alloc_head_bits`` and a free input standing for the other sequencers, and the RAM of the head bits is the four-row model of the proofs above. The wrapper reports ``alloc_ready_o`` one cycle late, because the front end reads its own ready output and a matched output port would become a cut point that frees the request handshake.
 
 The M34 proof is not finished. Of its 249 partitions, 98 were proved by induction and one by PDR before we stopped it. The other 150 were waiting for PDR, and the partitions that hold the front-end state took about five minutes each. We also expect the data registers of the placement pipeline to fail as matched registers, because the phantom result loads them after a reset in mid-operation while the original keeps their old values. Those registers would have to stay unmatched as well, which makes the partitions larger. M34 therefore stays a listed survivor.
 

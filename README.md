@@ -135,7 +135,7 @@ Each line is a missing feature, a missed or unmeasured target, a failing test or
 - The worst path before placement in run 3, the engine's list-to-bitmap conversion (47 cells), has 204.3 ps of slack before any wire delay. With the conversion counts registered, the engine unit's worst path is `bus_rsp_valid_i` to the shrink unit's `left_q` load enable at +159.4 ps, 15 of its 41 cells buffers, with the input at its 500 ps budget. Hold slack with an ideal clock is -1.9 ps at the fast corner, from a node bank write-data flop straight into a macro, to be fixed after clock tree synthesis.
 - The update arbiter with the shared bus row holds 57,302 cells in a unit synthesis (106,373 with a request path per memory), most of its logic now in the answers to the engine and the copier. Its timing report did not finish, so the bus row path has no measured slack.
 - The netlist checks have run on the run 3 netlist only, so not on the design as it stands. `make -C syn gate-test` passes there (42 minutes from the netlist rewrite to the result, most of it the Verilator and C++ builds), and so does `make -C syn gate-reset` (42 minutes in Icarus). `gate-test` is two-state, so unknown values are checked only by `gate-reset`, and no planted netlist fault has been run through it. The Liberty functions of the cells were compared with the platform's Verilog models once, for the 75 cell types of run 2, outside any make target.
-- Two drawn mutants survive and are listed in `dv/mutants/known_survivors.txt`, which is the limit of two. M21 (reset value of the engine's completion-sent flag) is equivalent by inspection, since every path into the only state that reads the flag clears it, and its eqy proof over the flattened engine (26,988 partitions) was stopped. The eqy proof of M34 (reset value of a placement valid flop) in `formal/eqy` does not finish. M05 and M06 are proved equivalent by eqy in `make mutants`.
+- One drawn mutant survives and is listed in `dv/mutants/known_survivors.txt`. M21 (reset value of the engine's completion-sent flag) is equivalent by inspection, since every path into the only state that reads the flag clears it, and its eqy proof over the flattened engine (26,988 partitions) was stopped. M34 (reset value of a placement valid flop), a listed survivor until the bank choice was rewritten for the placement counts, is now killed by the allocator unit test, and its unfinished eqy file stays in `formal/eqy`. M05 and M06 are proved equivalent by eqy in `make mutants`. M36 left the table because its line went with the old bank choice, so the table holds 31 rows.
 - The reclamation queue proof is bounded to depth 64. The allocator's range queue and sequencers and the result memory have no proof.
 - The full sizes of the reduced tests and the engine's full-size churn run only in `make test-long`, outside CI, and have not been run on the design as it stands.
 - The lookup unit testbench still takes numbered seeds, because the named seeds tried miss two of its coverage bins (`list child rank 3+`, `read stage 1`).
