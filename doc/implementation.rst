@@ -868,7 +868,7 @@ Two fills ran more than once in CI. ``reg_no_memory_irq`` made the fill of ``mem
      - 155 and 159
      - 169
 
-The CI list is about 790 CPU seconds shorter. ``memory_exhausted`` with the added checks passed in 880 CPU seconds and 3,615,089 cycles, 2,470 cycles more than before. Note that its runs alongside the comparison above, one on each model, reached the 1,200-second time-out of ``run_list.sh`` during the deletes (716 and 720 CPU seconds), because the machine ran at a load average of 15 to 18.
+The shared fills later failed under the placement rule of the specification, so the separate removal and conversion tests run in CI again beside the listed shared ones, and the saving is that of ``reg_no_memory_irq`` alone, about 510 CPU seconds. Before that the CI list was about 790 CPU seconds shorter. ``memory_exhausted`` with the added checks passed in 880 CPU seconds and 3,615,089 cycles, 2,470 cycles more than before. Note that its runs alongside the comparison above, one on each model, reached the 1,200-second time-out of ``run_list.sh`` during the deletes (716 and 720 CPU seconds), because the machine ran at a load average of 15 to 18.
 
 We also ran the passing move tests with no lookups until the last fill round. They checked a third of the lookups and took 4 to 18 percent less CPU time (164 and 167 seconds for the shared tests and 151 and 146 for ``move_groups_*``, against 174, 169, 184 and 175 with lookups). That is at most about 100 CPU seconds for the four, within the spread of runs on the loaded machine, so the fill keeps its lookups.
 

@@ -156,11 +156,11 @@ Tests
    * - Conversion move, IPv4
      - Top
      - The node under test holds two level-2 bitmap nodes (32 units), a full level-2 list of 16 /24s and one more list, all in the filled bank. The 17th /24 of the full list converts it, so the node's bitmap array must grow to 48 units and its internal group must move (``move_removal_conversion_ipv4``, and ``move_conversion_ipv4`` on its own fill).
-     - Passes, with the node's internal group moved from bank 2 to bank 3
+     - ``move_conversion_ipv4`` passes. The shared ``move_removal_conversion_ipv4`` fails and is listed as a known failure, because under the placement rule of the specification the conversion node's internal group is placed in bank 8, outside the filled bank, so it never has to move.
    * - Conversion move, IPv6
      - Top
      - The same in IPv6 (``move_removal_conversion_ipv6``, and ``move_conversion_ipv6`` on its own fill).
-     - Passes, with the node's internal group moved from bank 2 to bank 3
+     - ``move_conversion_ipv6`` passes. The shared ``move_removal_conversion_ipv6`` fails in its set-up and is listed as a known failure, because the removal and conversion groups are placed in banks 3 and 2 and one fill cannot fill both.
    * - Removal move, IPv4
      - Top
      - The node under test holds 34 leaves (34 units) in the filled bank and no lists. A second /24 in the region of its third leaf splits that leaf, and the removal copy of the leaf array (33 units) cannot stay in its bank, so the leaf group must move while the new list array is placed afresh (``move_removal_conversion_ipv4``, and ``move_removal_ipv4`` on its own fill).
@@ -233,7 +233,7 @@ The window and move tests (``dv/tests/move_tests.cpp``) fill the bank that takes
 - the eaters grow to nine regions while the bank of the node under test still has a free block of 64 units or more outside its reserve;
 - the insert that needs a block of 64 units for a group of the node under test.
 
-The removal and conversion moves of one family share a fill in CI (``move_removal_conversion_ipv4``, ``move_removal_conversion_ipv6``). The removal node is set up first, so that its leaf array takes the lowest empty bank, and the conversion node second, so that its list and bitmap arrays open in the bank that the fillers then fill. The eaters run again before each last insert, because the removal move frees a block of 64 units in that bank. The shared test fails unless the removal node's leaf group and the conversion node's internal group each leave the filled bank at their last insert. ``move_removal_*`` and ``move_conversion_*`` run on their own fills in ``make test-long``.
+The removal and conversion moves of one family share a fill in CI (``move_removal_conversion_ipv4``, ``move_removal_conversion_ipv6``). The removal node is set up first, so that its leaf array takes the lowest empty bank, and the conversion node second, so that its list and bitmap arrays open in the bank that the fillers then fill. The eaters run again before each last insert, because the removal move frees a block of 64 units in that bank. The shared test fails unless the removal node's leaf group and the conversion node's internal group each leave the filled bank at their last insert. The shared fill was written against the placement rule that the design replaced and fails under the new one (see the rows above), so ``move_removal_*`` and ``move_conversion_*`` also run on their own fills in CI.
 
 Lookups run in 25 percent of cycles while the fillers open and grow, and in 74.4 percent of cycles from their last round on, with every result checked against the model. Commands are kept four deep. The audit runs after the first region, after eight and nine regions, after the last insert and at the end, and every eighth route is probed at the end. A no-memory completion ends the test at once, after the path of the refused insert and the free blocks of every memory have been printed.
 

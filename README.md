@@ -64,7 +64,7 @@ make lint elab test formal mutants
 | `make lint` | Verilator `-Wall` and slang on the shipped build |
 | `make elab` | Yosys reads the whole design and checks for latches, loops, undriven and multiply driven nets |
 | `make test` | unit testbenches and the top-level tests of `dv/tests/test_list.txt`, side by side under `make -j`. A test with plusargs after its seed name runs at a reduced size |
-| `make test-long` | the full sizes of the reduced tests and the removal and conversion moves on their own fills, from `dv/tests/long_list.txt`, and the engine's full-size churn (outside CI, run for a release) |
+| `make test-long` | the full sizes of the reduced tests, from `dv/tests/long_list.txt`, and the engine's full-size churn (outside CI, run for a release) |
 | `make formal` | SymbiYosys proofs of the FIFO, update arbiter, reclamation queue, command intake, node bank and root table |
 | `make mutants` | the drawn one-line RTL faults of `dv/mutants/mutants.tsv`, each applied to a copy and run against its unit test, or against the seed or test of that unit named in its row; a survivor with an eqy proof in `formal/eqy` passes only if the proof does, and listed survivors are in `dv/mutants/known_survivors.txt` |
 | `make capacity` | the long loads of `dv/tests/capacity_list.txt` (outside CI, several hours) |
@@ -118,7 +118,8 @@ Each line is a missing feature, a missed or unmeasured target, a failing test or
 - Two parts of the placement rule are not built. A restart after a move is refused in its new bank is not led by the refused group, so a split whose two groups fit only in one bank, and only when the leaf group takes its large block first, completes with no-memory (review case F6, no test). A conversion refused at its parent's list array after the bitmap array was granted, or at the new bitmap node's leaf array, does not move and completes with no-memory.
 - A probe of `alloc_returning_tail_bank` saw IPv4 list groups move out of their bank when they grew while the bank still seemed to have room (a testbench estimate of 1,472 units of spare against a copy of about 60 units). The estimate counts ready blocks as free and is taken before each growth, not at the refusal, so it is not confirmed that the bank's spare covered the copy. The test now grows 96 fillers instead of 64 to reach its state.
 - The worst command time of a move with both groups and restarts is estimated at about 860,000 cycles in the update engine specification and not measured (`move_bitmap_group` is specified and not written).
-- The restart of a move in a later bank is covered only by the engine unit tests `convert_move` and `split_removal_move`. Conversion moves, removal moves and moves of leaf and internal groups run at the top level in both families (`move_removal_conversion_*`, `move_groups_*`), but no random test causes them.
+- The restart of a move in a later bank is covered only by the engine unit tests `convert_move` and `split_removal_move`. Conversion moves, removal moves and moves of leaf and internal groups run at the top level in both families (`move_removal_*`, `move_conversion_*`, `move_groups_*`), but no random test causes them.
+- The shared-fill tests `move_removal_conversion_ipv4` and `move_removal_conversion_ipv6` fail in CI and are listed. Their fill was written against the placement rule this design replaced, and under the new rule the groups under test are not placed in the filled bank (IPv4: the conversion node's internal group sits in bank 8 and never has to move; IPv6: the two groups sit in banks 3 and 2). The separate removal and conversion tests on their own fills run in CI and pass.
 - A move of a bitmap node's internal group reads up to 256 nodes one at a time, so that insert can take well over the 400-cycle share of one update at one million updates per second. No test measures it.
 - A copy between two banks waits at each switch between them, because the update paths give the copier one memory at a time: 160 cycles against 130 for a 64-element bitmap array (`make -C dv/unit/copy run`).
 - `review_early_bank` now projects a 131,072-route /24 table per level within the windows its groups have, and passes. That projection ignores split tails, and the full-size load (`capacity_early_bank`) has not been run.
