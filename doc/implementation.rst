@@ -912,7 +912,12 @@ Each step was measured once on its own with ``/usr/bin/time`` or, for the top-le
      - about 10,400
      -
 
-On eight cores the run takes at least 10,400 / 8 seconds, about 22 minutes, and at least its critical path. The critical path is the top-level build, which takes about 45 seconds in Verilator and 679 CPU seconds of compile shared with the unit and mutant builds, followed by ``memory_exhausted`` (about 900 seconds). We expect about 23 to 26 minutes on eight cores. On two cores the run is bound by CPU, about 87 to 92 minutes. Neither figure has been timed. The full run of ``.ci/run`` on 8 and on 2 cores (``taskset -c 0,1``) is what decides, and its elapsed times belong in the README with the target ``.ci/run``.
+On eight cores the run takes at least 10,400 / 8 seconds, about 22 minutes, and at least its critical path. The critical path is the top-level build, which takes about 45 seconds in Verilator and 679 CPU seconds of compile shared with the unit and mutant builds, followed by ``memory_exhausted`` (about 900 seconds). We expect about 23 to 26 minutes on eight cores. On two cores the run is bound by CPU, about 87 to 92 minutes. Two full runs of ``.ci/run`` were then timed, each on a clean clone with an empty HOME, and neither on an otherwise idle machine:
+
+- On six of the eight cores (``taskset -c 2-7``), on the design as it lands apart from the two move tests taken back into the list afterwards: 2,151 seconds (36 minutes). Its last 40 minutes overlapped the two-core run below on the other two cores. ``memory_exhausted`` took 1,206 CPU seconds and started only after the 10-minute top-level build, so the top-level build and that test alone are about 30 minutes of the run. Every step passed except two new shared-fill move tests, which failed and are now listed as known failures, with the four separate move tests that they were meant to replace back in the list (about 680 CPU seconds more).
+- On two cores (``taskset -c 0,1``), on the design before the shared update row, the placement rule and the ten bank-fill move tests: 6,425 seconds (107 minutes), every step passed. For its first hour the other six cores ran up to eight further builds and test runs, which share memory bandwidth and caches with it. The bank-fill tests it did not run add about 2,000 CPU seconds, about 17 minutes on two cores.
+
+So CI does not yet meet half an hour on eight cores (about 30 to 33 minutes expected from the six-core figure), and on two cores the design as it lands is expected near 120 minutes, too close to that limit. The largest costs left are ``memory_exhausted`` on the critical path, the twelve bank-fill tests (about 2,000 CPU seconds, each filling a bank with about 10,000 inserts) and the mutants (about 2,800 CPU seconds).
 
 What was not run
 ----------------

@@ -97,6 +97,7 @@ Each figure names the make target that measured it.
 | Capacity, 8,192 IPv6 /56s with eight /64s each | `make capacity` (`capacity_customers`) | all 65,536 routes, 7.15 bytes per route | 65,536 routes |
 | Capacity, 64K IPv6 /48s eight to a /41 | `make capacity` (`capacity_aggregates`) | all 65,536 routes, 7.08 bytes per route | 65,536 routes |
 | Capacity, 64K random IPv6 /128s | `make capacity` (`capacity_hosts`) | first no-memory at route 18,023, 21,096 routes held at 1,000 refusals | 65,536 routes |
+| CI run time, clean clone, empty HOME | `.ci/run` | 36 minutes on six of the eight cores with the other two busy, 107 minutes on two cores (`taskset -c 0,1`) for the design before the placement rule and its ten bank-fill tests | 30 minutes on eight cores, well under 120 on two |
 | Worst setup slack at the slow corner on data pins, before placement, full design (run 3) | `make synth` | +204.3 ps after resizing, no failing endpoint | 0 ps or more |
 | Standard cells and macros, same design | `make synth` | 1,069,037 standard cells, 126,373.6 um2, 863 macros | |
 | Worst setup slack of the update engine alone, conversion counts registered | `make -C syn synth DESIGN_NAME=pys_lpm_upd_engine` | +159.4 ps | 0 ps or more |
@@ -141,4 +142,5 @@ Each line is a missing feature, a missed or unmeasured target, a failing test or
 - The full sizes of the reduced tests and the engine's full-size churn run only in `make test-long`, outside CI, and have not been run on the design as it stands.
 - The lookup unit testbench still takes numbered seeds, because the named seeds tried miss two of its coverage bins (`list child rank 3+`, `read stage 1`).
 - `make coverage` has been run only for five unit testbenches (lookup, copy, cmd, regs, engine), at 99.2 percent of lines and 99.1 percent of branch arms. The top-level list and the allocator unit have not run with coverage, and no exclusions are defined. The engine bench takes every read request at once, so the wait arms of the engine's read states are never reached there.
+- CI misses its half-hour aim: `.ci/run` took 36 minutes on six cores (about 30 to 33 expected on eight), and 107 minutes on two cores for a design with about 2,000 CPU seconds less of tests, so the design as it lands is expected near the 120-minute limit on a two-core machine. `memory_exhausted` (about 1,200 CPU seconds) sits on the critical path after the top-level build, and the twelve bank-fill move tests and the mutants take about 2,000 and 2,800 CPU seconds (implementation notes, CI run time).
 - Placement and routing (`make pnr`) is not run.
