@@ -213,7 +213,7 @@ Placement counts
 
 A request carries the units r that its block adds to the reservation (``resv``), and the engine sends the same figure back with the block's free. Only a bank free that reaches the lists changes the count, so a free of size zero or one dropped as outside its memory leaves it alone. When a grant and a free of the same bank fall in one cycle, the grant is counted first. The admission compare S >= r + n uses the request's size n in units. A granted request that is refused later by the sequencer adds nothing. Because the counts follow the lists one cycle late and the spare is registered once more, a choice can see counts up to three cycles old, as it already sees list heads a few cycles old. A stale spare only changes which bank is preferred. Whether a block is granted is still decided by the sequencer on the lists as they are.
 
-The reserved counts start at zero after reset and are never swept. Only IPv6 list and bitmap arrays and level-0 list nodes carry a reservation, so a bank that holds only IPv4 groups and leaves has R = 0 and its spare is its usable headroom. The count is subtracted when a free is taken rather than when its block reaches the lists, because a block that has been unlinked never grows again.
+The reserved counts start at zero after reset and are never swept. Only IPv6 list and bitmap arrays above the last level and level-0 list nodes carry a reservation, so a bank that holds only IPv4 groups and leaves has R = 0 and its spare is its usable headroom. The count is subtracted when a free is taken rather than when its block reaches the lists, because a block that has been unlinked never grows again.
 
 In the chosen memory, the block is the smallest ready block of order k or more. When there is none, it is the head of the smallest non-empty list of order k or more. The sequencer reads that head and answers, and in the cycle of the answer it moves the list head to the next block and puts the tail into its range queue. The tail runs from the block start plus the size to the end of the block, so it ends up as one aligned block for every set bit of 2^j minus the size, where j is the block order. The unlink of the popped block from its successor follows.
 

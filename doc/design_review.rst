@@ -406,4 +406,19 @@ The specification of skip nodes and 2-unit lists (node formats, walk stage, upda
      - Capacity missed
      - A new target above the last level of its family is placed like the node N of a split, with ``PLACE_EARLY`` from s+k. A target at the last level goes to the latest admitting bank from limit(L+k) down to s+k and reserves nothing, because nothing is placed below it. S2 of a split is placed with ``PLACE_ROOM`` over N's stage + 1 to t-(k-j-1). A last-level target that widens or converts in a full bank moves within s+k to limit(L+k), and no-memory is answered only when no bank of that range can hold it.
      - ``make placement``, then ``capacity_ipv6_pairs``
-     - Found by the placement model after the review. The changed rows are specified, not yet reviewed, and not built. The model places every required load and review case with 20 stages, and rebuilds no last-level target in any profile.
+     - Found by the placement model after the review. The changed rows were then reviewed in the same way, with the three findings below.
+   * - ``capacity_ipv6_pairs`` loaded, then ::3, ::4 and ::5/128 inserted in every /64. ``PLACE_LATE`` had filled banks 18 and 19 with 2-unit level-15 targets, which reserve nothing. At pair 223 a target in bank 19 (its skip at level 8, k = 7, in stage 11) widens to 4 units. Bank 19 cannot fit it and the second request covers only banks 18 and 19, so the insert answered no-memory with banks 13 to 16 empty and a bank with room in the window of the group that holds the skip.
+     - Refused insert with room (12,748 of 32,768 pairs in the placement model)
+     - A refused second request of a rebuilt target leads a move of the group that holds its skip node, with ``PLACE_ROOM`` over that group's window limited to banks s' for which some bank from s'+k to limit(L+k) can hold the block. Reserving the size of last-level targets was ruled out, because the pair load is then refused at route 54,386.
+     - ``make placement`` case ``pairs_widen``, which reports the refusals of the rule as built
+     - Specified, not built. Listed as a known issue.
+   * - VRF 7 holds 20.0.0.0/8 and 21.0.0.0/8 in a level-0 node R in stage 0. 20.1.2.0/24 and 20.1.3.0/24 put a level-1 skip (k = 1) into R's list array in stage 4, and its target went to stage 5 from s+k. R's internal window became stages 1 to 4. With banks 1 to 4 full, inserting 21.2.0.0/16 and 21.2.1.0/24 needed a new element in R's list array and answered no-memory, with banks 5 to 17 nearly empty.
+     - Refused insert with room
+     - An IPv4 target above the last level prefers the lower of s+4k and limit(L+k), the gap of its family per skipped level, and falls back to s+k. IPv6 targets keep s+k. With this rule the model places the case (the group moves to bank 6) and every required load and review case, and no level-1 group of the 4,096-VRF table is left with a window of one bank (11 before).
+     - ``make placement`` case ``ipv4_early``, and a top-level test of the case once skip nodes are built
+     - Specified and modelled, not built
+   * - In an empty IPv6 VRF, 2001:db8::1/128 and ::2/128 give a level-0 skip (k = 15) and a 2-unit level-15 target T in stage 19 with no reservation. Inserting ::100/128 splits the skip at j = k-1, so T becomes the list array of N without any grant. Deleting ::2/128 then frees that array with the reservation of an IPv6 list array, 2 units, and bank 19's reserved count goes below zero. In the other direction, a merge makes a level-15 list granted with 2 units a target that frees with 0, and the count leaks.
+     - Reserved count driven negative (an allocator error) or leaking into refused inserts
+     - IPv6 list and bitmap arrays of level-15 nodes reserve nothing, like last-level targets, because nothing is placed below them and their windows run to stage 19. Every role a block can take then carries the same figure, and a free carries the reservation of its grant. The update engine and allocator sections now say so in one rule.
+     - ``make placement`` (every required load still placed in full), and a top-level test of the split and merge with the reserved counts read at the end, once skip nodes are built
+     - Specified and modelled, not built

@@ -511,13 +511,13 @@ Every bank keeps three figures for placement. The allocator section gives the co
    * - Usable headroom U
      - Free units in blocks of order 6 (64 units) or more, less one reserve block of 1,024 units, and zero when that is negative. Tails below order 6 and the reserve never count.
    * - Reservation R
-     - The units of every IPv6 list or bitmap array in the bank, plus 16 units for every level-0 list node in the bank, of either family. Once skip nodes are built, an IPv6 skip target above the last level counts as an array of one element, a target at the last level counts nothing because nothing is placed below it, and a standalone level-0 skip node as a level-0 list node, because a split at its first level overwrites it with a list in place.
+     - The units of every IPv6 list or bitmap array above the last level in the bank, plus 16 units for every level-0 list node in the bank, of either family. An array of level-15 nodes reserves nothing, because nothing is placed below it and its group's window runs to stage 19. Once skip nodes are built, an IPv6 skip target above the last level counts as an array of one element, a target at the last level counts nothing because nothing is placed below it, and a standalone level-0 skip node as a level-0 list node, because a split at its first level overwrites it with a list in place.
    * - Spare S
      - U - R, which can be negative
 
-A block of n units that adds r units to the reservation is admitted by a bank when S >= n + r. So a bank keeps enough usable headroom for every IPv6 internal array in it to be copied once, and for every level-0 list in it to convert. IPv6 internal groups are the ones that reserve, because their windows are narrow. IPv4 groups and all leaf groups reserve nothing, and their windows are wide.
+A block of n units that adds r units to the reservation is admitted by a bank when S >= n + r. So a bank keeps enough usable headroom for every IPv6 internal array above the last level in it to be copied once, and for every level-0 list in it to convert. IPv6 internal groups above the last level are the ones that reserve, because their windows are narrow. Every role that one block can take (a skip target, an element of a list array, the list array of a split node) carries the same figure, so a free always carries the reservation of its grant. IPv4 groups and all leaf groups reserve nothing, and their windows are wide.
 
-Two kinds of request are covered by a reservation and are never admission-tested: the copy of an IPv6 list or bitmap array in its own bank, and the bitmap node of a level-0 conversion in the list's own bank. Every other request is admission-tested, including the copy of a leaf array or an IPv4 internal array in its own bank. When that copy is not admitted, its group moves to an admitting bank of its window, so wide groups leave a bank whose headroom is reserved instead of taking it.
+Two kinds of request are covered by a reservation and are never admission-tested: the copy of an IPv6 list or bitmap array above the last level in its own bank, and the bitmap node of a level-0 conversion in the list's own bank. Every other request is admission-tested, including the copy of a leaf array or an IPv4 internal array in its own bank. When that copy is not admitted, its group moves to an admitting bank of its window, so wide groups leave a bank whose headroom is reserved instead of taking it.
 
 Rules
 ~~~~~
@@ -535,7 +535,10 @@ Rules
    * - IPv6 node's first list or bitmap array
      - ``PLACE_EARLY``
      - node stage + 2 if the node's parent is a bitmap node, else node stage + 1, then the other of the two, each within limit(child level)
-   * - Target of a new skip node above the last level of its family (once skip nodes are built)
+   * - Target of a new IPv4 skip node above the last level (once skip nodes are built)
+     - ``PLACE_EARLY``
+     - the lower of s+4k and limit(L+k) to limit(L+k), then from s+k
+   * - Target of a new IPv6 skip node above the last level (once skip nodes are built)
      - ``PLACE_EARLY``
      - s+k to limit(L+k)
    * - Target of a new skip node at the last level (once skip nodes are built)
@@ -586,11 +589,11 @@ IPv6 has only four spare stages on a path of sixteen levels, and a fixed gap per
 
 The rows marked for skip nodes apply once they are built. In those rows s, k and L are the stage, count and level of the skip node that holds the target or that is split, and t is the stage of its target. The chain of a split of a leaf is then a skip node and its target. The skip node goes where the top of today's chain goes (into the node's list array, or as a standalone level-0 node), and the target by its own row. A skip node counts as a child in stage t-k+1 wherever a range is bounded by child stages. The placement model replays these rows for inserts (Capacity profiles).
 
-A skip target above the last level of its family is placed like the node N of a split, as early as its bank admits it from s+k. Its own subtree then keeps the most stages below it, and the groups under it keep their windows. The group that holds the skip node loses the banks from t-k+1 on. A target at the last level goes as late as admission allows, from limit(L+k) down to s+k, so the group that holds the skip node keeps its whole window, and it reserves nothing because nothing is placed below it. S2 of a split goes to the bank with the largest spare between N's stage + 1 and t-(k-j-1), which spreads the skip nodes of many splits over the banks they may use.
+An IPv6 skip target above the last level is placed like the node N of a split, as early as its bank admits it from s+k. Its own subtree then keeps the most stages below it, and the groups under it keep their windows. The group that holds the skip node loses the banks from t-k+1 on. IPv4 has stages to spare, and a target at s+k would cap the window of the group that holds the skip node at that node's own stage, as a leaf array right after its node would. An IPv4 target therefore prefers the gap of its family per skipped level, s+4k, capped at limit(L+k). A target at the last level goes as late as admission allows, from limit(L+k) down to s+k, so the group that holds the skip node keeps its whole window, and it reserves nothing because nothing is placed below it. S2 of a split goes to the bank with the largest spare between N's stage + 1 and t-(k-j-1), which spreads the skip nodes of many splits over the banks they may use.
 
 The rows these replace (``--late-targets`` in the placement model) put every new target in the last two stages of its level with ``PLACE_EMPTY`` and S2 with ``PLACE_EARLY``. In the IPv6 pair profile the targets above the pairs then took the last stages of levels 3 and 5, every level-8 skip node landed in bank 12 with a window of one bank, and the load was refused at route 15,858 of 65,536 (Capacity profiles).
 
-A target at the last level that widens or converts is rebuilt in a new block, in its own bank when the block fits there and otherwise in the latest bank of its range that admits it. Because it reserves nothing, its own bank can be full at that moment. The insert answers no-memory only when no bank from s+k to limit(L+k) can hold the block (update engine section, Targets in new blocks). The placement model rebuilds no last-level target in any profile (``make placement``), so no load has exercised this case.
+A target at the last level that widens or converts is rebuilt in a new block, in its own bank when the block fits there and otherwise in the latest bank of its range that admits it. Because it reserves nothing, its own bank can be full at that moment. The insert answers no-memory only when no bank from s+k to limit(L+k) can hold the block (update engine section, Targets in new blocks). That range can be full while other banks are empty. When every IPv6 pair of ``capacity_ipv6_pairs`` is given a fifth host after the load, the placement model refuses 12,748 of the 32,768 widened targets, with banks 18 and 19 full and banks 13 to 16 empty (``make placement``, case ``pairs_widen``). The fix is a move of the group that holds the skip node, led by the new target block, with ``PLACE_ROOM`` over that group's window limited to the banks s' for which some bank from s'+k to limit(L+k) can hold the block. It is specified here and not built.
 
 Moves
 ~~~~~

@@ -400,7 +400,7 @@ A skip target T in stage t is rebuilt in a new block T' when it changes size or 
 
 Every stage of that range keeps s+k <= t' and puts T' before its arrays, and t lies in it, so the second request is refused only when no legal bank can hold T'. A new first array of T' (the list array of a list that gets its first list child, for example) is then placed after T' like any first array. The skip node is the anchor and gets the new target, with ``target_small`` for its size, in its one write. T's old block is freed after the commit, deferred.
 
-In an insert, a refusal of the second request follows the no-memory rule. A target at the last level reserves nothing, so its own bank can be full when it widens from 2 to 4 units or converts into a 16-unit bitmap node. The second request then moves it to the latest bank from limit(L+k) down to s+k that admits it, or failing that to the bank of that range with the largest spare that can hold it, and the insert answers no-memory only when no bank of the range can hold the block. Nothing below the target has to move with it, because a last-level node has no children. The placement model rebuilds no last-level target in any of its profiles (``make placement``), so no load has exercised this case.
+In an insert, a refusal of the second request follows the no-memory rule. A target at the last level reserves nothing, so its own bank can be full when it widens from 2 to 4 units or converts into a 16-unit bitmap node. The second request then moves it to the latest bank from limit(L+k) down to s+k that admits it, or failing that to the bank of that range with the largest spare that can hold it, and the insert answers no-memory only when no bank of the range can hold the block. Nothing below the target has to move with it, because a last-level node has no children. The range can be full while other banks are empty, and the move of the group that holds the skip node that would open it (specification, Rules) is not built.
 
 In a delete (a narrowing or a shrink of T), both requests are made without the reserve and a refusal falls back to the plain delete, as for a shrink, so a delete never answers no-memory for a target.
 
@@ -529,17 +529,22 @@ The rule and the figures behind it are in the specification (Placement of nodes 
    * - IPv6 node's first list or bitmap array, and an IPv6 chain node into the node above
      - ``PLACE_EARLY``
      - node stage + 1, node stage + 2 if the node's parent is a bitmap node, else node stage + 1, the lower of node stage + 2 and limit(child level)
-     - size
+     - size, or 0 for an array of level-15 nodes
      - no
    * - The same when no bank of that range admits it
      - ``PLACE_ROOM``
      - node stage + 1, none, limit(child level)
-     - size
+     - size, or 0 for an array of level-15 nodes
      - no
-   * - Target of a new skip node above the last level of its family (with skip nodes)
+   * - Target of a new IPv4 skip node above the last level (with skip nodes)
+     - ``PLACE_EARLY``
+     - s+k, the lower of s+4k and limit(L+k), limit(L+k)
+     - 0
+     - no
+   * - Target of a new IPv6 skip node above the last level (with skip nodes)
      - ``PLACE_EARLY``
      - s+k, s+k, limit(L+k)
-     - size for IPv6, else 0
+     - size
      - no
    * - Target of a new skip node at the last level (with skip nodes)
      - ``PLACE_LATE``
@@ -579,8 +584,8 @@ The rule and the figures behind it are in the specification (Placement of nodes 
    * - Copy of an array of a group that holds elements, or a new array of such a group
      - exact
      - the group's stage
-     - size for an IPv6 list or bitmap array, else 0
-     - IPv6 list or bitmap array, or a delete
+     - size for an IPv6 list or bitmap array above the last level, else 0
+     - IPv6 list or bitmap array above the last level, or a delete
    * - Standalone leaf under a root pointer
      - ``PLACE_EMPTY``
      - 0, 0, 19
@@ -621,7 +626,7 @@ In the rows for skip nodes, s, k and L are the stage, count and level of the ski
 Reservations
 ~~~~~~~~~~~~
 
-The allocator keeps the reserved units of each bank from the requests it grants and the frees it takes. Every block request carries ``resv`` as in the table, and every free carries the ``resv`` of the range it returns: its size for an IPv6 list or bitmap array or a slice of one, 16 for a level-0 list node, and 0 otherwise. A slice of a converted node's arrays carries the share of the slice. With skip nodes, an IPv6 skip target counts as a list or bitmap array of one element, and a standalone level-0 skip node as a level-0 list node, because a split at its first level overwrites it with a list in place. The engine needs no message of its own for reservations, because a reservation changes only when a block is taken or freed.
+The allocator keeps the reserved units of each bank from the requests it grants and the frees it takes. Every block request carries ``resv`` as in the table, and every free carries the ``resv`` of the range it returns: its size for an IPv6 list or bitmap array above the last level or a slice of one, 16 for a level-0 list node, and 0 otherwise, which is always the figure of its grant. A slice of a converted node's arrays carries the share of the slice. With skip nodes, an IPv6 skip target above the last level counts as a list or bitmap array of one element, a target at the last level counts nothing, and a standalone level-0 skip node as a level-0 list node, because a split at its first level overwrites it with a list in place. The engine needs no message of its own for reservations, because a reservation changes only when a block is taken or freed.
 
 Moving a copied array
 ~~~~~~~~~~~~~~~~~~~~~

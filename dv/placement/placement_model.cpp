@@ -219,12 +219,18 @@ int smallest_child_stage(const Node* node) {
 }
 
 // RESERVATION
-// A bank reserves the units of every IPv6 list or bitmap array it holds and 16 units for every level-0 list
+// A bank reserves the units of every IPv6 list or bitmap array above the last level and 16 units for every
+// level-0 list. Arrays of last-level nodes reserve nothing, like last-level targets, so a block that changes
+// role between the two keeps the figure of its grant.
+bool last_level_array(const Node* node) { return node->level + 1 >= last_level(node->family); }
 uint32_t reservation_of(const Node* node, int code, uint32_t units) {
   if (!g_windows || code == kLeafArray || node->family != kIpv6) return 0;
+  if (!g_late_targets && last_level_array(node)) return 0;
   return units;
 }
-bool reserving(const Node* node, bool internal) { return g_windows && internal && node->family == kIpv6; }
+bool reserving(const Node* node, bool internal) {
+  return g_windows && internal && node->family == kIpv6 && (g_late_targets || !last_level_array(node));
+}
 
 struct PendingFree {
   int stage;
@@ -607,7 +613,10 @@ void place_target(Node* target, uint32_t units, bool rebuilt) {
   int stage = -1;
   if (rebuilt && banks[target->own_stage].fits(units)) stage = target->own_stage;
 
-  if (stage < 0 && !g_late_targets && !at_last_level(target)) stage = place_early(low, low, high, units, reservation);
+  // An IPv4 target keeps the gap of its family per skipped level, so the group holding its skip keeps a window
+  int preferred_early = low;
+  if (target->family == kIpv4 && !g_late_targets) preferred_early = std::min(low - skip->skip + kIpv4Gap * skip->skip, high);
+  if (stage < 0 && !g_late_targets && !at_last_level(target)) stage = place_early(preferred_early, low, high, units, reservation);
   if (stage < 0 && !g_late_targets) {
     for (int candidate = high; candidate >= low && stage < 0; --candidate)
       if (admits(candidate, reservation, units) && banks[candidate].fits(units)) stage = candidate;
@@ -1309,6 +1318,53 @@ void restart_case() {
   }
 }
 
+// Every IPv6 pair of the pair profile given a fifth host, which widens its last-level target. A target whose
+// range from s+k to limit(L+k) is full is refused, because the move that would open that range is not built.
+void pairs_widen_case() {
+  load("32,768 IPv6 /128 pairs after their aggregates, then a fifth host in each", host_pairs(), aggregates_above_pairs(), true);
+  uint64_t refused = 0, widened = 0;
+  for (uint32_t i = 0; i < 32768; ++i) {
+    u128 region = (static_cast<u128>(0x20010db8u) << 96) | (static_cast<u128>(2 * i) << 64);
+    result = Result();
+    try {
+      for (uint32_t host_number = 3; host_number <= 5; ++host_number) insert({kIpv6, 131, region | host_number, 128, 1});
+      widened++;
+    } catch (Refused&) {
+      refused++;
+    }
+  }
+  printf("  fifth host per pair: %llu pairs widened, %llu refused (known limit, the move is not built)\n",
+         static_cast<unsigned long long>(widened), static_cast<unsigned long long>(refused));
+}
+
+// An IPv4 skip target placed right after its skip capped the window of the group holding the skip
+void ipv4_early_target_case() {
+  for (Bank& bank : banks) bank = Bank();
+  roots.clear();
+  result = Result();
+  route_number = 0;
+  auto v4 = [](uint32_t word, uint32_t length) { return Route{kIpv4, 7, static_cast<u128>(word) << 96, length, 1}; };
+  for (const Route& route : {v4(0x14000000u, 8), v4(0x15000000u, 8), v4(0x14010200u, 24), v4(0x14010300u, 24)}) insert(route);
+  Node* top = roots[{kIpv4, 7u, 0u}].node;
+  Node* skip = top->children.begin()->second;
+  printf("ipv4 skip target: node in stage %d, list array in stage %d, skip of %d in it, target in stage %d\n",
+         top->own_stage, top->internal_stage, skip->skip, skip->target->own_stage);
+
+  // Fill banks 1 to 4, then give the node's list array a new element
+  for (int stage = 1; stage <= 4; ++stage)
+    for (uint32_t size = 16384; size >= 1; size /= 2)
+      while (banks[stage].take(size) >= 0) {
+      }
+  try {
+    insert(v4(0x15020000u, 16));
+    insert(v4(0x15020100u, 24));
+    printf("  new element placed, internal group in bank %d\n", top->internal_stage);
+  } catch (Refused&) {
+    printf("  new element refused (%s)\n", result.reason.c_str());
+    if (specified_rule()) missed_loads++;
+  }
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -1354,6 +1410,8 @@ int main(int argc, char** argv) {
   }
   if (g_skips && selected("ipv6_pairs"))
     load("32,768 IPv6 /128 pairs after their aggregates", host_pairs(), aggregates_above_pairs(), true);
+  if (g_skips && g_windows && selected("pairs_widen")) pairs_widen_case();
+  if (g_skips && g_windows && selected("ipv4_early")) ipv4_early_target_case();
   if (g_windows && selected("restart")) restart_case();
   if (g_windows && selected("review")) review_cases(bgp);
 
