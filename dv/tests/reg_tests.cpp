@@ -662,15 +662,20 @@ void test_memory_exhausted(Harness& harness, TestContext& context) {
   harness.audit(false, "after deletes on a full memory");
   if (harness.errors()) harness.fatal("deletes failed on a full memory, the rest of the test would only repeat it");
 
-  // Then everything goes and every block returns
+  // Then everything goes and every block returns. With +commands= only that many routes go, whole tables of the
+  // first VRFs in the model's order, and the accounting audit still finds any unit that a delete fails to return.
   routes = harness.model.routes();
-  for (size_t i = 0; i < routes.size(); ++i) {
+  size_t deletes = routes.size();
+  if (context.commands > 0 && context.commands < deletes) deletes = context.commands;
+  for (size_t i = 0; i < deletes; ++i) {
     harness.remove(routes[i].family, routes[i].vrf, routes[i].prefix, routes[i].length);
     harness.run_until([&harness] { return harness.commands_outstanding() + harness.beats_queued() / 3 < 4; }, 100000,
                       "deletes to complete");
   }
-  settle(harness, "after deleting every route");
-  if (harness.model.route_count() != 0) harness.error("model still holds routes");
+  settle(harness, "after deleting " + std::to_string(deletes) + " of " + std::to_string(routes.size()) + " routes");
+  if (harness.model.route_count() != routes.size() - deletes)
+    harness.error("model holds " + std::to_string(harness.model.route_count()) + " routes after " +
+                  std::to_string(deletes) + " of " + std::to_string(routes.size()) + " were deleted");
 }
 
 // RESET
