@@ -378,9 +378,10 @@ void test_moves(Harness& harness, uint32_t family, const std::vector<Scenario>& 
     if (found && scenarios[i] == Scenario::kRemoval) bank = place.leaf_stage;
     banks.push_back(bank);
   }
+  // A fill of one bank cannot force both moves, so the rest of the run would prove nothing
   for (uint32_t bank : banks)
     if (bank != banks.front())
-      harness.error("the groups under test sit in banks " + std::to_string(banks.front()) + " and " +
+      harness.fatal("the groups under test sit in banks " + std::to_string(banks.front()) + " and " +
                     std::to_string(bank) + ", one fill cannot fill both");
   fill_rounds(load, first_filler, banks.front());
 
