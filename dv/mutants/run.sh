@@ -87,32 +87,18 @@ fi
 
 # Every mutant is a target of a generated makefile. Under a parent make the
 # mutants take job slots from it, otherwise MUTANT_JOBS run at a time. BUILD
-# is set again in each recipe because make passes on the parent's BUILD. The
-# other mutants of a unit wait for its first one, so that their builds find
-# the unchanged files in the compiler cache.
+# is set again in each recipe because make passes on the parent's BUILD.
+# Mutants do not wait for the first one of their unit, because a one-line
+# change alters the model header that every split file includes, and so few
+# files hit the cache that the wait only delays the long equivalence proofs.
 script=$(cd "$(dirname "$0")" && pwd)/$(basename "$0")
 runs=$build/mutants.mk
-pairs=$(tail -n +2 "$table" | while IFS=$tab read -r id unit rest; do
-  case " $units " in *" $unit "*) echo "$id:$unit" ;; esac
+ids=$(tail -n +2 "$table" | while IFS=$tab read -r id unit rest; do
+  case " $units " in *" $unit "*) echo "$id" ;; esac
 done)
-ids=""
-leaders=" "
-for pair in $pairs; do
-  id=${pair%%:*}
-  unit=${pair##*:}
-  ids="$ids $id"
+for id in $ids; do
   rm -f "$build/$id.verdict"
-  case "$leaders" in
-    *" $unit:"*)
-      leader=${leaders##*" $unit:"}
-      leader=${leader%% *}
-      ;;
-    *)
-      leaders="$leaders$unit:$id "
-      leader=""
-      ;;
-  esac
-  printf '.PHONY: %s\nall: %s\n%s: %s\n\t+@BUILD=%s sh %s --one %s\n' "$id" "$id" "$id" "$leader" "$build" "$script" "$id"
+  printf '.PHONY: %s\nall: %s\n%s:\n\t+@BUILD=%s sh %s --one %s\n' "$id" "$id" "$id" "$build" "$script" "$id"
 done > "$runs"
 case " ${MAKEFLAGS:-} " in
   *jobserver*) make -k -s -f "$runs" all ;;
