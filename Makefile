@@ -8,7 +8,7 @@ YOSYS ?= yosys
 UNIT_TESTS := lookup copy alloc cmd engine regs
 UNIT_RUNS := $(addprefix unit-,$(UNIT_TESTS))
 
-.PHONY: all lint test test-unit $(UNIT_RUNS) test-top test-long elab formal mutants model synth capacity placement coverage clean
+.PHONY: all lint test test-unit $(UNIT_RUNS) test-top top-model test-long elab formal mutants model synth capacity placement coverage clean
 
 all: lint elab test
 
@@ -30,8 +30,12 @@ test-unit: $(UNIT_RUNS)
 $(UNIT_RUNS): unit-%:
 	$(MAKE) -C dv/unit/$* BUILD=$(BUILD)/unit_$* run
 
-test-top:
+test-top: top-model
 	$(MAKE) -C dv BUILD=$(BUILD)/top run
+
+# A failed build is ignored here and reported again by the run, so that the targets waiting for the model go ahead
+top-model:
+	-$(MAKE) -C dv BUILD=$(BUILD)/top build
 
 test-long:
 	$(MAKE) -C dv BUILD=$(BUILD)/top long
@@ -47,6 +51,12 @@ formal:
 
 mutants:
 	+BUILD=$(BUILD)/mutants sh dv/mutants/run.sh
+
+# The top-level model and its longest test are the critical path of a CI run, so when they run too the unit
+# testbenches and the mutants wait for the model
+ifneq ($(filter test test-top,$(MAKECMDGOALS)),)
+$(UNIT_RUNS) mutants: | top-model
+endif
 
 model:
 	$(MAKE) -C model BUILD=$(BUILD)/model run
