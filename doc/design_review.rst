@@ -35,7 +35,7 @@ The plan was reviewed before design work by reviewers who had no part in it and 
    * - With memory full, a delete must build a smaller array before the old one is freed, so it fails and the host can never drain the table. Whether a command failed also depended on the timing of reclamation.
      - Control-plane lockup
      - A reserve per memory for deletes and next-hop changes, and one retry after the reclamation queue drains.
-     - Top-level test ``memory_exhausted`` (fill to no-memory, delete every route, audit that all memory returns), allocator unit test of the reserve
+     - Top-level test ``memory_exhausted`` (fill to no-memory, delete 4,128 routes in CI and every route in ``make test-long``, audit that every freed unit returns), allocator unit test of the reserve
      - Passes, with the limits in the README's known issues
    * - Allocate A (units 0 and 1), B (2) and C (3), free B and then A. A one-bit free mark let A merge with 2 and 3 while C was live.
      - Data corruption

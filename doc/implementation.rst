@@ -772,7 +772,7 @@ CI run time
 - ``dv/tests/run_list.sh`` writes the top-level list as a makefile with one target per test, and ``dv/mutants/run.sh`` does the same for the mutant table. Under a parent make they share its slots, and run alone they take ``TEST_JOBS`` or ``MUTANT_JOBS``.
 - Each proof of ``formal/Makefile`` is a target, so the six proofs run side by side.
 
-The top-level tests go first on the command line because the top-level build and its longest tests are the critical path. The ``-k`` keeps the run going after a failure, so that one run reports every failure.
+The top-level model and its longest test, ``memory_exhausted``, are the critical path. The top-level tests go first on the command line, and when ``test`` or ``test-top`` is a goal the unit testbenches and the mutants wait for the top-level model (target ``top-model``), so that its compile shares the job slots only with the proofs, lint and elaboration. The wait ignores a failed model build, which the run of ``test-top`` then reports. The ``-k`` keeps the run going after a failure, so that one run reports every failure.
 
 Compile options
 ~~~~~~~~~~~~~~~
@@ -796,14 +796,18 @@ Fast code (evaluation) is compiled at ``-O2`` and slow code (construction and in
      - 461
      - 113
 
-The ``-O1`` build saves 218 CPU seconds of compile, once per CI run. The top-level tests take about 5,000 CPU seconds, so ``-O1`` pays only if it slows them by less than 4 percent, which we did not measure. We kept ``-O2`` for fast code. The Verilator step itself takes about 45 CPU seconds of the 679. An edit of one testbench file was seen to rebuild the whole model (about 9 CPU minutes), so a testbench edit does not rebuild in seconds as the generated makefile might suggest.
+The ``-O1`` build saves 218 CPU seconds of compile, once per CI run. The top-level tests take about 5,600 CPU seconds, so ``-O1`` pays only if it slows them by less than 4 percent, which we did not measure. We kept ``-O2`` for fast code. The Verilator step itself takes about 45 CPU seconds of the 679. An edit of one testbench file was seen to rebuild the whole model (about 9 CPU minutes), so a testbench edit does not rebuild in seconds as the generated makefile might suggest.
 
 Mutants
 ~~~~~~~
 
-Each mutant copies the tree, applies its line and builds only its unit testbench. The mutants of a unit share a ``ccache`` cache with ``CCACHE_BASEDIR`` set to the mutant folder, so the paths of each copy hash alike, and they wait for the first mutant of their unit, whose build fills the cache. A later mutant then recompiles only the split files that its line changes. A mutant's row in ``dv/mutants/mutants.tsv`` can name the seed or the test that kills it (``alloc SEEDS=1``, ``engine TESTS=walkthrough:11``). These were found by running each killed mutant's unit test, test by test or seed by seed, up to its first failure. Every mutant still runs against its own unit test, and the listed survivors (M21, M34) and the mutants proved by eqy (M05, M06) run the whole test.
+Each mutant copies the tree, applies its line and builds only its unit testbench. A mutant's row in ``dv/mutants/mutants.tsv`` can name the seed or the test that kills it (``alloc SEEDS=1``, ``engine TESTS=walkthrough:11``). These were found by running each killed mutant's unit test, test by test or seed by seed, up to its first failure. Every mutant still runs against its own unit test, and the listed survivor (M21) and the mutants proved by eqy (M05, M06) run the whole test.
 
-The nine allocator mutants took 944 CPU seconds in all with ``make -j2 MUTANT_UNITS=alloc mutants``. Only the first of them (M07) builds without the cache. During the search for the killing seeds and tests, on the shared machine, the later allocator mutants built in 54 to 231 seconds elapsed and the later engine mutants in 25 to 129. In earlier CI runs an allocator mutant built one large file at ``-O2`` for about 15 minutes.
+M34 runs seed 3 of the allocator test alone (``alloc SEEDS=3``). Seeds 1 and 2 pass it in full, and seed 3 kills it at once through the ``policy_known_a`` assertion. Run with ``run.sh --one M34`` in an empty build folder, it took 256 CPU seconds with the three seeds and 154 with seed 3, the build included.
+
+The mutants share a ``ccache`` cache with ``CCACHE_BASEDIR`` set to the mutant folder, so that the paths of each copy hash alike. It saves little, because a one-line change alters the root header of the Verilator model, which every split file includes. The second engine mutant (M19) hit the cache for 3 of its 33 compiles and took 91 CPU seconds, against 98 for the first (M18) with an empty cache. The mutants of a unit therefore no longer wait for the first one to fill the cache, which only delayed the proofs of M05 and M06. Built at ``-O0``, M19 took 110 CPU seconds, so mutant builds stay at ``-O1`` and each mutant costs about one build of its unit testbench.
+
+The nine allocator mutants took 944 CPU seconds in all with ``make -j2 MUTANT_UNITS=alloc mutants``. In earlier CI runs an allocator mutant built one large file at ``-O2`` for about 15 minutes. The two equivalence proofs run after their mutants' copy tests and are the longest mutant steps. The proof of M05 took 604 CPU seconds (719 elapsed) with ``prove.sh``, 100 partitions of which 64 are the entries of ``ring_q``. Grouping those entries into one partition (``group ring_q*``) made a single induction that had not finished its base case after three minutes, so the partitions stay as they are.
 
 Reduced sizes
 ~~~~~~~~~~~~~
@@ -834,12 +838,18 @@ A test list line can carry plusargs after the seed name, and the tests below run
      - 16,384
      - 72
      - 244
+   * - ``memory_exhausted``
+     - fill, then 32 and 4,096 deletes
+     - fill, then every route deleted
+     - 866
+     - about 1,200
 
 The full-size density of ``density_even``, the figure given in the README, therefore comes from ``make test-long``. We also tried 1,000 churn commands for ``churn_ipv4``, ``churn_fresh_ipv4``, ``churn_fresh_ipv6`` and ``churn_bank_busy``. These tests spend most of their time loading their table or bank, so they saved only 20 to 60 CPU seconds each, and ``churn_fresh_ipv6`` then no longer reached its list-to-bitmap and bitmap-to-list events. They keep their own sizes (145, 168, 250 and 205 CPU seconds), and so does ``churn_bank_full`` (300), a known failure whose reason gives the figures of its full churn.
 
-The tests that measure a stated target (``measure_latency``, ``measure_updates``, ``density_bgp``) run at the target's own conditions. Some other tests spend most of their time filling a bank or the whole memory, and a smaller fill would no longer reach the state they check. They stay at full size in CI:
+``memory_exhausted`` fills the memory until inserts are refused (28,101 inserts on the design as it stands), makes the register and completion status checks of a full memory and deletes 32 routes one at a time. It then deletes the tables of the first VRFs in the model's order, 4,096 routes in CI (``+commands=4096``), and every route in ``make test-long``. The audit at the end checks that the reachable, free and held units of every bank and of the result memory add up to the total and that the free lists hold the free count, so it finds a unit that any delete fails to return, whatever the number of deletes. Only the check that the table of a full memory can be emptied completely is left to ``make test-long``. In CI it passed in 866 CPU seconds and 3,273,273 cycles, 3,015,455 of them in the fill. The full size was last run in the timed six-core CI run below (1,206 CPU seconds). At the 62 cycles that a delete took here, it comes to about 4.8 million cycles. It is still the longest test of the run.
 
-- ``memory_exhausted`` fills the memory until inserts are refused (about 22,000 inserts), makes the register and completion status checks of a full memory and then deletes every route, 3.6 million cycles and about 900 CPU seconds. It is the longest test of the run.
+The tests that measure a stated target (``measure_latency``, ``measure_updates``, ``density_bgp``) run at the target's own conditions. Some other tests spend most of their time filling a bank, and a smaller fill would no longer reach the state they check. They stay at full size in CI:
+
 - ``review_reserve_restore`` fills a bank down to its reserve block, 323 CPU seconds.
 - ``alloc_returning_tail_bank`` fills a bank, about 270 CPU seconds.
 - ``review_early_bank`` loads a bank with small tables, 137 CPU seconds.
@@ -870,54 +880,78 @@ Two fills ran more than once in CI. ``reg_no_memory_irq`` made the fill of ``mem
 
 The shared fills later failed under the placement rule of the specification, so the separate removal and conversion tests run in CI again beside the listed shared ones, and the saving is that of ``reg_no_memory_irq`` alone, about 510 CPU seconds. Before that the CI list was about 790 CPU seconds shorter. ``memory_exhausted`` with the added checks passed in 880 CPU seconds and 3,615,089 cycles, 2,470 cycles more than before. Note that its runs alongside the comparison above, one on each model, reached the 1,200-second time-out of ``run_list.sh`` during the deletes (716 and 720 CPU seconds), because the machine ran at a load average of 15 to 18.
 
+``move_removal_conversion_ipv6`` now stops at its set-up check when the two groups under test sit in different banks, since one fill cannot force both moves. It fails there in 30 CPU seconds instead of 169, with the same error. ``move_removal_conversion_ipv4`` passes that check and still fails at its end (178 CPU seconds, 653,507 cycles).
+
 We also ran the passing move tests with no lookups until the last fill round. They checked a third of the lookups and took 4 to 18 percent less CPU time (164 and 167 seconds for the shared tests and 151 and 146 for ``move_groups_*``, against 174, 169, 184 and 175 with lookups). That is at most about 100 CPU seconds for the four, within the spread of runs on the loaded machine, so the fill keeps its lookups.
 
 Measured times
 ~~~~~~~~~~~~~~
 
-Each step was measured once on its own with ``/usr/bin/time`` or, for the top-level tests, with the CPU time that ``run_list.sh`` now writes into each log. The machine had 8 cores and was shared with other builds (load average 9 to 12), and these runs used at most four jobs, so elapsed times were 1.5 to 2.7 times the CPU times and only the CPU times are given.
+Each step was measured once on its own with ``/usr/bin/time`` or, for the top-level tests, with the CPU time that ``run_list.sh`` writes into each log. The machine had 8 cores and was shared with other builds and long test runs, so elapsed times were 1.5 to 3 times the CPU times and only the CPU times are given. The two columns differ only for the steps changed since the timed runs below, and the other steps were not measured again.
 
 .. list-table:: CPU seconds per CI step
    :header-rows: 1
-   :widths: 50 20 30
+   :widths: 34 16 16 34
 
    * - Step
-     - CPU
+     - Before
+     - Now
      - Note
    * - ``make lint``
+     - 103
      - 103
      -
    * - ``make elab``
      - 92
+     - 92
      -
    * - Unit testbench builds
+     - 780
      - 780
      - lookup 212, copy 185, alloc 188, engine 129, regs 37, cmd 29
    * - Unit testbench runs
      - 432
+     - 432
      - alloc 194, engine 140, copy 54, lookup 31, regs 8, cmd 5
    * - Top-level model build
      - 679
+     - 679
      - about 45 of it in Verilator, on one core
    * - Top-level tests at CI sizes
-     - about 5,060
-     - 2,006 of it estimated from cycle counts
+     - about 6,050
+     - about 5,570
+     - ``memory_exhausted`` 1,206 to 866, ``move_removal_conversion_ipv6`` 169 to 30
    * - ``make formal``
      - 368
+     - 368
      - longest proof ``node_bank``, 343 s elapsed
-   * - ``make mutants``
+   * - ``make mutants``, builds and runs
      - about 2,900
-     - allocator 944 and cmd 29 measured, the other units estimated from their build and run times
+     - about 2,800
+     - M34 256 to 154
+   * - ``make mutants``, proofs of M05 and M06
+     - about 1,200
+     - about 1,200
+     - M05 604, M06 taken as the same
    * - Total
-     - about 10,400
+     - about 12,600
+     - about 12,000
      -
 
-On eight cores the run takes at least 10,400 / 8 seconds, about 22 minutes, and at least its critical path. The critical path is the top-level build, which takes about 45 seconds in Verilator and 679 CPU seconds of compile shared with the unit and mutant builds, followed by ``memory_exhausted`` (about 900 seconds). We expect about 23 to 26 minutes on eight cores. On two cores the run is bound by CPU, about 87 to 92 minutes. Two full runs of ``.ci/run`` were then timed, each on a clean clone with an empty HOME, and neither on an otherwise idle machine:
+The top-level figure before is that of the list as it stands, with ``memory_exhausted`` at its 1,206 CPU seconds in the six-core run below and the four separate removal and conversion tests, which were taken back into the list after the timed runs (about 680 CPU seconds). The earlier estimate of the mutants came from their build and run times and did not count the proofs.
 
-- On six of the eight cores (``taskset -c 2-7``), on the design as it lands apart from the two move tests taken back into the list afterwards: 2,151 seconds (36 minutes). Its last 40 minutes overlapped the two-core run below on the other two cores. ``memory_exhausted`` took 1,206 CPU seconds and started only after the 10-minute top-level build, so the top-level build and that test alone are about 30 minutes of the run. Every step passed except two new shared-fill move tests, which failed and are now listed as known failures, with the four separate move tests that they were meant to replace back in the list (about 680 CPU seconds more).
-- On two cores (``taskset -c 0,1``), on the design before the shared update row, the placement rule and the ten bank-fill move tests: 6,425 seconds (107 minutes), every step passed. For its first hour the other six cores ran up to eight further builds and test runs, which share memory bandwidth and caches with it. The bank-fill tests it did not run add about 2,000 CPU seconds, about 17 minutes on two cores.
+Two full runs of ``.ci/run`` were timed before these changes, each on a clean clone with an empty HOME, and neither on an otherwise idle machine:
 
-So CI does not yet meet half an hour on eight cores (about 30 to 33 minutes expected from the six-core figure), and on two cores the design as it lands is expected near 120 minutes, too close to that limit. The largest costs left are ``memory_exhausted`` on the critical path, the twelve bank-fill tests (about 2,000 CPU seconds, each filling a bank with about 10,000 inserts) and the mutants (about 2,800 CPU seconds).
+- On six of the eight cores (``taskset -c 2-7``), on the design as it lands apart from the four separate move tests: 2,151 seconds (36 minutes). Its last 40 minutes overlapped the two-core run below on the other two cores. ``memory_exhausted`` took 1,206 CPU seconds and started only after the 10-minute top-level build, so the top-level build and that test alone were about 30 minutes of the run.
+- On two cores (``taskset -c 0,1``), on the design before the shared update row, the placement rule and the ten bank-fill move tests: 6,425 seconds (107 minutes), every step passed. For its first hour the other six cores ran up to eight further builds and test runs, which share memory bandwidth and caches with it.
+
+We expect the following of the run as it stands, and have not timed it:
+
+- Critical path. The top-level model builds beside the proofs, lint and elaboration only (about 560 CPU seconds), about 45 seconds in Verilator and 3 to 4 minutes in all on eight cores. ``memory_exhausted`` follows at 3.27 million cycles, 13 to 15 minutes at the 3,800 to 4,100 cycles per CPU second seen so far, so it ends after 17 to 19 minutes. The proofs of M05 and M06 end at about the same time, since each waits for the model, a copy testbench build (about 2.5 minutes) and the copy test (about a minute) and then takes about 10 minutes.
+- Eight cores. The run is bound by its CPU time, about 12,000 / 8 seconds or 25 minutes, and we expect 26 to 29 minutes with the tail of the last long jobs.
+- Two cores. The run is bound by its CPU time, about 100 minutes at full use of both cores, under 120 but well above the 75 minutes wanted. The two-core run above took longer than its CPU time alone would give, partly because of the load on the other six cores.
+
+The largest costs left are the mutant builds and runs (about 2,800 CPU seconds), the twelve bank-fill tests (about 1,870, each filling a bank with about 10,000 inserts), the two equivalence proofs (about 1,200) and the fill of ``memory_exhausted`` (about 800). A bank fill cannot be shortened by the backdoor. The RAM models accept a write (``pys_lpm_ram_poke``), but the free counts, the list heads and the ready blocks of the allocator are flops with read exports only, so blocks taken off the free lists by a backdoor write would break the accounting that every audit checks. A smaller fill would leave blocks of the size under test free. The engine does not start the walk of a command before the one ahead of it has completed and freed its blocks, so more commands in flight would not shorten a fill either.
 
 What was not run
 ----------------

@@ -72,7 +72,7 @@ Tests
    * - Memory exhausted
      - Top
      - Fill the banks until an insert fails in mid-update. It completes as no-memory, the version does not advance, the table and the audit are unchanged, and every route can then be deleted without a failure. The same fill serves the register and completion status checks of a full memory (Registers and Completion statuses below).
-     - Passes (``memory_exhausted``, about eight minutes)
+     - Passes (``memory_exhausted``, with 4,128 of the routes deleted in CI and every route in ``make test-long``)
    * - Root replacement
      - Top
      - Lookups to a VRF in every cycle while its root pointer is replaced (leaf to node, node to leaf, first route, last route).
@@ -390,7 +390,7 @@ Proofs and mutants
 
 ``make formal`` proves ordering, exclusive grants and nothing lost or duplicated for the FIFO, the update arbiters, the reclamation queue, the command intake, the node bank and the root table, as ``formal.rst`` describes, and every property is also a concurrent assertion in simulation.
 
-``make mutants`` runs ``dv/mutants/run.sh``. It applies each drawn one-line fault of ``dv/mutants/mutants.tsv`` to a copy of the RTL (with ``dv/mutants/apply.py``), builds that copy's unit testbench and runs its seeds. ``MUTANT_UNITS`` selects units and ``MUTANT_JOBS`` sets the number of mutants run at once, unless a parent ``make -j`` gives the job slots. The test column names the unit testbench and can add make settings of its run, such as the seed (``SEEDS=1``) or the test (``TESTS=walkthrough:11``) that kills the mutant. A row with no settings runs the whole unit test, as every listed survivor and proved mutant does. The mutants of a unit share a compiler cache and wait for the first mutant of their unit, whose build fills the cache. Each mutant gets one verdict:
+``make mutants`` runs ``dv/mutants/run.sh``. It applies each drawn one-line fault of ``dv/mutants/mutants.tsv`` to a copy of the RTL (with ``dv/mutants/apply.py``), builds that copy's unit testbench and runs its seeds. ``MUTANT_UNITS`` selects units and ``MUTANT_JOBS`` sets the number of mutants run at once, unless a parent ``make -j`` gives the job slots. The test column names the unit testbench and can add make settings of its run, such as the seed (``SEEDS=1``) or the test (``TESTS=walkthrough:11``) that kills the mutant. A row with no settings runs the whole unit test, as every listed survivor and proved mutant does. The mutants share a compiler cache and start in the order of the table, without waiting for each other. Each mutant gets one verdict:
 
 .. list-table::
    :header-rows: 1
