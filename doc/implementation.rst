@@ -842,11 +842,11 @@ A test list line can carry plusargs after the seed name, and the tests below run
      - fill, then 32 and 4,096 deletes
      - fill, then every route deleted
      - 866
-     - about 1,200
+     - 1,195
 
 The full-size density of ``density_even``, the figure given in the README, therefore comes from ``make test-long``. We also tried 1,000 churn commands for ``churn_ipv4``, ``churn_fresh_ipv4``, ``churn_fresh_ipv6`` and ``churn_bank_busy``. These tests spend most of their time loading their table or bank, so they saved only 20 to 60 CPU seconds each, and ``churn_fresh_ipv6`` then no longer reached its list-to-bitmap and bitmap-to-list events. They keep their own sizes (145, 168, 250 and 205 CPU seconds), and so does ``churn_bank_full`` (300), a known failure whose reason gives the figures of its full churn.
 
-``memory_exhausted`` fills the memory until inserts are refused (28,101 inserts on the design as it stands), makes the register and completion status checks of a full memory and deletes 32 routes one at a time. It then deletes the tables of the first VRFs in the model's order, 4,096 routes in CI (``+commands=4096``), and every route in ``make test-long``. The audit at the end checks that the reachable, free and held units of every bank and of the result memory add up to the total and that the free lists hold the free count, so it finds a unit that any delete fails to return, whatever the number of deletes. Only the check that the table of a full memory can be emptied completely is left to ``make test-long``. In CI it passed in 866 CPU seconds and 3,273,273 cycles, 3,015,455 of them in the fill. The full size was last run in the timed six-core CI run below (1,206 CPU seconds). At the 62 cycles that a delete took here, it comes to about 4.8 million cycles. It is still the longest test of the run.
+``memory_exhausted`` fills the memory until inserts are refused (28,101 inserts on the design as it stands), makes the register and completion status checks of a full memory and deletes 32 routes one at a time. It then deletes the tables of the first VRFs in the model's order, 4,096 routes in CI (``+commands=4096``), and every route in ``make test-long``. The audit at the end checks that the reachable, free and held units of every bank and of the result memory add up to the total and that the free lists hold the free count, so it finds a unit that any delete fails to return, whatever the number of deletes. Only the check that the table of a full memory can be emptied completely is left to ``make test-long``. In CI it passed in 866 CPU seconds and 3,273,273 cycles, 3,015,455 of them in the fill. The full size passed on the same model in 1,195 CPU seconds and 4,765,062 cycles, both runs with ``run_list.sh`` on the shared machine. It is still the longest test of the run.
 
 The tests that measure a stated target (``measure_latency``, ``measure_updates``, ``density_bgp``) run at the target's own conditions. Some other tests spend most of their time filling a bank, and a smaller fill would no longer reach the state they check. They stay at full size in CI:
 
@@ -920,7 +920,7 @@ Each step was measured once on its own with ``/usr/bin/time`` or, for the top-le
    * - Top-level tests at CI sizes
      - about 6,050
      - about 5,570
-     - ``memory_exhausted`` 1,206 to 866, ``move_removal_conversion_ipv6`` 169 to 30
+     - ``memory_exhausted`` 1,195 to 866, ``move_removal_conversion_ipv6`` 169 to 30
    * - ``make formal``
      - 368
      - 368
@@ -938,7 +938,7 @@ Each step was measured once on its own with ``/usr/bin/time`` or, for the top-le
      - about 12,000
      -
 
-The top-level figure before is that of the list as it stands, with ``memory_exhausted`` at its 1,206 CPU seconds in the six-core run below and the four separate removal and conversion tests, which were taken back into the list after the timed runs (about 680 CPU seconds). The earlier estimate of the mutants came from their build and run times and did not count the proofs.
+The top-level figure before is that of the list as it stands, with ``memory_exhausted`` at full size and the four separate removal and conversion tests, which were taken back into the list after the timed runs (about 680 CPU seconds). The earlier estimate of the mutants came from their build and run times and did not count the proofs.
 
 Two full runs of ``.ci/run`` were timed before these changes, each on a clean clone with an empty HOME, and neither on an otherwise idle machine:
 

@@ -139,7 +139,7 @@ Each line is a missing feature, a missed or unmeasured target, a failing test or
 - The netlist checks have run on the run 3 netlist only, so not on the design as it stands. `make -C syn gate-test` passes there (42 minutes from the netlist rewrite to the result, most of it the Verilator and C++ builds), and so does `make -C syn gate-reset` (42 minutes in Icarus). `gate-test` is two-state, so unknown values are checked only by `gate-reset`, and no planted netlist fault has been run through it. The Liberty functions of the cells were compared with the platform's Verilog models once, for the 75 cell types of run 2, outside any make target.
 - One drawn mutant survives and is listed in `dv/mutants/known_survivors.txt`. M21 (reset value of the engine's completion-sent flag) is equivalent by inspection, since every path into the only state that reads the flag clears it, and its eqy proof over the flattened engine (26,988 partitions) was stopped. M34 (reset value of a placement valid flop), a listed survivor until the bank choice was rewritten for the placement counts, is now killed by the allocator unit test, and its unfinished eqy file stays in `formal/eqy`. M05 and M06 are proved equivalent by eqy in `make mutants`. M36 left the table because its line went with the old bank choice, so the table holds 31 rows.
 - The reclamation queue proof is bounded to depth 64. The allocator's range queue and sequencers and the result memory have no proof.
-- The full sizes of the reduced tests and the engine's full-size churn run only in `make test-long`, outside CI, and have not been run on the design as it stands, apart from the full `memory_exhausted`, which passed in the timed six-core CI run.
+- The full sizes of the reduced tests and the engine's full-size churn run only in `make test-long`, outside CI, and have not been run on the design as it stands, apart from the full `memory_exhausted`, which passed (1,195 CPU seconds).
 - The lookup unit testbench still takes numbered seeds, because the named seeds tried miss two of its coverage bins (`list child rank 3+`, `read stage 1`).
 - `make coverage` has been run only for five unit testbenches (lookup, copy, cmd, regs, engine), at 99.2 percent of lines and 99.1 percent of branch arms. The top-level list and the allocator unit have not run with coverage, and no exclusions are defined. The engine bench takes every read request at once, so the wait arms of the engine's read states are never reached there.
 - CI misses its two-core aim and has not been timed since the last cuts. Before them `.ci/run` took 36 minutes on six cores and 107 minutes on two cores (the two-core run on a design with about 2,000 CPU seconds less of tests). `memory_exhausted` now deletes 4,128 of its 28,099 routes in CI and every route only in `make test-long`, and the unit testbenches and mutants wait for the top-level model. The run is estimated at about 12,000 CPU seconds (from about 12,600, both counting the two mutant equivalence proofs) with a critical path of 17 to 19 minutes, so about 26 to 29 minutes on eight cores and about 100 minutes on two, above the 75 wanted there. The mutant builds and runs (about 2,800 CPU seconds), the twelve bank-fill move tests (about 1,870), the two proofs (about 1,200) and the fill of `memory_exhausted` (about 800) are the largest costs left (implementation notes, CI run time).
