@@ -1,5 +1,6 @@
 #include <algorithm>
 #include <cstdio>
+#include <functional>
 #include <map>
 #include <tuple>
 #include <vector>
@@ -188,6 +189,26 @@ class MoveLoad {
                        200000, "commands in flight to complete");
     if (sent_.size() % kProgress == 0)
       printf("INFO cycle %llu: %zu inserts\n", static_cast<unsigned long long>(harness_.cycle()), sent_.size());
+  }
+
+  // Sends one insert alone and prints its time from the last beat taken to its completion
+  void timed_send(const Route& route) {
+    drain(harness_);
+    harness_.insert(route.family, route.vrf, route.prefix, route.length, route.next_hop);
+    pool_.add(route.family, route.vrf, route.prefix, route.length);
+    sent_.push_back(route);
+    harness_.run_until([this] { return harness_.beats_queued() == 0; }, 100000, "the timed insert to be taken");
+    const uint64_t accepted = harness_.cycle();
+    const uint64_t lookups_before = harness_.stats.lookups_sent;
+    harness_.run_until([this] { return harness_.commands_outstanding() == 0; }, 5000000,
+                       "the timed insert to complete");
+    const uint64_t cycles = harness_.cycle() - accepted;
+    const double share = static_cast<double>(harness_.stats.lookups_sent - lookups_before) /
+                         static_cast<double>(std::max<uint64_t>(cycles, 1));
+    printf("MEASURE %s: move command %llu cycles from accept to completion, lookups in %.1f percent of cycles\n",
+           name_.c_str(), static_cast<unsigned long long>(cycles), 100.0 * share);
+    if (share < kLookupLoad - 0.01)
+      harness_.error("lookup load fell below 74.4 percent of cycles during the timed insert");
   }
 
   void region(uint32_t node, uint32_t index) {
@@ -439,17 +460,245 @@ void test_move_removal_ipv4(Harness& harness, TestContext&) {
 void test_move_removal_ipv6(Harness& harness, TestContext&) {
   test_moves(harness, kIpv6, Scenario::kRemoval, "move_removal_ipv6");
 }
-void test_move_removal_conversion_ipv4(Harness& harness, TestContext&) {
-  test_moves(harness, kIpv4, {Scenario::kRemoval, Scenario::kConversion}, "move_removal_conversion_ipv4");
-}
-void test_move_removal_conversion_ipv6(Harness& harness, TestContext&) {
-  test_moves(harness, kIpv6, {Scenario::kRemoval, Scenario::kConversion}, "move_removal_conversion_ipv6");
-}
 void test_move_double_ipv4(Harness& harness, TestContext&) {
   test_moves(harness, kIpv4, Scenario::kDouble, "move_double_ipv4");
 }
 void test_move_double_ipv6(Harness& harness, TestContext&) {
   test_moves(harness, kIpv6, Scenario::kDouble, "move_double_ipv6");
+}
+
+// One leaf below the level-0 node for each eater turns that node into a bitmap node with the next level-1 node.
+// IPv6 level-1 groups opened after that start two stages on, in the bank that the fillers fill, and the ones
+// opened before it one stage on.
+void open_level0_bitmap(MoveLoad& load, uint32_t family, uint32_t first_eater) {
+  for (uint32_t eater = first_eater; eater < first_eater + kEaters; ++eater)
+    load.send(slash24(family, eater, 0, kFirstOctet));
+}
+
+// SHARED FILL
+// The removal node opens its leaf array first, in the lowest bank of its range, while every bank is still empty.
+// The leaves of the openers then make the level-0 node a bitmap node, so that the conversion node, the eaters and
+// the fillers open their internal groups in that same bank in both families. Each last insert gets eaters of its
+// own, because the move before it frees a block of order 6 in the bank.
+constexpr uint32_t kSharedEaters = 32;
+
+void eat_bank(Harness& harness, MoveLoad& load, uint32_t bank, uint32_t& next_eater, uint32_t end_eater) {
+  for (uint32_t pass = 0; pass < kEatPasses && next_eater < end_eater; ++pass) {
+    uint32_t spare = spare_units(bank, kEatOrder);
+    if (spare == 0) break;
+    for (uint32_t count = (spare >> kEatOrder) + 1; count && next_eater < end_eater; --count)
+      load.region(next_eater++, kRegionBase + kEaterRegions);
+    drain(harness);
+    harness.run(4 * kLatency);
+    harness.wait_allocator_quiet(50000);
+  }
+  load.print_bank(bank, "after " + std::to_string(next_eater) + " nodes grew");
+  if (spare_units(bank, kEatOrder) != 0)
+    harness.error("set-up: bank " + std::to_string(bank) + " keeps a block of order " + std::to_string(kEatOrder) +
+                  " or more outside its reserve");
+}
+
+void test_removal_conversion(Harness& harness, uint32_t family, const std::string& name) {
+  MoveLoad load(harness, family, name);
+  load.begin();
+  const uint32_t removal = 0;
+  const uint32_t conversion = 1;
+  const uint32_t first_eater = 2;
+  const uint32_t first_filler = first_eater + kSharedEaters;
+
+  // Nodes under test
+  load.leaves(removal, 0, split_leaves(family));
+  open_level0_bitmap(load, family, first_eater);
+  for (uint32_t index = kBitmapIndex; index < kBitmapIndex + 2; ++index)
+    for (uint32_t octet = 0; octet <= kFullList; ++octet) load.send(slash24(family, conversion, index, octet));
+  for (uint32_t octet = 0; octet < kFullList; ++octet) load.send(slash24(family, conversion, kFullListIndex, octet));
+  load.region(conversion, kRegionBase);
+
+  // Eaters and fillers
+  for (uint32_t eater = first_eater; eater < first_filler; ++eater)
+    for (uint32_t region = 0; region < kEaterRegions; ++region) load.region(eater, kRegionBase + region);
+  for (uint32_t filler = first_filler; filler < first_filler + kFillers; ++filler) load.region(filler, kRegionBase);
+  load.checkpoint("after the first region of every filler");
+  load.print_node(removal, "removal node");
+  load.print_node(conversion, "conversion node");
+  GroupPlace removal_place, conversion_place;
+  if (!load.watch().find(removal, removal_place) || !load.watch().find(conversion, conversion_place))
+    harness.fatal("a node under test is missing after its set-up");
+  const uint32_t bank = removal_place.leaf_stage;
+  if (conversion_place.internal_stage != bank)
+    harness.fatal("set-up: the removal node's leaves sit in bank " + std::to_string(bank) +
+                  " and the conversion node's lists in bank " + std::to_string(conversion_place.internal_stage));
+  fill_rounds(load, first_filler, bank);
+
+  // Last inserts
+  uint32_t next_eater = first_eater;
+  const uint32_t removal_eaters = first_eater + kSharedEaters / 2;
+  eat_bank(harness, load, bank, next_eater, removal_eaters);
+  load.print_node(removal, "removal node before its last insert");
+  load.send(slash24(family, removal, kSplitIndex, kSecondOctet));
+  load.checkpoint("after the removal insert");
+  load.print_node(removal, "removal node after its last insert");
+  GroupPlace after;
+  if (!load.watch().find(removal, after) || after.leaf_stage == bank)
+    harness.error("the leaf group of the removal node did not leave bank " + std::to_string(bank));
+
+  next_eater = std::max(next_eater, removal_eaters);
+  eat_bank(harness, load, bank, next_eater, first_filler);
+  if (!load.watch().find(conversion, conversion_place) || conversion_place.internal_stage != bank)
+    harness.error("the conversion node's lists left bank " + std::to_string(bank) + " before its last insert");
+  load.print_node(conversion, "conversion node before its last insert");
+  load.send(slash24(family, conversion, kFullListIndex, kFullList));
+  load.checkpoint("after the conversion insert");
+  load.print_node(conversion, "conversion node after its last insert");
+  if (!load.watch().find(conversion, after) || after.internal_stage == bank)
+    harness.error("the internal group of the conversion node did not leave bank " + std::to_string(bank));
+  load.end();
+}
+
+void test_move_removal_conversion_ipv4(Harness& harness, TestContext&) {
+  test_removal_conversion(harness, kIpv4, "move_removal_conversion_ipv4");
+}
+void test_move_removal_conversion_ipv6(Harness& harness, TestContext&) {
+  test_removal_conversion(harness, kIpv6, "move_removal_conversion_ipv6");
+}
+
+// REFUSALS AFTER A GRANT
+// The node under test is built before the eaters and fillers, so that the group under test opens in the bank they
+// fill. Its last insert is refused there after an earlier request of the same command was granted.
+constexpr uint32_t kParentRegions = 11;
+constexpr uint32_t kParentFullRegion = 5;  // middle of the list array, so its removal is a copy and not a slice
+constexpr uint32_t kGrantOrderLow = 4;     // the new 16-unit bitmap array needs a free block of 16 or 32
+constexpr uint32_t kGrantOrderHigh = 5;
+constexpr uint32_t kGroupChildren = 256;
+constexpr uint32_t kGroupChildrenLeast = 17;  // fewer children leave the node a list
+
+struct MoveCase {
+  std::string name;
+  uint32_t family = kIpv4;
+  bool leaf_group = false;  // the group under test is the node's leaf group
+  bool needs_grant = false; // a block of order 4 or 5 must be left for the grant that comes before the refusal
+  bool timed = false;
+  std::function<void(MoveLoad&)> build;
+  Route last;
+};
+
+uint32_t largest_small_block(uint32_t bank) {
+  std::string problem;
+  uint32_t largest = 0;
+  for (const Block& block : free_blocks(Backdoor::instance(), problem)) {
+    uint32_t order = 31 - __builtin_clz(block.count);
+    if (block.memory == bank && order >= kGrantOrderLow && order <= kGrantOrderHigh)
+      largest = std::max(largest, block.count);
+  }
+  return largest;
+}
+
+void run_move_case(Harness& harness, const MoveCase& test) {
+  MoveLoad load(harness, test.family, test.name);
+  load.begin();
+  const uint32_t node = 0;
+  const uint32_t first_eater = 1;
+  const uint32_t first_filler = first_eater + kSharedEaters;
+  open_level0_bitmap(load, test.family, first_eater);
+  test.build(load);
+
+  // Eaters and fillers
+  for (uint32_t eater = first_eater; eater < first_filler; ++eater)
+    for (uint32_t region = 0; region < kEaterRegions; ++region) load.region(eater, kRegionBase + region);
+  for (uint32_t filler = first_filler; filler < first_filler + kFillers; ++filler) load.region(filler, kRegionBase);
+  load.checkpoint("after the first region of every filler");
+  load.print_node(node, "node under test");
+  GroupPlace before;
+  if (!load.watch().find(node, before)) harness.fatal("node under test not found after its set-up");
+  const uint32_t bank = test.leaf_group ? before.leaf_stage : before.internal_stage;
+  fill_rounds(load, first_filler, bank);
+  uint32_t next_eater = first_eater;
+  eat_bank(harness, load, bank, next_eater, first_filler);
+
+  // The refusal must come from this bank, after the grant
+  if (test.needs_grant && largest_small_block(bank) == 0)
+    harness.error("set-up: bank " + std::to_string(bank) + " has no free block of 16 or 32 units for the grant");
+  if (!load.watch().find(node, before)) harness.fatal("node under test not found before its last insert");
+  const uint32_t stage_before = test.leaf_group ? before.leaf_stage : before.internal_stage;
+  if (stage_before != bank)
+    harness.error("set-up: the group under test left bank " + std::to_string(bank) + " for bank " +
+                  std::to_string(stage_before) + " during the fill");
+  load.print_node(node, "node under test before the last insert");
+
+  // Last insert
+  if (test.timed) {
+    load.timed_send(test.last);
+  } else {
+    load.send(test.last);
+  }
+  load.checkpoint("after the last insert");
+  load.print_node(node, "node under test after the last insert");
+  GroupPlace after;
+  if (!load.watch().find(node, after)) {
+    harness.error("node under test not found after its last insert");
+  } else {
+    const uint32_t stage_after = test.leaf_group ? after.leaf_stage : after.internal_stage;
+    printf("INFO %s group of the node under test: bank %u before the last insert, bank %u after\n",
+           test.leaf_group ? "leaf" : "internal", stage_before, stage_after);
+    if (stage_after == stage_before)
+      harness.error(std::string("the ") + (test.leaf_group ? "leaf" : "internal") + " group stayed in bank " +
+                    std::to_string(stage_before));
+  }
+  load.end();
+}
+
+// A level-1 list of ten regions and one full list in the middle. The conversion takes a new 16-unit bitmap array
+// from a tail of the filled bank, then finds no block for the 40-unit copy of the list array. IPv6 copies are
+// covered, so only the missing block refuses them.
+void test_move_conversion_parent_list(Harness& harness, TestContext&) {
+  MoveCase test;
+  test.name = "move_conversion_parent_list";
+  test.family = kIpv6;
+  test.needs_grant = true;
+  const uint32_t full = kRegionBase + kParentFullRegion;
+  test.build = [full](MoveLoad& load) {
+    for (uint32_t index = kRegionBase; index < kRegionBase + kParentRegions; ++index) {
+      if (index != full) {
+        load.region(0, index);
+        continue;
+      }
+      for (uint32_t octet = 0; octet < kFullList; ++octet) load.send(slash24(kIpv6, 0, index, octet));
+    }
+  };
+  test.last = slash24(kIpv6, 0, full, kFullList);
+  run_move_case(harness, test);
+}
+
+// A level-1 list of 16 leaves converts on a 17th, and its leaf array of quarter 0 must be copied with the new leaf
+// in the filled bank. IPv6 leaves make that copy 68 units, so the bank refuses it and does not only fail to admit it.
+void test_move_conversion_leaf(Harness& harness, TestContext&) {
+  MoveCase test;
+  test.name = "move_conversion_leaf";
+  test.family = kIpv6;
+  test.leaf_group = true;
+  test.build = [](MoveLoad& load) { load.leaves(0, 0, kFullList); };
+  test.last = slash24(kIpv6, 0, kFullList, kFirstOctet);
+  run_move_case(harness, test);
+}
+
+// A level-1 bitmap node whose children are level-2 bitmap nodes, the last of them converted by the timed insert
+void test_move_bitmap_group(Harness& harness, TestContext& context) {
+  const uint32_t children = context.routes ? context.routes : kGroupChildren;
+  if (children < kGroupChildrenLeast || children > kGroupChildren)
+    harness.fatal("+routes= must give 17 to 256 children, not " + std::to_string(children));
+  MoveCase test;
+  test.name = "move_bitmap_group";
+  test.family = kIpv4;
+  test.timed = true;
+  test.build = [children](MoveLoad& load) {
+    for (uint32_t index = 0; index < children; ++index) {
+      uint32_t octets = index + 1 < children ? kFullList + 1 : kFullList;
+      for (uint32_t octet = 0; octet < octets; ++octet) load.send(slash24(kIpv4, 0, index, octet));
+    }
+  };
+  test.last = slash24(kIpv4, 0, children - 1, kFullList);
+  printf("INFO move_bitmap_group: %u level-2 bitmap nodes in the group after the last insert\n", children);
+  run_move_case(harness, test);
 }
 
 const TestEntry kMoveTests[] = {
@@ -465,6 +714,9 @@ const TestEntry kMoveTests[] = {
     {"move_removal_conversion_ipv6", true, test_move_removal_conversion_ipv6, nullptr},
     {"move_double_ipv4", true, test_move_double_ipv4, nullptr},
     {"move_double_ipv6", true, test_move_double_ipv6, nullptr},
+    {"move_conversion_parent_list", true, test_move_conversion_parent_list, nullptr},
+    {"move_conversion_leaf", true, test_move_conversion_leaf, nullptr},
+    {"move_bitmap_group", true, test_move_bitmap_group, nullptr},
 };
 
 TestRegistration registration(kMoveTests);
