@@ -351,7 +351,7 @@ The first placement rule of the specification (an IPv4 gap, admission by usable 
      - Understated figure
      - The bound is stated with both contexts, the restarts and the retry, and ``move_bitmap_group`` measures the worst move.
      - ``move_bitmap_group``
-     - Specified, not built
+     - Written. It times one move of a bitmap node's internal group without a restart (509 cycles at 32 children in ``make test`` and 2,424 at 256 in ``make test-long``). The bound with restarts is not measured.
    * - F8. The model tried banks in an order the specification did not state, treated every removal as an end slice, so it never moved a leaf group on a split or restarted, and the engine's placement table had no row for the levels that a split of a skip re-creates.
      - Incomplete specification and model
      - The model follows the bank order of the specification, copies every removal that is not at the end of its array, frees old blocks after the command, and models restarts. The placement table has a row for re-created levels (gap 1, up to t minus the levels still skipped).

@@ -842,7 +842,7 @@ Each node on the path costs a bus read, a cycle for its facts and a decode cycle
      - up to 12,500
      - up to 11 blocks given back as immediate frees of up to 78 list accesses each, at about 14 cycles per access with lookups in 74.4 percent of cycles, and the blocks taken again
 
-A split that moves both groups of an IPv4 level-0 node can restart 16 times for its internal window and 18 times for its leaf window, 34 restarts and about 425,000 cycles, and the no-memory rule then walks and allocates once more. The bound on one command is therefore about 2 x (4,600 + 34 x 12,500), some 860,000 cycles (2.2 ms). The placement model needs no restart in any capacity profile, and one in its directed double move. These are estimates. The top-level test ``move_bitmap_group`` measures the worst move command (a bitmap node with 256 bitmap children in a bank pre-filled through the backdoor, lookups in 74.4 percent of cycles reading that bank), and the README gives its figure beside the update rate.
+A split that moves both groups of an IPv4 level-0 node can restart 16 times for its internal window and 18 times for its leaf window, 34 restarts and about 425,000 cycles, and the no-memory rule then walks and allocates once more. The bound on one command is therefore about 2 x (4,600 + 34 x 12,500), some 860,000 cycles (2.2 ms). The placement model needs no restart in any capacity profile, and one in its directed double move. These are estimates. The top-level test ``move_bitmap_group`` measures the move of such a group without a restart. A level-1 bitmap node with 256 level-2 bitmap children sits in a bank filled through the command port, and the conversion of its last child moves the group with lookups in 74.4 percent of cycles. ``make test`` runs it with 32 children and ``make test-long`` with 256, and the README gives its figure beside the update rate.
 
 Not built
 ---------

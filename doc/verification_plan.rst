@@ -156,11 +156,11 @@ Tests
    * - Conversion move, IPv4
      - Top
      - The node under test holds two level-2 bitmap nodes (32 units), a full level-2 list of 16 /24s and one more list, all in the filled bank. The 17th /24 of the full list converts it, so the node's bitmap array must grow to 48 units and its internal group must move (``move_removal_conversion_ipv4``, and ``move_conversion_ipv4`` on its own fill).
-     - ``move_conversion_ipv4`` passes. The shared ``move_removal_conversion_ipv4`` fails and is listed as a known failure, because under the placement rule of the specification the conversion node's internal group is placed in bank 8, outside the filled bank, so it never has to move.
+     - Both pass. In the shared fill the conversion node's internal group moved from bank 8 to bank 18.
    * - Conversion move, IPv6
      - Top
      - The same in IPv6 (``move_removal_conversion_ipv6``, and ``move_conversion_ipv6`` on its own fill).
-     - ``move_conversion_ipv6`` passes. The shared ``move_removal_conversion_ipv6`` fails in its set-up and is listed as a known failure, because the removal and conversion groups are placed in banks 3 and 2 and one fill cannot fill both.
+     - Both pass. In the shared fill the conversion node's internal group moved from bank 3 to bank 6.
    * - Removal move, IPv4
      - Top
      - The node under test holds 34 leaves (34 units) in the filled bank and no lists. A second /24 in the region of its third leaf splits that leaf, and the removal copy of the leaf array (33 units) cannot stay in its bank, so the leaf group must move while the new list array is placed afresh (``move_removal_conversion_ipv4``, and ``move_removal_ipv4`` on its own fill).
@@ -177,6 +177,22 @@ Tests
      - Top
      - The same with 10 leaves of 4 units each (``move_double_ipv6``).
      - Passes. The rule it replaced failed the same way at insert 9,503
+   * - Conversion refused at the parent's list array
+     - Top
+     - The node under test is an IPv6 level-1 list with ten regions and a full list in the middle of its list array (44 units), all in the filled bank, which keeps free blocks of 16 units and none of 64 or more outside its reserve. The 17th /24 of the full list takes a new 16-unit bitmap array there and then needs 40 units for the removal copy of the list array, so the parent's internal group must move (``move_conversion_parent_list``).
+     - Fails and is listed as a known failure. The insert completes with no-memory, because the move after a refused list array is not built.
+   * - Conversion refused at the new bitmap node's leaf array
+     - Top
+     - The node under test is an IPv6 level-1 list of 16 leaves in quarter 0, with its leaf array in the filled bank. A 17th leaf converts it, and the leaf array of quarter 0 of the new bitmap node (68 units) must move with its leaf group (``move_conversion_leaf``).
+     - Fails and is listed as a known failure. The insert completes with no-memory, because the move after a refused leaf array of the new bitmap node is not built. An IPv4 variant of 17 one-unit leaves was only not admitted, and the design then kept the copy in the filled bank and completed the insert, so the test uses IPv6.
+   * - Move of a bitmap node's internal group
+     - Top
+     - The node under test is an IPv4 level-1 bitmap node whose children are level-2 bitmap nodes in the filled bank, 32 of them in CI and 256 in ``make test-long``. Converting the last child needs a copy of a bitmap array that the bank does not admit, so the whole group moves. The command is timed from the cycle in which its last beat is taken to its completion, with lookups in 74.4 percent of cycles (``move_bitmap_group``).
+     - Passes at 32 children, the group moving from bank 8 to bank 15 in 509 cycles with lookups in 74.5 percent of cycles. At 256 children (``make test-long``) it passes, the group moving from bank 8 to bank 6 in 2,424 cycles with lookups in 74.4 percent of cycles.
+   * - Restart led by the refused group (review case F6)
+     - Top
+     - Not written. The case needs every bank of the leaf group's window except one unable to hold the group, which a fill through the command port cannot reach in the time of a test.
+     - Not run
    * - Capacity
      - Top
      - 256K BGP-like IPv4 routes in one VRF and as 64 routes in each of 4,096 VRFs, both IPv6 profiles of the design review, 64K random /128 routes, 131,072 IPv4 and 32,768 IPv6 routes over 1,024 VRFs with lookups in 74.4 percent of cycles checked through the whole load (``route_tables.rst``), and full-size versions of the second review cases and churn tests, loaded through the update path by ``make capacity``.
@@ -233,7 +249,9 @@ The window and move tests (``dv/tests/move_tests.cpp``) fill the bank that takes
 - the eaters grow to nine regions while the bank of the node under test still has a free block of 64 units or more outside its reserve;
 - the insert that needs a block of 64 units for a group of the node under test.
 
-The removal and conversion moves of one family share a fill in CI (``move_removal_conversion_ipv4``, ``move_removal_conversion_ipv6``). The removal node is set up first, so that its leaf array takes the lowest empty bank, and the conversion node second, so that its list and bitmap arrays open in the bank that the fillers then fill. The eaters run again before each last insert, because the removal move frees a block of 64 units in that bank. The shared test fails unless the removal node's leaf group and the conversion node's internal group each leave the filled bank at their last insert. The shared fill was written against the placement rule that the design replaced and fails under the new one (see the rows above), so ``move_removal_*`` and ``move_conversion_*`` also run on their own fills in CI.
+The removal and conversion moves of one family share a fill (``move_removal_conversion_ipv4``, ``move_removal_conversion_ipv6``). The removal node is set up first, so that its leaf array takes the lowest bank of its range while every bank is still empty. Sixteen leaves below the level-0 node then make it a bitmap node, and only after that does the conversion node open its list array. Under the placement rule an IPv6 level-1 group opens one stage after its node while the level-0 node is a list and two stages after it once that node is a bitmap node, so this puts the conversion node, the eaters and the fillers in the same bank as the removal node's leaves in both families. The test has 32 eaters, half of them for each last insert, because the removal move frees a block of 64 units in the bank. It fails unless the removal node's leaf group and the conversion node's internal group each leave the filled bank at their last insert. ``move_removal_*`` and ``move_conversion_*`` still run on their own fills in CI as well.
+
+The conversion refusals and ``move_bitmap_group`` use the same fill with the same 32 eaters and the leaves below the level-0 node, set up before their node under test.
 
 Lookups run in 25 percent of cycles while the fillers open and grow, and in 74.4 percent of cycles from their last round on, with every result checked against the model. Commands are kept four deep. The audit runs after the first region, after eight and nine regions, after the last insert and at the end, and every eighth route is probed at the end. A no-memory completion ends the test at once, after the path of the refused insert and the free blocks of every memory have been printed.
 

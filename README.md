@@ -86,6 +86,8 @@ Each figure names the make target that measured it.
 | Lookups accepted | `make test` (`measure_latency`) | 20,000 lookups in 20,000 cycles | one per cycle |
 | Lookup latency, IPv4 and IPv6 | `make test` (`measure_latency`) | 46 cycles, minimum and maximum | identical, at most 48 |
 | Update rate, 2,000 single-prefix updates into the loaded BGP-like 16K table, lookups in 74.4 percent of cycles, clock stopped when the allocator is quiet | `make test` (`measure_updates`) | 86.1 cycles per update, 4.65 million per second | at least 1 million per second |
+| Move of a bitmap node's internal group of 32 level-2 bitmap nodes out of a full bank, one insert from its last beat taken to its completion, lookups in 74.4 percent of cycles | `make test` (`move_bitmap_group`, `+routes=32`) | 509 cycles | |
+| Same, 256 level-2 bitmap nodes | `make test-long` (`move_bitmap_group`) | 2,424 cycles | |
 | Reclamation lag at 74.4 percent lookup load, 2,529 unlinked blocks | `make test` (`reclaim_lag`) | at most 390 cycles | 6,500 cycles, the allocator specification's bound |
 | Density, BGP-like 16K IPv4 table (`bgp-ipv4-16k`), every allocated block | `make test` (`density_bgp`) | 11.09 bytes per prefix | at most 16 |
 | Density, evenly spread IPv4 table, for information | `make test` (`density_even`, 4,096 routes), `make test-long` (16,384 routes) | 13.06 bytes per prefix at 4,096 routes, 13.19 at 16,384 on the placement rule this design replaced | |
@@ -116,12 +118,10 @@ Each line is a missing feature, a missed or unmeasured target, a failing test or
 - No capacity load has been run on the placement rule of the specification, so whether the block holds 256K IPv4 or 64K IPv6 routes through the update path is not measured. On the rule it replaced, two of the four capacity loads missed their target (`make capacity`, measured on the design with the allocator sequencer split and group moves, before the conversion moves and the reserve restore). `capacity_ipv4` gets its first no-memory at route 42,124 of 262,144, with 66 refusals in the first 65,536 routes (the run was stopped there). `capacity_hosts` gets its first at route 18,023 of 65,536 and holds 21,096 routes at 1,000 refusals. Each refusal is a split whose level-1 list array in bank 2 must grow past a power of two while bank 2 holds only split tails and its reserve block, and the group cannot move, because its node is in bank 1 and its list nodes have children in bank 3. That rule counted tails as headroom, which is what left these groups a window of one bank. The placement model places both loads in full under the new rule.
 - Loading `bgp-ipv4-16k` into a second VRF after 10,000 churn commands in the first (`capacity_second_vrf`, in `make capacity`) refused 3 routes, the first at its 16,009th route with 32,392 routes in memory, each a conversion whose parent's group in bank 2 could not move. It was measured before conversions could move that group and has not been run since.
 - `capacity_early_bank`, `capacity_ipv6_pairs`, `capacity_pair_density`, `capacity_vrfs` and `capacity_mixed` have not been run.
-- Two parts of the placement rule are not built. A restart after a move is refused in its new bank is not led by the refused group, so a split whose two groups fit only in one bank, and only when the leaf group takes its large block first, completes with no-memory (review case F6, no test). A conversion refused at its parent's list array after the bitmap array was granted, or at the new bitmap node's leaf array, does not move and completes with no-memory.
+- Two parts of the placement rule are not built. A restart after a move is refused in its new bank is not led by the refused group, so a split whose two groups fit only in one bank, and only when the leaf group takes its large block first, completes with no-memory (review case F6). No top-level test reaches F6, because it needs every bank of the leaf group's window but one unable to hold the group, which a fill through the command port cannot reach in the time of a test. A conversion refused at its parent's list array after the bitmap array was granted, or at the new bitmap node's leaf array, does not move and completes with no-memory (`move_conversion_parent_list` and `move_conversion_leaf`, both in IPv6, listed).
 - A probe of `alloc_returning_tail_bank` saw IPv4 list groups move out of their bank when they grew while the bank still seemed to have room (a testbench estimate of 1,472 units of spare against a copy of about 60 units). The estimate counts ready blocks as free and is taken before each growth, not at the refusal, so it is not confirmed that the bank's spare covered the copy. The test now grows 96 fillers instead of 64 to reach its state.
-- The worst command time of a move with both groups and restarts is estimated at about 860,000 cycles in the update engine specification and not measured (`move_bitmap_group` is specified and not written).
+- The worst command time of a move with both groups and restarts is estimated at about 860,000 cycles in the update engine specification and not measured. `move_bitmap_group` times one move of an internal group without a restart, 509 cycles for 32 level-2 bitmap nodes in `make test`. Its full size of 256 nodes, in `make test-long`, took 2,424 cycles, six times the 400-cycle share of one update at one million updates per second.
 - The restart of a move in a later bank is covered only by the engine unit tests `convert_move` and `split_removal_move`. Conversion moves, removal moves and moves of leaf and internal groups run at the top level in both families (`move_removal_*`, `move_conversion_*`, `move_groups_*`), but no random test causes them.
-- The shared-fill tests `move_removal_conversion_ipv4` and `move_removal_conversion_ipv6` fail in CI and are listed. Their fill was written against the placement rule this design replaced, and under the new rule the groups under test are not placed in the filled bank (IPv4: the conversion node's internal group sits in bank 8 and never has to move; IPv6: the two groups sit in banks 3 and 2). The separate removal and conversion tests on their own fills run in CI and pass.
-- A move of a bitmap node's internal group reads up to 256 nodes one at a time, so that insert can take well over the 400-cycle share of one update at one million updates per second. No test measures it.
 - A copy between two banks waits at each switch between them, because the update paths give the copier one memory at a time: 160 cycles against 130 for a 64-element bitmap array (`make -C dv/unit/copy run`).
 - `review_early_bank` now projects a 131,072-route /24 table per level within the windows its groups have, and passes. That projection ignores split tails, and the full-size load (`capacity_early_bank`) has not been run.
 - A bank whose list arrays grow by copying refuses their growth while about a third of it is free, because the tail of a split block only serves smaller arrays (`churn_bank_full` had 10,096 free units in blocks of 4 to 32 at its first refusal before group moves were built). The allocator follows its specification here. With group moves built the load is no longer refused, but bank 2 reaches 68.9 percent, short of the test's 85 percent. The test now compares the free units of the node banks in total, and that check passes with 952 free units moved between banks 2 and 3 in the churn.
@@ -142,5 +142,5 @@ Each line is a missing feature, a missed or unmeasured target, a failing test or
 - The full sizes of the reduced tests and the engine's full-size churn run only in `make test-long`, outside CI, and have not been run on the design as it stands.
 - The lookup unit testbench still takes numbered seeds, because the named seeds tried miss two of its coverage bins (`list child rank 3+`, `read stage 1`).
 - `make coverage` has been run only for five unit testbenches (lookup, copy, cmd, regs, engine), at 99.2 percent of lines and 99.1 percent of branch arms. The top-level list and the allocator unit have not run with coverage, and no exclusions are defined. The engine bench takes every read request at once, so the wait arms of the engine's read states are never reached there.
-- CI misses its half-hour aim: `.ci/run` took 36 minutes on six cores (about 30 to 33 expected on eight), and 107 minutes on two cores for a design with about 2,000 CPU seconds less of tests, so the design as it lands is expected near the 120-minute limit on a two-core machine. `memory_exhausted` (about 1,200 CPU seconds) sits on the critical path after the top-level build, and the twelve bank-fill move tests and the mutants take about 2,000 and 2,800 CPU seconds (implementation notes, CI run time).
+- CI misses its half-hour aim: `.ci/run` took 36 minutes on six cores (about 30 to 33 expected on eight), and 107 minutes on two cores for a design with about 2,000 CPU seconds less of tests, so the design as it lands is expected near the 120-minute limit on a two-core machine. `memory_exhausted` (about 1,200 CPU seconds) sits on the critical path after the top-level build, and the fifteen bank-fill move tests and the mutants take about 2,600 and 2,800 CPU seconds (implementation notes, CI run time). The three added last (`move_conversion_parent_list`, `move_conversion_leaf` and `move_bitmap_group` at 32 nodes) took 216 to 226 CPU seconds each on a machine at a load average near 30, because each fills its bank through the command port.
 - Placement and routing (`make pnr`) is not run.
