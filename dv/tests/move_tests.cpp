@@ -576,7 +576,7 @@ struct MoveCase {
   std::string name;
   uint32_t family = kIpv4;
   bool leaf_group = false;  // the group under test is the node's leaf group
-  bool needs_grant = false; // a block of order 4 or 5 must be left for the grant that comes before the refusal
+  bool needs_grant = false;  // a block of order 4 or 5 must be left for the grant that comes before the refusal
   bool timed = false;
   std::function<void(MoveLoad&)> build;
   Route last;
