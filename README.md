@@ -122,6 +122,7 @@ Each line is a missing feature, a missed or unmeasured target, a failing test or
 - A probe of `alloc_returning_tail_bank` saw IPv4 list groups move out of their bank when they grew while the bank still seemed to have room (a testbench estimate of 1,472 units of spare against a copy of about 60 units). The estimate counts ready blocks as free and is taken before each growth, not at the refusal, so it is not confirmed that the bank's spare covered the copy. The test now grows 96 fillers instead of 64 to reach its state.
 - The worst command time of a move with both groups and restarts is estimated at about 860,000 cycles in the update engine specification and not measured. `move_bitmap_group` times one move of an internal group without a restart, 509 cycles for 32 level-2 bitmap nodes in `make test`. Its full size of 256 nodes, in `make test-long`, took 2,424 cycles, six times the 400-cycle share of one update at one million updates per second.
 - The restart of a move in a later bank is covered only by the engine unit tests `convert_move` and `split_removal_move`. Conversion moves, removal moves and moves of leaf and internal groups run at the top level in both families (`move_removal_*`, `move_conversion_*`, `move_groups_*`), but no random test causes them.
+- `move_conversion_parent_list`, `move_conversion_leaf` and `move_bitmap_group` at 32 nodes fill their bank through the command port like the other bank-fill move tests, and took 216 to 226 CPU seconds each in CI's list on a machine at a load average near 30. The testbench has no backdoor fill of a bank yet.
 - A copy between two banks waits at each switch between them, because the update paths give the copier one memory at a time: 160 cycles against 130 for a 64-element bitmap array (`make -C dv/unit/copy run`).
 - `review_early_bank` now projects a 131,072-route /24 table per level within the windows its groups have, and passes. That projection ignores split tails, and the full-size load (`capacity_early_bank`) has not been run.
 - A bank whose list arrays grow by copying refuses their growth while about a third of it is free, because the tail of a split block only serves smaller arrays (`churn_bank_full` had 10,096 free units in blocks of 4 to 32 at its first refusal before group moves were built). The allocator follows its specification here. With group moves built the load is no longer refused, but bank 2 reaches 68.9 percent, short of the test's 85 percent. The test now compares the free units of the node banks in total, and that check passes with 952 free units moved between banks 2 and 3 in the churn.
@@ -142,5 +143,5 @@ Each line is a missing feature, a missed or unmeasured target, a failing test or
 - The full sizes of the reduced tests and the engine's full-size churn run only in `make test-long`, outside CI, and have not been run on the design as it stands.
 - The lookup unit testbench still takes numbered seeds, because the named seeds tried miss two of its coverage bins (`list child rank 3+`, `read stage 1`).
 - `make coverage` has been run only for five unit testbenches (lookup, copy, cmd, regs, engine), at 99.2 percent of lines and 99.1 percent of branch arms. The top-level list and the allocator unit have not run with coverage, and no exclusions are defined. The engine bench takes every read request at once, so the wait arms of the engine's read states are never reached there.
-- CI misses its half-hour aim: `.ci/run` took 36 minutes on six cores (about 30 to 33 expected on eight), and 107 minutes on two cores for a design with about 2,000 CPU seconds less of tests, so the design as it lands is expected near the 120-minute limit on a two-core machine. `memory_exhausted` (about 1,200 CPU seconds) sits on the critical path after the top-level build, and the fifteen bank-fill move tests and the mutants take about 2,600 and 2,800 CPU seconds (implementation notes, CI run time). The three added last (`move_conversion_parent_list`, `move_conversion_leaf` and `move_bitmap_group` at 32 nodes) took 216 to 226 CPU seconds each on a machine at a load average near 30, because each fills its bank through the command port.
+- CI misses its half-hour aim: `.ci/run` took 36 minutes on six cores (about 30 to 33 expected on eight), and 107 minutes on two cores for a design with about 2,000 CPU seconds less of tests, so the design as it lands is expected near the 120-minute limit on a two-core machine. `memory_exhausted` (about 1,200 CPU seconds) sits on the critical path after the top-level build, and the twelve bank-fill move tests and the mutants take about 2,000 and 2,800 CPU seconds (implementation notes, CI run time).
 - Placement and routing (`make pnr`) is not run.
