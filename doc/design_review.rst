@@ -306,7 +306,7 @@ The revision of the plan after the first capacity loads (group windows, IPv6 pat
 Placement rule
 --------------
 
-The first placement rule of the specification (an IPv4 gap, admission by usable headroom less a flat reservation per IPv6 group, and moves of both groups of a node) was reviewed before its RTL in the same way, with variants of the placement model. Every row below was fixed by revising the rule in the specification (Placement of nodes in stages). The revised rule is built except for the restart order of F6 and the two conversion refusals listed under Not built in the update engine section. The top-level tests ``window_full_ipv4``, ``window_full_ipv6``, ``move_double_ipv4`` and ``move_double_ipv6``, which fail on the rule it replaced, pass on it. No capacity load has been run on it.
+The first placement rule of the specification (an IPv4 gap, admission by usable headroom less a flat reservation per IPv6 group, and moves of both groups of a node) was reviewed before its RTL in the same way, with variants of the placement model. Every row below was fixed by revising the rule in the specification (Placement of nodes in stages). The revised rule is built except for the skip rows. The top-level tests ``window_full_ipv4``, ``window_full_ipv6``, ``move_double_ipv4`` and ``move_double_ipv6``, which fail on the rule it replaced, pass on it. No capacity load has been run on it.
 
 .. list-table::
    :header-rows: 1
@@ -345,8 +345,8 @@ The first placement rule of the specification (an IPv4 gap, admission by usable 
    * - F6. A split moves a level-1 bitmap node's internal group (12 units) into bank 5, whose one free 1,024-unit block the node's leaf group then needs for its four arrays. The leaf context marked bank 5 and the internal context kept it, so the command answered no-memory although both groups fit.
      - False no-memory
      - A refusal in a moving group gives back every block of the command, including the other group's move, and places the refused group first when the allocation starts again. The refused bank is not marked when the other group held blocks in it.
-     - Placement model case ``restart``, top-level test ``double_move_shared_bank``
-     - Not built. The engine's restart is not led by the refused context and answers no-memory here. The model places the split with one restart.
+     - Placement model case ``restart``, engine unit test ``move_lead_restart``, top-level test ``double_move_shared_bank``
+     - Built. ``move_lead_restart`` places both groups with one restart led by the leaf group, on the bench's allocator model. ``double_move_shared_bank`` is not written. The model places the split with one restart.
    * - F7. The worst command was given as about 4,600 cycles plus 12,000 for further banks, but a split moving both groups of an IPv4 level-0 node can try 34 banks, each restart returns up to 11 blocks at up to 78 accesses each, and the no-memory rule repeats it all.
      - Understated figure
      - The bound is stated with both contexts, the restarts and the retry, and ``move_bitmap_group`` measures the worst move.

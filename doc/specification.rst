@@ -475,7 +475,7 @@ Placement of nodes in stages
 
 A node must sit in a later stage than its parent. A node at level L that can still get list or bitmap children is placed no later than the limit of its level, stage 16+L for IPv4 and L+4 for IPv6, so a legal stage always exists for every level that can still lie below it. Leaf arrays may sit in any stage after their node.
 
-The RTL places by the rule of this section, with three exceptions listed under Not built in the update engine section: a restart is not led by the refused context, so the review case F6 answers no-memory, a conversion refused at the parent's list array or at the new bitmap node's leaf array does not move, and the skip rows wait for skip nodes. The capacity loads of the README were measured with the rule it replaced, which placed a node's first list or bitmap array in the earliest bank of its range with 4,096 free units and moved at most one group per command.
+The RTL places by the rule of this section, except for the skip rows, which wait for skip nodes. The capacity loads of the README were measured with the rule it replaced, which placed a node's first list or bitmap array in the earliest bank of its range with 4,096 free units and moved at most one group per command.
 
 Groups and windows
 ~~~~~~~~~~~~~~~~~~

@@ -665,7 +665,16 @@ A command moves at most one internal group and one leaf group, so ``pys_lpm_upd_
 
 The refused array is then requested again with the window and ``PLACE_ROOM``, and the plan's other requests follow as usual, so the chain of a split continues after the new stage. Every other array of the group that holds elements is then requested exactly in the new stage at its own size (``StepMove``). The build copies each edited array with its edit from the old bank to the new one, and after the plan's own build steps copies every other array of the group with no edit. The anchor's commit writes every new stage and base in its one write, and B's row, a build write, carries B's new leaf stage and bases. The old arrays of both groups are freed after the commit, deferred, in the extra free slots that a shrink uses (at most seven and three, of twelve).
 
-The second refusal of a conversion's internal group, the removal copy of P's list array, comes after the bitmap array has been granted in P's old stage. The engine then gives back every block the command took, starts the internal context, and starts the allocation again from the plan's first request, so the bitmap array is asked for in the window as for the first refusal.
+The second refusal of a conversion's internal group, the removal copy of P's list array, comes after the bitmap array has been granted in P's old stage. The engine then gives back every block the command took, starts the internal context, and starts the allocation again from the plan's first request, so the bitmap array is asked for in the window as for the first refusal. The internal context then leads the allocation as after any other restart (Trying every bank), and a leaf context that B's leaf array had started chooses its bank afresh.
+
+The leaf context of a conversion takes B as ``pys_lpm_upd_list_conv`` builds it from the list, so its four quarter arrays are slices of the list's one leaf array. The quarter of the new leaf is the edited array. The other quarters that hold leaves are copied unedited as ``StepMove`` arrays and freed as slices, and with the plan's free of the edited quarter the whole old leaf array goes back. B's row, which the build inserts into P's bitmap array, carries the new leaf stage and every new leaf base, and P's commit carries only the internal group's bases.
+
+The two groups of a conversion bound each other, because B is a node of P's internal group and its leaves lie after it:
+
+- B's leaf window starts one stage after B, which is the internal group's new stage once that group has a bank and otherwise P's internal stage.
+- The internal window ends one stage before B's new leaf stage once the leaf group has a bank.
+
+The node scan of the internal group has already counted the list's old leaf stage as a child stage. That bound stays after B's leaves move, so the internal window can be narrower than the rule needs, never wider.
 
 Trying every bank
 ~~~~~~~~~~~~~~~~~
@@ -678,6 +687,10 @@ A copy that is not covered and that no bank of its window admits or can hold, ot
 
 The engine applies these rules as follows:
 
+- ``pys_lpm_upd_apply`` records which context's refusal restarted the allocation. The restart gives back the log in ``StFailFree`` and passes through ``StMoveRead``, which reads the nodes of an internal group that has just started and checks both windows. The allocation then starts at the lead's refused step (``StepChain`` for the internal context, and for the leaf context ``StepChain``, ``StepRem`` or ``StepConv`` by the plan).
+- While the lead has blocks to take, its ``StepMove`` requests follow its refused array. The usual order then resumes, at the plan's first request or, when that request was the lead's, just after it, and the lead's removal copy or B's leaf array is left out of it. The other context's ``StepMove`` requests come last, as usual.
+- A bank is marked in the refused context unless the other context holds blocks there, and a bank is left open once per context, so that a context that keeps meeting the other group in one bank still runs out of banks.
+
 - Only a grant of the edited array in its group's own bank is tested for admission. The grant of the refused array over the window and the ``StepMove`` grants in the new bank are kept whether or not their bank admitted them, and only a refusal (``ok`` clear) marks a bank.
 - A block that the engine does not keep (an unadmitted IPv6 first array, or the unadmitted copy that starts a move) is freed with ``deferred`` clear and its ``resv`` before the next request goes out, so that its bank counts it again.
 - A move started by an unadmitted copy falls back to the group's own bank when the window holds no unmarked bank or when the allocator refuses the window request. The engine gives back every block of the command and asks for the edited array exactly in its own bank with ``covered`` set, and a refusal there follows the no-memory rule.
@@ -685,6 +698,27 @@ The engine applies these rules as follows:
 - The ``StepMove`` requests and copies of the internal context come before those of the leaf context. The internal context frees its old arrays in extra free slots 0 to 7 and the leaf context in slots 8 to 11.
 
 Any refusal of a request that is not in a moving group (a chain node, the split node's leaf or result array, a result array) follows the no-memory rule at once, because the allocator has looked at every bank of its range. So a command answers no-memory only when, for one of its arrays, no bank of that array's window can take it, and for a moving group no bank of the window can take the whole group.
+
+The engine unit tests run these paths against the bench's own allocator model, which chooses banks by the policies of the specification:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Case
+   * - ``copy_move``, ``bitmap_move``, ``split_removal_move``, ``split_both_move``
+     - First refusals of leaf and internal groups of list and bitmap nodes, and both groups of one split
+   * - ``convert_move``
+     - A conversion refused at P's bitmap array
+   * - ``convert_removal_move``
+     - An IPv6 conversion whose bitmap array is granted in P's internal bank and whose P list array is then refused there
+   * - ``convert_leaf_move``
+     - An IPv4 conversion refused at B's leaf array, with leaves in all four quarters
+   * - ``move_lead_restart``
+     - Review case F6 in IPv4. The internal group takes part of the one bank that can hold the leaf group, the leaf group's refusal leads the restart, and both groups are placed
+   * - ``move_refused``, ``unadmitted_move``
+     - No-memory with every bank full, and the copy made in its own bank as a covered request
 
 Blocks of a command
 ~~~~~~~~~~~~~~~~~~~
@@ -850,8 +884,6 @@ Not built
 These parts of the plan are not in the engine yet:
 
 - A bitmap node is never collapsed into a leaf. A delete that leaves a bitmap node with one prefix or one leaf child performs the plain delete. Such a node exists only after a shrink was left out for lack of memory, so the bound under Churned tables is not affected.
-- A restart is not led by the refused context. The allocation starts again from the plan's first request in its usual order, and both contexts choose their banks afresh. A bank left open because the other context held blocks there would then be chosen again by that context, so it is left open only once and marked at its next refusal. The review case F6 (both groups of a bitmap node fit only in one bank, and only when the leaf group takes its large block first) therefore answers no-memory, and no unit test covers it.
-- A conversion refused at P's list array after the bitmap array was granted, and a conversion refused at B's leaf array, do not move and follow the no-memory rule.
 - Levels re-created by a split of a skip node are not placed, because skip nodes are not built.
 - The engine does not keep ready blocks of its own. Every block is requested from the allocator during the command.
 - Completion and freeing do not overlap the walk of the next command.

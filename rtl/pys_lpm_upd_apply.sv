@@ -49,6 +49,7 @@ module pys_lpm_upd_apply
 
   // GROUP MOVE
   output logic     move_start_o,      // the edited array's own bank refused it
+  output logic     move_restart_o,    // and the command gives back its blocks and starts again
   output logic     move_give_up_o,    // no bank lies before the children of the group
   output logic     move_again_o,      // the group's new bank refused it, start again
   output logic     move_fallback_o,   // no bank is left, so the copy is asked for in its own bank
@@ -58,6 +59,8 @@ module pys_lpm_upd_apply
   // STEPS
   output step_e      alloc_first_o,
   output step_e      alloc_next_o,
+  output step_e      restart_o,
+  output logic [LogIdxW-1:0] chain_resume_o,
   output alloc_req_t alloc_req_o,
   output logic       alt_refused_o,
   output logic       alt_unadmitted_o,
@@ -77,11 +80,14 @@ module pys_lpm_upd_apply
   // GROUP MOVE
   // An insert moves a group when the first request of a new leaf, a split or a conversion, or the
   // removal copy of a split, is refused or not admitted in the group's own bank. A conversion moves
-  // its parent's internal group. A split may move both of its node's groups, the internal group
+  // its parent's internal group, also when the parent's list array is refused, and B's leaf group
+  // when B's leaf array is refused. A split may move both of its node's groups, the internal group
   // for its first request and the leaf group for its removal copy.
   logic                          move_first;
   logic                          move_removal;
   logic                          move_convert;
+  logic                          convert_removal;
+  logic                          convert_leaf;
   code_e                         move_owner_code;  // node that owns the group
   logic        [     StageW-1:0] move_owner_stage;
   logic        [     StageW-1:0] move_limit;
@@ -114,6 +120,10 @@ module pys_lpm_upd_apply
                    && (plan_i.ins.req.stage_lo == plan_i.ins.req.stage_hi);
   assign move_removal = (plan_i.plan == PlanSplit) && (step_i == StepRem)
                      && (plan_i.rem.req.stage_lo == plan_i.rem.req.stage_hi);
+  assign convert_removal = move_convert && (step_i == StepRem)
+                        && (plan_i.rem.req.stage_lo == plan_i.rem.req.stage_hi);
+  assign convert_leaf = move_convert && (step_i == StepConv) && plan_i.conv_leaf
+                     && facts_i.has_leaf;
   assign move_insert = (cmd_i.op == OP_INSERT) && !plan_i.anchor_root
                     && (move_owner_stage != LastStage);
   assign move_first_int = plan_i.plan != PlanLeafAdd;
@@ -158,11 +168,11 @@ module pys_lpm_upd_apply
   logic [ShrinkFrees-1:0] int_free_valid;
   free_req_t [ShrinkFrees-1:0] int_free;
 
-  logic                  int_on_removal;
+  step_e                 int_first_step;
   logic                  leaf_scan_left;
   upd_req_t              leaf_read_req;
   logic                  leaf_active;
-  logic                  leaf_on_removal;
+  step_e                 leaf_first_step;
   logic                  leaf_own;
   logic                  leaf_again;
   logic                  leaf_fallback;
@@ -184,16 +194,58 @@ module pys_lpm_upd_apply
   logic [ShrinkFrees-1:0] leaf_free_valid;
   free_req_t [ShrinkFrees-1:0] leaf_free;
 
-  // The internal group's arrays are requested and copied before the leaf group's
+  // The internal group's arrays are requested and copied before the leaf group's, unless the leaf
+  // group leads a restart, when the internal group has no bank yet
   logic int_turn;
 
-  assign int_turn = (state_i == StAlloc) ? int_alloc_left : int_copy_left;
+  assign int_turn = (state_i == StAlloc) ? (int_alloc_left && int_known) : int_copy_left;
 
-  assign start_int = move_refusal && move_first && move_first_int && !int_active && !int_own;
+  assign start_int = move_refusal && !int_active && !int_own
+                  && ((move_first && move_first_int) || convert_removal);
   assign start_leaf = move_refusal && !leaf_active && !leaf_own
-                   && ((move_first && !move_first_int) || move_removal);
+                   && ((move_first && !move_first_int) || move_removal || convert_leaf);
 
   assign move_start_o = start_int || start_leaf;
+  assign move_restart_o = start_int && convert_removal;
+
+  // LEAD OF A RESTART
+  // The group whose refusal restarts the allocation leads it. A conversion refused at the parent's
+  // list array restarts from the bitmap array, which the internal group then leads.
+  logic  lead_int_q;
+  logic  lead_leaf_q;
+  logic  int_leading;
+  logic  leaf_leading;
+  step_e lead_step;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lead_int_q  <= 1'b0;
+      lead_leaf_q <= 1'b0;
+    end else if (capture_i || (state_i == StIdle)) begin
+      lead_int_q  <= 1'b0;
+      lead_leaf_q <= 1'b0;
+    end else if (int_again || move_restart_o) begin
+      lead_int_q  <= 1'b1;
+      lead_leaf_q <= 1'b0;
+    end else if (leaf_again) begin
+      lead_int_q  <= 1'b0;
+      lead_leaf_q <= 1'b1;
+    end
+  end
+
+  assign int_leading = lead_int_q && int_active && (!int_known || int_alloc_left);
+  assign leaf_leading = lead_leaf_q && leaf_active && (!leaf_known || leaf_alloc_left);
+  assign lead_step = lead_leaf_q ? leaf_first_step : StepChain;
+
+  // A conversion's two groups bound each other, because B sits in the parent's internal group and
+  // its leaves lie after it. The node scan counted the list's old leaf stage, which stays a bound
+  // after B's leaves move and is then only tighter than needed.
+  logic [StageW-1:0] int_cap;
+  logic [StageW-1:0] leaf_after;
+
+  assign int_cap = (move_convert && leaf_known) ? leaf_stage - 1'b1 : LastStage;
+  assign leaf_after = !move_convert ? walk_i.node_ptr.stage
+                    : int_known ? int_stage : plan_i.ins.req.stage_lo;
   assign move_give_up_o = (state_i == StMoveRead) && !int_scan_left
                        && ((int_active && !int_range_ok) || (leaf_active && !leaf_range_ok));
   assign move_again_o = int_again || leaf_again;
@@ -212,6 +264,7 @@ module pys_lpm_upd_apply
     .node_i           (move_convert ? parent_i : node_i),
     .bitmap_i         (move_owner_code == CODE_BITMAP),
     .node_stage_i     (move_owner_stage),
+    .stage_cap_i      (int_cap),
     .family_i         (cmd_i.family),
     .internal_i       (1'b1),
     .pair_edit_i      (move_convert),
@@ -228,7 +281,7 @@ module pys_lpm_upd_apply
     .other_known_i    (leaf_known),
     .other_stage_i    (leaf_stage),
     .active_o         (int_active),
-    .on_removal_o     (int_on_removal),
+    .first_step_o     (int_first_step),
     .again_o          (int_again),
     .fallback_o       (int_fallback),
     .own_o            (int_own),
@@ -261,9 +314,10 @@ module pys_lpm_upd_apply
     .clear_i          (capture_i || (state_i == StIdle)),
     .start_i          (start_leaf),
     .unadmitted_i     (move_unadmitted),
-    .node_i           (node_i),
-    .bitmap_i         (walk_i.node_ptr.code == CODE_BITMAP),
-    .node_stage_i     (walk_i.node_ptr.stage),
+    .node_i           (move_convert ? conv_i : node_i),
+    .bitmap_i         (move_convert || (walk_i.node_ptr.code == CODE_BITMAP)),
+    .node_stage_i     (leaf_after),
+    .stage_cap_i      (LastStage),
     .family_i         (cmd_i.family),
     .internal_i       (1'b0),
     .pair_edit_i      (1'b0),
@@ -276,11 +330,11 @@ module pys_lpm_upd_apply
     .alloc_rsp_i      (alloc_rsp_i),
     .copy_load_i      (copy_load_i),
     .turn_i           (!int_turn),
-    .restart_i        (int_again),
+    .restart_i        (int_again || move_restart_o),
     .other_known_i    (int_known),
     .other_stage_i    (int_stage),
     .active_o         (leaf_active),
-    .on_removal_o     (leaf_on_removal),
+    .first_step_o     (leaf_first_step),
     .again_o          (leaf_again),
     .fallback_o       (leaf_fallback),
     .own_o            (leaf_own),
@@ -305,9 +359,9 @@ module pys_lpm_upd_apply
     .free_o           (leaf_free)
   );
 
-  // The internal context never starts on a removal copy, and the leaf context reads no nodes
+  // The internal context always starts from the first request, and the leaf context reads no nodes
   logic unused_context;
-  assign unused_context = ^{int_on_removal, leaf_scan_left, leaf_read_req};
+  assign unused_context = ^{int_first_step, leaf_scan_left, leaf_read_req};
 
   // MERGED VIEW
   // The edited array of the first request belongs to the internal context, except for a new leaf
@@ -319,24 +373,31 @@ module pys_lpm_upd_apply
   logic  [NumStages-1:0] move_mask;
   logic                  removal_move;
   logic                  removal_own;
+  logic                  conv_move;
+  logic                  conv_own;
   logic                  move_alloc_any;
+  logic                  move_alloc_left;
   logic                  move_alloc_more;
   alloc_req_t            move_alloc_req;
   logic                  move_copy_more;
   copy_req_t             move_copy_req;
 
-  assign move_active = move_first_int ? int_active : (leaf_active && !leaf_on_removal);
-  assign move_own = move_first_int ? int_own : (leaf_own && !leaf_on_removal);
+  assign move_active = move_first_int ? int_active : (leaf_active && (leaf_first_step == StepChain));
+  assign move_own = move_first_int ? int_own : (leaf_own && (leaf_first_step == StepChain));
   assign move_stage = int_stage;
   assign move_lo = move_first_int ? int_lo : leaf_lo;
   assign move_hi = move_first_int ? int_hi : leaf_hi;
   assign move_mask = move_first_int ? int_mask : leaf_mask;
-  assign removal_move = leaf_active && leaf_on_removal;
-  assign removal_own = leaf_own && leaf_on_removal;
+  assign removal_move = leaf_active && (leaf_first_step == StepRem);
+  assign removal_own = leaf_own && (leaf_first_step == StepRem);
+  assign conv_move = leaf_active && (leaf_first_step == StepConv);
+  assign conv_own = leaf_own && (leaf_first_step == StepConv);
 
   assign move_alloc_any = int_alloc_any || leaf_alloc_any;
-  assign move_alloc_more = int_alloc_left ? (int_alloc_more || leaf_alloc_left) : leaf_alloc_more;
-  assign move_alloc_req = int_alloc_left ? int_alloc_req : leaf_alloc_req;
+  assign move_alloc_left = (int_alloc_left && !int_leading) || (leaf_alloc_left && !leaf_leading);
+  assign move_alloc_more = int_turn ? (int_alloc_more || (leaf_alloc_left && leaf_known))
+                         : leaf_alloc_more;
+  assign move_alloc_req = int_turn ? int_alloc_req : leaf_alloc_req;
   assign move_copy_more = int_copy_left ? (int_copy_more || leaf_copy_left) : leaf_copy_more;
   assign move_copy_req = int_copy_left ? int_copy_req : leaf_copy_req;
 
@@ -421,12 +482,21 @@ module pys_lpm_upd_apply
     .removal_lo_i       (leaf_lo),
     .removal_hi_i       (leaf_hi),
     .removal_mask_i     (leaf_mask),
+    .conv_move_i        (conv_move),
+    .conv_own_i         (conv_own),
     .move_alloc_any_i   (move_alloc_any),
+    .move_alloc_left_i  (move_alloc_left),
     .move_alloc_more_i  (move_alloc_more),
+    .lead_i             (int_leading || leaf_leading),
+    .lead_step_i        (lead_step),
+    .lead_left_i        (lead_leaf_q ? leaf_alloc_left : int_alloc_left),
+    .skip_step_i        ((lead_leaf_q && leaf_known) ? leaf_first_step : StepDone),
     .move_alloc_req_i   (move_alloc_req),
     .move_copy_more_i   (move_copy_more),
     .alloc_first_o      (alloc_first_o),
     .alloc_next_o       (alloc_next_o),
+    .restart_o          (restart_o),
+    .chain_resume_o     (chain_resume_o),
     .alloc_req_o        (alloc_req_o),
     .alt_refused_o      (alt_refused_o),
     .alt_unadmitted_o   (alt_unadmitted_o),

@@ -21,6 +21,8 @@ module pys_lpm_upd_blocks
   input logic       build_load_i,      // a build write or copy was taken
   input step_e      alloc_first_i,
   input step_e      alloc_next_i,
+  input step_e      restart_i,         // first step after a restart of a moving group
+  input logic       [LogIdxW-1:0] chain_resume_i,
   input alloc_req_t request_i,
   input step_e      build_first_i,
   input step_e      build_next_i,
@@ -184,6 +186,10 @@ module pys_lpm_upd_blocks
                 end
               endcase
               chain_index_q <= chain_index_q + 1'b1;
+              // The chain follows a restarted group's arrays, so it picks up its own count again
+              if ((alloc_next_i == StepChain) && (step_q != StepChain)) begin
+                chain_index_q <= chain_resume_i;
+              end
               step_q        <= alloc_next_i;
               retry_q       <= 1'b0;
             end
@@ -201,9 +207,9 @@ module pys_lpm_upd_blocks
           if (fail_done_i) begin
             log_count_q <= '0;
             if (move_again_i) begin
-              // The moving group takes its blocks again from the first request
+              // The moving group takes its blocks again, led by the group that was refused
               retry_q             <= 1'b0;
-              step_q              <= StepChain;
+              step_q              <= restart_i;
               chain_index_q       <= '0;
               bottom_leaf_ptr_q   <= '0;
               bottom_result_ptr_q <= '0;

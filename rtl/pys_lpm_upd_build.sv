@@ -278,6 +278,23 @@ module pys_lpm_upd_build
     .node_o           (edit_out)
   );
 
+  // B's leaf group in a conversion moves with B, which the build writes, and not with the anchor
+  logic            convert;
+  logic [RowW-1:0] convert_node;
+
+  assign convert = plan_i.plan == PlanConvert;
+
+  always_comb begin
+    bitmap_node_t bitmap_moved;
+    bitmap_moved = bitmap_node_t'(edit_out[$bits(bitmap_node_t)-1:0]);
+    for (int q = 0; q < 4; q++) begin
+      if (leaf_base_valid_i[q]) begin
+        bitmap_moved.leaf_base[q] = leaf_base_i[q];
+      end
+    end
+    convert_node = (leaf_base_valid_i != '0) ? RowW'(bitmap_moved) : edit_out;
+  end
+
   // BUILD STEPS
   logic [RowW-1:0] ins_data;
   logic [RowW-1:0] conv_data;
@@ -285,7 +302,7 @@ module pys_lpm_upd_build
   always_comb begin
     unique case (plan_i.plan)
       PlanPrefixAdd: ins_data = RowW'(cmd_i.nh);
-      PlanConvert:   ins_data = edit_out;
+      PlanConvert:   ins_data = convert_node;
       PlanSplit:     ins_data = RowW'(chain_node);
       PlanCollapse:  ins_data = RowW'(collapse_leaf_i);
       PlanShrink:    ins_data = RowW'(shrink_list_i);
@@ -370,11 +387,13 @@ module pys_lpm_upd_build
   // new base here. Slots 4 to 7 of the internal group hold bitmap arrays and slots 0 to 3 list
   // arrays by quarter, and slots 0 to 3 of the leaf group hold leaf arrays. A conversion moves the
   // parent's group.
-  logic [RowW-1:0] moved_node;
-  logic            moved_bitmap;
+  logic [RowW-1:0]      moved_node;
+  logic                 moved_bitmap;
+  logic [MoveSlots-1:0] moved_leaf_valid;
 
-  assign moved_bitmap = (plan_i.plan == PlanConvert) ? (parent_ptr_i.code == CODE_BITMAP)
+  assign moved_bitmap = convert ? (parent_ptr_i.code == CODE_BITMAP)
                       : (walk_i.node_ptr.code == CODE_BITMAP);
+  assign moved_leaf_valid = convert ? '0 : leaf_base_valid_i;
 
   always_comb begin
     list_node_t   list_moved;
@@ -382,7 +401,7 @@ module pys_lpm_upd_build
     list_moved   = list_node_t'(edit_out[$bits(list_node_t)-1:0]);
     bitmap_moved = bitmap_node_t'(edit_out[$bits(bitmap_node_t)-1:0]);
     for (int q = 0; q < 4; q++) begin
-      if (leaf_base_valid_i[q]) begin
+      if (moved_leaf_valid[q]) begin
         list_moved.leaf_base      = leaf_base_i[q];
         bitmap_moved.leaf_base[q] = leaf_base_i[q];
       end
@@ -396,7 +415,7 @@ module pys_lpm_upd_build
       end
     end
     moved_node = moved_bitmap ? RowW'(bitmap_moved) : RowW'(list_moved);
-    if ((int_base_valid_i == '0) && (leaf_base_valid_i == '0)) begin
+    if ((int_base_valid_i == '0) && (moved_leaf_valid == '0)) begin
       moved_node = edit_out;
     end
   end

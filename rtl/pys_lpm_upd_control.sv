@@ -187,11 +187,16 @@ module pys_lpm_upd_control
             state_q <= StBuild;
           end
           if (alloc_answer_i) begin
-            if (move_start_i) begin
+            if (move_start_i && (plan_q.plan == PlanConvert) && (step_i == StepRem)) begin
+              // The parent's group starts at its list array, so every block goes back and the
+              // allocation starts again from the bitmap array
+              move_again_q <= 1'b1;
+              state_q      <= StFailFree;
+            end else if (move_start_i) begin
               state_q <= StMoveRead;
               // A slice of the parent's list array would stay in the old bank, so a conversion
-              // that moves copies the list array and frees it whole
-              if ((plan_q.plan == PlanConvert) && plan_q.rem_slice) begin
+              // that moves its parent's group copies the list array and frees it whole
+              if ((plan_q.plan == PlanConvert) && plan_q.rem_slice && (step_i == StepChain)) begin
                 plan_q.rem.need <= 1'b1;
                 plan_q.rem_slice <= 1'b0;
                 plan_q.fix[0] <= block(
@@ -266,8 +271,9 @@ module pys_lpm_upd_control
           if (fail_done_i) begin
             move_again_q <= 1'b0;
             if (move_again_q) begin
-              // The moving group takes its blocks again in a later bank
-              state_q <= StAlloc;
+              // The moving groups take their blocks again, after the nodes of a group that has
+              // just started are read
+              state_q <= StMoveRead;
             end else if (kind_refused_i && !shrink_retried_q) begin
               shrink_wait_q <= 1'b1;
               state_q       <= StFailIdle;

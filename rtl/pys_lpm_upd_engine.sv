@@ -128,6 +128,9 @@ module pys_lpm_upd_engine
   // PLAN APPLICATION
   logic                           alloc_answer;  // an answer to a request that was taken
   logic                           move_start;  // the group's own bank refused the edited array
+  logic                           move_restart;  // the start gives back every block first
+  step_e                          alloc_step_restart;
+  logic       [      LogIdxW-1:0] chain_resume;
   logic                           move_give_up;  // no bank lies before the children of the group
   logic                           move_again;
   logic                           move_fallback;  // the copy goes back to its own bank, covered
@@ -208,6 +211,7 @@ module pys_lpm_upd_engine
     .rsp_read_i         (rsp_read),
     .rsp_data_i         (bus_rsp_i.rdata),
     .move_start_o       (move_start),
+    .move_restart_o     (move_restart),
     .move_give_up_o     (move_give_up),
     .move_again_o       (move_again),
     .move_fallback_o    (move_fallback),
@@ -215,6 +219,8 @@ module pys_lpm_upd_engine
     .move_read_req_o    (move_read_req),
     .alloc_first_o      (alloc_step_first),
     .alloc_next_o       (alloc_step_next),
+    .restart_o          (alloc_step_restart),
+    .chain_resume_o     (chain_resume),
     .alloc_req_o        (alloc_next),
     .alt_refused_o      (alt_refused),
     .alt_unadmitted_o   (alt_unadmitted),
@@ -371,7 +377,7 @@ module pys_lpm_upd_engine
                     || walk_error;
   assign fail_start = ((state == StAlloc) && alloc_answer && !alloc_rsp_i.ok && !move_start
                        && !alloc_retry_start)
-                   || move_give_up;
+                   || move_restart || move_give_up;
 
   // ALLOCATION RECORD
   logic alloc_stray;
@@ -391,6 +397,8 @@ module pys_lpm_upd_engine
     .build_load_i       (bus_load || copy_load),
     .alloc_first_i      (alloc_step_first),
     .alloc_next_i       (alloc_step_next),
+    .restart_i          (alloc_step_restart),
+    .chain_resume_i     (chain_resume),
     .request_i          (alloc_next),
     .build_first_i      (build_step_first),
     .build_next_i       (build_step_next),

@@ -16,7 +16,8 @@ module pys_lpm_upd_move
   input logic                    unadmitted_i,       // by a grant that it did not admit
   input logic       [  RowW-1:0] node_i,             // owner of the group
   input logic                    bitmap_i,           // the owner is a bitmap node
-  input logic       [StageW-1:0] node_stage_i,
+  input logic       [StageW-1:0] node_stage_i,       // the group lies after this stage
+  input logic       [StageW-1:0] stage_cap_i,        // and no later than this one
   input family_e                 family_i,
   input logic                    internal_i,         // the internal group moves, else leaves
   input logic                    pair_edit_i,        // the quarter's list array is edited too
@@ -40,7 +41,7 @@ module pys_lpm_upd_move
 
   // CHILD SCAN
   output logic                  active_o,
-  output logic                  on_removal_o,  // started by the refused removal copy
+  output step_e                 first_step_o,  // step of the refused array
   output logic                  again_o,       // the new bank refused the group, try another
   output logic                  fallback_o,    // no bank is left, so the copy stays covered
   output logic                  own_o,         // the edited array is asked again in its own bank
@@ -149,7 +150,7 @@ module pys_lpm_upd_move
   // REGISTERS
   logic                             active_q;
   logic                             internal_q;
-  logic                             on_removal_q;
+  step_e                            first_step_q;
   logic                             pair_q;
   logic                             stage_known_q;  // the edited array has been granted
   logic                             unadmitted_q;   // started by a grant it did not admit
@@ -158,7 +159,6 @@ module pys_lpm_upd_move
   logic [ NumStages-1:0]            open_q;  // banks left open once for the other group
   logic [StageW-1:0]                new_stage_q;
   logic [StageW-1:0]                old_stage_q;
-  logic [StageW-1:0]                lower_q;
   logic [StageW-1:0]                limit_q;
   logic [StageW-1:0]                child_min_q;  // smallest child stage met so far
   logic [ Slots-1:0][   CountW-1:0] count_q;
@@ -261,19 +261,23 @@ module pys_lpm_upd_move
   // An internal group stays after the node and before every child of its nodes. The child minus
   // one is taken on six bits, so a child in stage 0 cannot wrap the bound.
   logic [     StageW:0] child_bound;
+  logic [   StageW-1:0] lower;
+  logic [   StageW-1:0] upper;
   logic [NumStages-1:0] window;
   logic [NumStages-1:0] untried;  // window banks not yet tried
 
   assign child_bound = {1'b0, child_min_q} - 1'b1;
-  assign stage_lo_o = lower_q;
-  assign stage_hi_o  = !internal_q ? LastStage
+  assign lower = node_stage_i + 1'b1;
+  assign upper       = !internal_q ? LastStage
                      : ((child_bound[StageW-1:0] < limit_q) && !child_bound[StageW])
                        ? child_bound[StageW-1:0] : limit_q;
+  assign stage_lo_o = lower;
+  assign stage_hi_o = (stage_cap_i < upper) ? stage_cap_i : upper;
   assign mask_o = tried_q;
 
   always_comb begin
     for (int b = 0; b < NumStages; b++) begin
-      window[b] = (StageW'(b) >= lower_q) && (StageW'(b) <= stage_hi_o);
+      window[b] = (StageW'(b) >= lower) && (StageW'(b) <= stage_hi_o);
     end
   end
 
@@ -284,7 +288,7 @@ module pys_lpm_upd_move
 
   assign give_up = active_q && (state_i == StMoveRead) && (scan_q == '0) && !range_ok_o;
   assign active_o = active_q;
-  assign on_removal_o = on_removal_q;
+  assign first_step_o = first_step_q;
   assign new_stage_o = new_stage_q;
   assign scan_left_o = scan_q != '0;
 
@@ -296,13 +300,11 @@ module pys_lpm_upd_move
                    && alloc_rsp_i.ok;
   assign copy_step = (state_i == StBuild) && (step_i == StepMove) && turn_i && copy_load_i;
 
-  // The first grant after the start is the edited array's, in the group's new bank. After a
-  // restart a removal copy is again preceded by the chain.
+  // The group's bank is known from the grant of its refused array, whichever step comes first
   logic stage_grant;
 
   assign stage_grant = active_q && !stage_known_q && (state_i == StAlloc) && alloc_rsp_valid_i
-                    && alloc_rsp_i.ok
-                    && (on_removal_q ? (step_i == StepRem) : (step_i == StepChain));
+                    && alloc_rsp_i.ok && (step_i == first_step_q);
 
   // A later array of the group refused in the new bank sends the command back to its first request
   // with the range starting after that bank, because the bank was chosen for one array only
@@ -329,8 +331,7 @@ module pys_lpm_upd_move
   logic own_next;
 
   assign room_refused = active_q && !stage_known_q && (state_i == StAlloc) && alloc_rsp_valid_i
-                     && !alloc_rsp_i.ok
-                     && (on_removal_q ? (step_i == StepRem) : (step_i == StepChain));
+                     && !alloc_rsp_i.ok && (step_i == first_step_q);
   assign fallback_o = unadmitted_q && !own_q;
   assign own_next = fallback_o
                  && ((group_refused && (left_after == '0)) || room_refused || give_up);
@@ -341,7 +342,7 @@ module pys_lpm_upd_move
     if (!rst_ni) begin
       active_q      <= 1'b0;
       internal_q    <= 1'b0;
-      on_removal_q  <= 1'b0;
+      first_step_q  <= StepChain;
       pair_q        <= 1'b0;
       stage_known_q <= 1'b0;
       unadmitted_q  <= 1'b0;
@@ -350,7 +351,6 @@ module pys_lpm_upd_move
       open_q        <= '0;
       new_stage_q   <= '0;
       old_stage_q   <= '0;
-      lower_q       <= '0;
       limit_q       <= '0;
       child_min_q   <= '1;
       count_q       <= '0;
@@ -377,11 +377,10 @@ module pys_lpm_upd_move
         tried_q <= NumStages'(1) << old_stage;
         open_q <= '0;
         internal_q <= internal_i;
-        on_removal_q <= step_i == StepRem;
+        first_step_q <= internal_i ? StepChain : step_i;
         pair_q <= pair_edit_i;
         stage_known_q <= 1'b0;
         old_stage_q <= old_stage;
-        lower_q <= node_stage_i + 1'b1;
         limit_q <= limit_i;
         child_min_q <= '1;
         count_q <= start_count;
@@ -511,12 +510,14 @@ module pys_lpm_upd_move
   `PYS_ASSERT(copy_after_alloc_a, copy_step |-> ((alloc_todo_q == '0) && copy_todo_q[copy_slot]),
               clk_i, rst_ni)
   `PYS_ASSERT(child_after_node_a,
-              (scan_step && (child_min < child_min_q)) |-> (child_min >= lower_q), clk_i, rst_ni)
+              (scan_step && (child_min < child_min_q)) |-> (child_min >= lower), clk_i, rst_ni)
   `PYS_COVER(internal_move_c, start_i && internal_i, clk_i, rst_ni)
   `PYS_COVER(leaf_move_c, start_i && !internal_i, clk_i, rst_ni)
   `PYS_COVER(bitmap_move_c, start_i && bitmap_i && (start_used != '0), clk_i, rst_ni)
   `PYS_COVER(pair_move_c, start_i && pair_edit_i, clk_i, rst_ni)
   `PYS_COVER(removal_move_c, start_i && (step_i == StepRem), clk_i, rst_ni)
+  `PYS_COVER(conversion_leaf_move_c, start_i && !internal_i && (step_i == StepConv), clk_i, rst_ni)
+  `PYS_COVER(capped_window_c, active_q && (stage_cap_i < upper), clk_i, rst_ni)
   `PYS_COVER(move_again_c, again_o, clk_i, rst_ni)
   `PYS_COVER(move_unadmitted_c, start_i && unadmitted_i, clk_i, rst_ni)
   `PYS_COVER(move_own_bank_c, own_next, clk_i, rst_ni)

@@ -38,12 +38,21 @@ module pys_lpm_upd_steps
   input  logic       [ StageW-1:0] removal_lo_i,
   input  logic       [ StageW-1:0] removal_hi_i,
   input  logic    [NumStages-1:0]  removal_mask_i,
+  input  logic                     conv_move_i,          // B's leaf group moves
+  input  logic                     conv_own_i,
   input  logic                     move_alloc_any_i,     // the group has other arrays to move
+  input  logic                     move_alloc_left_i,    // a group that does not lead has some left
   input  logic                     move_alloc_more_i,
+  input  logic                     lead_i,               // a restarted group takes its blocks first
+  input  step_e                    lead_step_i,          // the step of its refused array
+  input  logic                     lead_left_i,          // it has other arrays to take
+  input  step_e                    skip_step_i,          // a lead's step left out of the usual order
   input  alloc_req_t               move_alloc_req_i,
   input  logic                     move_copy_more_i,
   output step_e                    alloc_first_o,
   output step_e                    alloc_next_o,
+  output step_e                    restart_o,            // first step after a restart
+  output logic       [LogIdxW-1:0] chain_resume_o,       // chain index when the usual order resumes
   output alloc_req_t               alloc_req_o,
   output logic                     alt_refused_o,        // a refusal asks for the alternative
   output logic                     alt_unadmitted_o,     // so does a grant that was not admitted
@@ -58,26 +67,49 @@ module pys_lpm_upd_steps
   // ALLOCATION ORDER
   assign alloc_first_o = plan_d_i.ins.need ? StepChain : (plan_d_i.rem.need ? StepRem : StepDone);
 
+  // Usual order, less the refused array of a lead
+  function automatic step_e follow(input step_e step, input logic [LogIdxW-1:0] index);
+    step_e next;
+    next = StepDone;
+    if ((step == StepChain) && ((index + 1'b1) < plan_i.chain_count)) begin
+      next = StepChain;
+    end else if ((step == StepShrink) && shrink_alloc_more_i) begin
+      next = StepShrink;
+    end else if ((step == StepMove) && move_alloc_more_i) begin
+      next = StepMove;
+    end else if ((step <= StepChain) && bottom_i.leaf_need) begin
+      next = StepBottomLeaf;
+    end else if ((step <= StepBottomLeaf) && bottom_i.result_need) begin
+      next = StepBottomResult;
+    end else if ((step <= StepBottomResult) && plan_i.conv.need && (skip_step_i != StepConv)) begin
+      next = StepConv;
+    end else if ((step <= StepConv) && plan_i.rem.need && (skip_step_i != StepRem)) begin
+      next = StepRem;
+    end else if ((step <= StepRem) && (plan_i.plan == PlanShrink) && shrink_alloc_any_i) begin
+      next = StepShrink;
+    end else if ((step <= StepShrink) && move_alloc_left_i) begin
+      next = StepMove;
+    end
+    return next;
+  endfunction
+
+  // RESTART ORDER
+  // After a restart the refused group takes its refused array and its other arrays first, and
+  // the plan's requests then follow in their usual order without that array
+  step_e usual_first;
+
+  assign usual_first = plan_i.ins.need ? StepChain : (plan_i.rem.need ? StepRem : StepDone);
+  assign restart_o = lead_i ? lead_step_i : usual_first;
+  assign chain_resume_o = (lead_step_i == StepChain) ? LogIdxW'(1) : '0;
+
   always_comb begin
-    alloc_next_o = StepDone;
-    if ((step_i == StepChain) && ((chain_index_i + 1'b1) < plan_i.chain_count)) begin
-      alloc_next_o = StepChain;
-    end else if ((step_i == StepShrink) && shrink_alloc_more_i) begin
-      alloc_next_o = StepShrink;
-    end else if ((step_i == StepMove) && move_alloc_more_i) begin
-      alloc_next_o = StepMove;
-    end else if ((step_i <= StepChain) && bottom_i.leaf_need) begin
-      alloc_next_o = StepBottomLeaf;
-    end else if ((step_i <= StepBottomLeaf) && bottom_i.result_need) begin
-      alloc_next_o = StepBottomResult;
-    end else if ((step_i <= StepBottomResult) && plan_i.conv.need) begin
-      alloc_next_o = StepConv;
-    end else if ((step_i <= StepConv) && plan_i.rem.need) begin
-      alloc_next_o = StepRem;
-    end else if ((step_i <= StepRem) && (plan_i.plan == PlanShrink) && shrink_alloc_any_i) begin
-      alloc_next_o = StepShrink;
-    end else if ((step_i <= StepShrink) && move_alloc_any_i) begin
-      alloc_next_o = StepMove;
+    step_e resume;
+    resume       = (lead_step_i == StepChain) ? follow(StepChain, '0) : usual_first;
+    alloc_next_o = follow(step_i, chain_index_i);
+    if (lead_i && (step_i == lead_step_i) && ((step_i != StepChain) || (chain_index_i == '0))) begin
+      alloc_next_o = lead_left_i ? StepMove : resume;
+    end else if (lead_i && (step_i == StepMove) && !move_alloc_more_i) begin
+      alloc_next_o = resume;
     end
   end
 
@@ -140,7 +172,16 @@ module pys_lpm_upd_steps
       end
       StepConv: begin
         alloc_req_o = plan_i.conv.req;
-        if (plan_i.conv_from_prev
+        if (conv_move_i) begin
+          alloc_req_o.stage_lo   = removal_lo_i;
+          alloc_req_o.stage_hi   = removal_hi_i;
+          alloc_req_o.stage_pref = removal_lo_i;
+          alloc_req_o.stage_mask = removal_mask_i;
+          alloc_req_o.policy     = PLACE_ROOM;
+          alloc_req_o.covered    = 1'b0;
+        end else if (conv_own_i) begin
+          alloc_req_o.covered = 1'b1;
+        end else if (plan_i.conv_from_prev
             || (move_i && (plan_i.conv.req.stage_lo != plan_i.conv.req.stage_hi))) begin
           alloc_req_o.stage_lo   = last_stage_i + 1'b1;
           alloc_req_o.stage_pref = pref_stage(last_stage_i, leaf_gap(cmd_i.family), LastStage);
@@ -224,6 +265,7 @@ module pys_lpm_upd_steps
   end
 
   // ASSERTIONS
+  `PYS_ASSERT(lead_move_a, (lead_i && (step_i == StepMove)) |-> lead_left_i, clk_i, rst_ni)
   `PYS_ASSERT(chain_in_log_a, (step_i == StepChain) |-> (chain_index_i < LogIdxW'(AllocLogDepth)),
               clk_i, rst_ni)
 

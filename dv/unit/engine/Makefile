@@ -23,7 +23,8 @@ TESTS := walkthrough:11 default_route:12 host_routes:13 stride_edges:14 replace_
          random:101 random:102 random:103 random:104 cost:21 collapse:24 collapse_refused:25 churn_small:28 \
          bitmap_shrink:29 shrink_refused:30 copy_move:26 bitmap_move:31 move_refused:32 \
          internal_errors:33 convert_move:35 split_removal_move:36 reserve_restore:34 \
-         first_array_retry:37 unadmitted_move:38 frees_resv:39 split_both_move:40
+         first_array_retry:37 unadmitted_move:38 frees_resv:39 split_both_move:40 \
+         move_lead_restart:41 convert_removal_move:42 convert_leaf_move:43
 
 # Tests that fail on the design as it stands, each with its reason. They run and are reported, and
 # the run fails if one of them passes, so that it is moved to the list above.

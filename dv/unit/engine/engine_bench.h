@@ -117,6 +117,10 @@ struct CommandRecord {
   bool again_pending = false;
   bool again_persist_before = false;
   int again_floor = -1;
+  // The refused bank may stay in the window when another moving group of the command held blocks
+  // there, because those blocks go back on the restart
+  std::vector<int> placed;  // grants that placed a moving group
+  bool again_shared = false;
   int64_t commit = -1;
   int commits = 0;
   int anchor_target = -1;
@@ -546,6 +550,7 @@ class Bench {
     uint32_t addr;
     uint32_t size;
     uint64_t due;
+    bool immediate;
   };
   std::vector<PendingFree> frees_;
 
@@ -939,6 +944,12 @@ class Bench {
   }
 
   void take_allocation(const uint32_t* request, CommandRecord* record) {
+    // The allocator answers only once every free it has taken has reached its lists, so a block
+    // given back at once counts for the next request
+    for (PendingFree& free : frees_) {
+      if (free.immediate) free.due = 0;
+    }
+    advance();
     int mem = int(get_bits(request, layout::kAllocMem, 2));
     int low = int(get_bits(request, layout::kAllocLow, 5));
     int high = int(get_bits(request, layout::kAllocHigh, 5));
@@ -989,7 +1000,10 @@ class Bench {
     bool fallback = false;
     if (record && record->move_pending) {
       record->move_pending = false;
-      move = mem == kMemBank && low < high && low <= record->move_stage && record->move_stage <= high && size == record->move_size;
+      // A conversion refused at its parent's list array moves the group from its bitmap array, which
+      // has another size
+      move = mem == kMemBank && low < high && low <= record->move_stage && record->move_stage <= high &&
+             (size == record->move_size || (!again && !record->move_unadmitted && policy == kPlaceRoom));
       // The bitmap node of a level-0 conversion is asked for early placement when the list's bank refuses it
       fallback = move && record->fallback_pending;
     }
@@ -1124,20 +1138,28 @@ class Bench {
     if (move) record->move_unadmitted = false;
     if (ok && mem == kMemBank && low < high && record && record->again_floor >= 0 && size == record->moved_size) {
       // The request that places the moving group after a restart leaves out the bank that refused it
-      if (!((place.mask >> (record->again_floor - 1)) & 1)) {
+      if (!((place.mask >> (record->again_floor - 1)) & 1) && !record->again_shared) {
         fail("group moved again over stages %d to %d with mask %05x, without its last bank %d", low, high, place.mask, record->again_floor - 1);
       }
       record->again_floor = -1;
       record->moved_stage = int(get_bits(&answer, layout::kGrantStage, 5));
+      record->placed.push_back(record->allocations.back());
     } else if (ok && move && !fallback) {
       record->moved_stage = int(get_bits(&answer, layout::kGrantStage, 5));
       record->moved_size = size;
+      record->placed.push_back(record->allocations.back());
     }
     if (!ok && record && !shrink && record->moved_stage >= 0 && record->command.op == 1 && mem == kMemBank && low == high &&
         low == record->moved_stage) {
       record->again_pending = true;
       record->again_persist_before = record->move_persist_before;
       record->again_floor = low + 1;
+      int held = 0;
+      for (int id : record->placed) {
+        const Allocation& block = alloc.allocations[id];
+        if (block.memory == low && alloc.owner[block.memory][block.addr] == id) held++;
+      }
+      record->again_shared = held >= 2;
       record->move_pending = false;
     }
     if (trace) {
@@ -1217,7 +1239,7 @@ class Bench {
     }
     alloc.queue(memory_index, addr, size, mem == kMemBank ? resv : 0);
     uint64_t due = deferred ? cycle + kLookupLatency + 1 + range(0, 30) : cycle + range(1, 10);
-    frees_.push_back({memory_index, addr, size, due});
+    frees_.push_back({memory_index, addr, size, due, !deferred});
   }
 
   // The restore of a delete that used the reserve starts with its copy back

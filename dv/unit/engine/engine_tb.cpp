@@ -1399,6 +1399,7 @@ static bool test_cost(Bench& bench) {
 #include "engine_error_tests.h"
 #include "placement_tests.h"
 #include "restore_test.h"
+#include "restart_tests.h"
 
 // MAIN
 int main(int argc, char** argv) {
@@ -1444,6 +1445,9 @@ int main(int argc, char** argv) {
       {"unadmitted_move", test_unadmitted_move},
       {"frees_resv", test_frees_resv},
       {"split_both_move", test_split_both_move},
+      {"move_lead_restart", test_move_lead_restart},
+      {"convert_removal_move", test_convert_removal_move},
+      {"convert_leaf_move", test_convert_leaf_move},
       {"bitmap_shrink", test_bitmap_shrink},
       {"shrink_refused", test_shrink_refused},
       {"internal_errors", test_internal_errors},
