@@ -690,12 +690,11 @@ The engine applies these rules as follows:
 - ``pys_lpm_upd_apply`` records which context's refusal restarted the allocation. The restart gives back the log in ``StFailFree`` and passes through ``StMoveRead``, which reads the nodes of an internal group that has just started and checks both windows. The allocation then starts at the lead's refused step (``StepChain`` for the internal context, and for the leaf context ``StepChain``, ``StepRem`` or ``StepConv`` by the plan).
 - While the lead has blocks to take, its ``StepMove`` requests follow its refused array. The usual order then resumes, at the plan's first request or, when that request was the lead's, just after it, and the lead's removal copy or B's leaf array is left out of it. The other context's ``StepMove`` requests come last, as usual.
 - A bank is marked in the refused context unless the other context holds blocks there, and a bank is left open once per context, so that a context that keeps meeting the other group in one bank still runs out of banks.
-
 - Only a grant of the edited array in its group's own bank is tested for admission. The grant of the refused array over the window and the ``StepMove`` grants in the new bank are kept whether or not their bank admitted them, and only a refusal (``ok`` clear) marks a bank.
 - A block that the engine does not keep (an unadmitted IPv6 first array, or the unadmitted copy that starts a move) is freed with ``deferred`` clear and its ``resv`` before the next request goes out, so that its bank counts it again.
 - A move started by an unadmitted copy falls back to the group's own bank when the window holds no unmarked bank or when the allocator refuses the window request. The engine gives back every block of the command and asks for the edited array exactly in its own bank with ``covered`` set, and a refusal there follows the no-memory rule.
 - Every IPv6 chain node of a split is asked for like a first array, with the retry over the whole range. Its parent is a bitmap node only for the node below the split node.
-- The ``StepMove`` requests and copies of the internal context come before those of the leaf context. The internal context frees its old arrays in extra free slots 0 to 7 and the leaf context in slots 8 to 11.
+- The copies of the internal context come before those of the leaf context, and so do its ``StepMove`` requests unless the leaf context leads. The internal context frees its old arrays in extra free slots 0 to 7 and the leaf context in slots 8 to 11.
 
 Any refusal of a request that is not in a moving group (a chain node, the split node's leaf or result array, a result array) follows the no-memory rule at once, because the allocator has looked at every bank of its range. So a command answers no-memory only when, for one of its arrays, no bank of that array's window can take it, and for a moving group no bank of the window can take the whole group.
 
