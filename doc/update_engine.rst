@@ -719,6 +719,8 @@ The engine unit tests run these paths against the bench's own allocator model, w
    * - ``move_refused``, ``unadmitted_move``
      - No-memory with every bank full, and the copy made in its own bank as a covered request
 
+At the top level, with the real allocator, ``move_conversion_parent_list`` and ``move_conversion_leaf`` run the two conversion refusals in IPv6 and pass. No top-level test runs review case F6.
+
 Blocks of a command
 ~~~~~~~~~~~~~~~~~~~
 
