@@ -23,27 +23,44 @@ constexpr uint32_t kReserveUnits = 1u << kReserveOrder;
 constexpr int kUsableOrder = 6;
 constexpr int kIpv4Gap = 4;
 constexpr int kIpv6LeafGap = 2;
+constexpr int kIpv6WideLeafGap = 4;  // node whose parent is a bitmap node
 constexpr uint32_t kLevel0Reservation = 16;  // the bitmap node of a level-0 list's conversion
 
 bool g_windows = true;  // the specified rule, else the rule it replaces
 bool g_skips = true;    // skip nodes and 2-unit lists, else 4-unit lists and chains of them
 bool g_late_targets = false;    // the replaced skip rows, new targets in the last two stages of their level
+bool g_wide_leaf_gap = true;    // IPv6 leaf gap of 4 under a bitmap node, else 2 as in the rule it replaces
 
 // BUDDY BANK
+// Each free list is kept in the order its head pops it: lowest address first, or with --list-heads the
+// allocator's own order, last pushed first, with ranges cut from their high end and ready blocks held.
+bool g_list_heads = false;
+constexpr int kReadyOrders[3] = {0, 2, 4};
+
 struct Bank {
-  std::set<uint32_t> free_list[kTopOrder + 1];
+  std::set<std::pair<uint64_t, uint32_t>> free_list[kTopOrder + 1];
+  std::map<uint32_t, uint64_t> key_of[kTopOrder + 1];
+  int64_t ready[3] = {-1, -1, -1};
+  uint64_t pushes = 0;
   uint64_t free_units = 0, big_units = 0, usable_units = 0;
   int64_t reserved = 0;
   int groups = 0;
 
   Bank() { push(0, kTopOrder); }
 
+  bool listed(uint32_t addr, int order) const { return key_of[order].count(addr) != 0; }
+  bool empty(int order) const { return free_list[order].empty(); }
+  uint32_t head(int order) const { return free_list[order].begin()->second; }
+
   void push(uint32_t addr, int order) {
-    free_list[order].insert(addr);
+    uint64_t key = g_list_heads ? ~pushes++ : addr;
+    free_list[order].insert({key, addr});
+    key_of[order][addr] = key;
     count(order, +1);
   }
   void pop(uint32_t addr, int order) {
-    free_list[order].erase(addr);
+    free_list[order].erase({key_of[order][addr], addr});
+    key_of[order].erase(addr);
     count(order, -1);
   }
   void count(int order, int sign) {
@@ -56,7 +73,7 @@ struct Bank {
   void free_block(uint32_t addr, int order) {
     while (order < kTopOrder) {
       uint32_t buddy = addr ^ (1u << order);
-      if (!free_list[order].count(buddy)) break;
+      if (!listed(buddy, order)) break;
       pop(buddy, order);
       addr = std::min(addr, buddy);
       ++order;
@@ -64,13 +81,15 @@ struct Bank {
     push(addr, order);
   }
 
+  // Blocks are cut from the high end of the range and absorb their buddies inside it
   void free_range(uint32_t addr, uint32_t size) {
     uint32_t end = addr + size;
-    while (addr < end) {
+    while (end > addr) {
       int order = 0;
-      while (order < kTopOrder && addr % (2u << order) == 0 && addr + (2u << order) <= end) ++order;
-      free_block(addr, order);
-      addr += 1u << order;
+      while (order < kTopOrder && end % (2u << order) == 0 && (2u << order) <= end - addr) ++order;
+      uint32_t start = end - (1u << order);
+      free_block(start, order);
+      end = start;
     }
   }
 
@@ -80,25 +99,77 @@ struct Bank {
     return order;
   }
 
+  int ready_slot(int order) const {
+    if (!g_list_heads) return -1;
+    for (int slot = 0; slot < 3; ++slot)
+      if (ready[slot] >= 0 && kReadyOrders[slot] >= order) return slot;
+    return -1;
+  }
+
   // Requests never set reserve_ok in a load, so the last block of the reserve order is kept
-  bool fits(uint32_t size) const {
+  bool fits_lists(uint32_t size) const {
     for (int order = order_of(size); order <= kTopOrder; ++order) {
-      if (free_list[order].empty()) continue;
+      if (empty(order)) continue;
       if (order < kReserveOrder) return true;
       uint64_t rounded = (size + kReserveUnits - 1) / kReserveUnits * kReserveUnits;
       return big_units >= kReserveUnits + rounded;
     }
     return false;
   }
+  bool fits(uint32_t size) const { return ready_slot(order_of(size)) >= 0 || fits_lists(size); }
 
   int64_t take(uint32_t size) {
-    if (!fits(size)) return -1;
     int order = order_of(size);
-    while (free_list[order].empty()) ++order;
-    uint32_t addr = *free_list[order].begin();
+    int slot = ready_slot(order);
+    if (slot >= 0) {
+      uint32_t addr = static_cast<uint32_t>(ready[slot]);
+      ready[slot] = -1;
+      free_range(addr + size, (1u << kReadyOrders[slot]) - size);
+      return addr;
+    }
+    if (!fits_lists(size)) {
+      if (!drain()) return -1;
+      return take(size);
+    }
+    while (empty(order)) ++order;
+    uint32_t addr = head(order);
     pop(addr, order);
     free_range(addr + size, (1u << order) - size);
     return addr;
+  }
+
+  // Ready blocks go back to the lists before a refusal
+  bool drain() {
+    bool any = false;
+    for (int64_t& block : ready)
+      if (block >= 0) {
+        any = true;
+        free_range(static_cast<uint32_t>(block), 1u << kReadyOrders[&block - ready]);
+        block = -1;
+      }
+    return any;
+  }
+
+  void refill() {
+    if (!g_list_heads) return;
+    for (int slot = 0; slot < 3; ++slot) {
+      if (ready[slot] >= 0 || free_units < 64) continue;
+      int order = kReadyOrders[slot];
+      while (order <= kTopOrder && empty(order)) ++order;
+      if (order > kTopOrder || (order >= kReserveOrder && big_units < 2 * kReserveUnits)) continue;
+      uint32_t addr = head(order);
+      pop(addr, order);
+      uint32_t size = 1u << kReadyOrders[slot];
+      free_range(addr + size, (1u << order) - size);
+      ready[slot] = addr;
+    }
+  }
+
+  std::string blocks_by_order() const {
+    std::string text;
+    for (int order = 0; order <= kTopOrder; ++order)
+      if (!empty(order)) text += " " + std::to_string(free_list[order].size()) + "x" + std::to_string(order);
+    return text;
   }
 
   int64_t usable() const { return std::max<int64_t>(0, static_cast<int64_t>(usable_units) - kReserveUnits); }
@@ -152,12 +223,17 @@ struct Result {
   bool refused = false;
   uint64_t first_refusal = 0;  // zero for a route loaded before the profile
   std::string reason;
+  std::vector<std::string> window_banks;  // free blocks by order in the refused group's window
   uint64_t internal_moves = 0, leaf_moves = 0, largest_move = 0, restarts = 0;
   uint64_t last_rebuilt = 0, last_rebuilt_moved = 0;  // last-level targets rebuilt, and those that left their bank
 } result;
 uint64_t route_number = 0;
 
-[[noreturn]] void refuse(const std::string& reason) {
+[[noreturn]] void refuse(const std::string& reason, int low = 0, int high = -1) {
+  for (int stage = low; stage <= high; ++stage)
+    result.window_banks.push_back("bank " + std::to_string(stage) + ": " + std::to_string(banks[stage].free_units) +
+                                  " free, usable " + std::to_string(banks[stage].usable()) + ", spare " +
+                                  std::to_string(banks[stage].spare()) + ", blocks" + banks[stage].blocks_by_order());
   result.refused = true;
   result.first_refusal = route_number;
   result.reason = reason;
@@ -258,6 +334,7 @@ void release(int stage, int64_t addr, uint32_t units, uint32_t reservation) {
 void flush_frees() {
   for (const PendingFree& entry : pending) release_now(entry.stage, entry.addr, entry.units, entry.reservation);
   pending.clear();
+  for (int stage = 0; stage < g_stages; ++stage) banks[stage].refill();
 }
 
 bool admits(int stage, int64_t reservation, uint32_t size) {
@@ -321,10 +398,13 @@ int place_first_internal(const Node* node, uint32_t size) {
 }
 
 // Leaf arrays keep off the stages just after their node, because a leaf array there caps the window of the
-// group that holds the node and, at level 0, the stages left for the node's conversion
+// group that holds the node and, at level 0, the stages left for the node's conversion. An IPv6 node under a
+// bitmap node also keeps them out of its own internal window (stage + 1 to + 3), because leaf arrays that
+// shrink there cut the banks into blocks smaller than the order-8 quarter arrays of that group.
 int place_first_leaf(const Node* node, uint32_t size) {
   int stage = stage_of(node);
   int gap = !g_windows ? 1 : node->family == kIpv4 ? kIpv4Gap : kIpv6LeafGap;
+  if (g_windows && g_wide_leaf_gap && node->family == kIpv6 && node->parent && node->parent->bitmap) gap = kIpv6WideLeafGap;
   return place_empty(stage + gap, stage + 1, g_stages - 1, size);
 }
 
@@ -572,7 +652,8 @@ void change(Node* node, int code, int q, int delta, bool at_end = true, uint32_t
          " group of a level-" + std::to_string(node->level) + (node->bitmap ? " bitmap" : " list") +
          " node in bank " + std::to_string(group_stage) + ", window " + std::to_string(low) + " to " +
          std::to_string(high) + ", array " + (delta < 0 ? "shrinking" : resize ? "widening" : "growing") + " to " +
-         std::to_string(count * element) + " units");
+         std::to_string(count * element) + " units",
+         low, high);
 }
 
 // A narrowing is made in the array's own bank or left out, so it never moves a group
@@ -1043,6 +1124,7 @@ void report(const std::string& name, size_t routes) {
            static_cast<unsigned long long>(result.first_refusal), routes, result.reason.c_str());
   else
     printf("%s: all %zu routes placed\n", name.c_str(), routes);
+  for (const std::string& line : result.window_banks) printf("  %s\n", line.c_str());
   printf("  moves: %llu internal groups, largest %llu nodes, %llu leaf groups, %llu restarts\n",
          static_cast<unsigned long long>(result.internal_moves), static_cast<unsigned long long>(result.largest_move),
          static_cast<unsigned long long>(result.leaf_moves), static_cast<unsigned long long>(result.restarts));
@@ -1072,7 +1154,7 @@ void report(const std::string& name, size_t routes) {
 
 int missed_loads = 0;  // required loads that the specified rule does not place
 
-bool specified_rule() { return g_windows && g_stages == 20 && !g_late_targets; }
+bool specified_rule() { return g_windows && g_stages == 20 && !g_late_targets && g_wide_leaf_gap; }
 
 void load(const std::string& name, const std::vector<Route>& routes, const std::vector<Route>& before = {},
           bool required = false) {
@@ -1377,6 +1459,10 @@ int main(int argc, char** argv) {
       g_stages = 21;
     else if (argument == "--old-formats")
       g_skips = false;
+    else if (argument == "--narrow-leaf-gap")
+      g_wide_leaf_gap = false;
+    else if (argument == "--list-heads")
+      g_list_heads = true;
     else if (argument == "--late-targets")
       g_late_targets = true;
     else
@@ -1385,10 +1471,11 @@ int main(int argc, char** argv) {
   auto selected = [&wanted](const std::string& name) {
     return wanted.empty() || std::find(wanted.begin(), wanted.end(), name) != wanted.end();
   };
-  printf("rule: %s, %d stages, %s%s\n",
+  printf("rule: %s, %d stages, %s%s%s%s\n",
          g_windows ? "group windows and reservations" : "earliest bank with 4,096 free units", g_stages,
          g_skips ? "skip nodes and 2-unit lists" : "4-unit lists without skip nodes",
-         g_late_targets ? ", skip targets late in their level" : "");
+         g_late_targets ? ", skip targets late in their level" : "", g_wide_leaf_gap ? "" : ", IPv6 leaf gap 2",
+         g_list_heads ? ", free lists popped as the allocator pops them" : "");
 
   std::vector<Route> bgp = BgpTableMaker("bgp-ipv4-256k", 262144).table(1);
   if (selected("ipv4")) load("bgp-ipv4-256k in one VRF", bgp, {}, true);
