@@ -359,9 +359,9 @@ The first placement rule of the specification (an IPv4 gap, admission by usable 
      - Model done. The row for re-created levels had the wrong bounds and was replaced after the review of skip nodes (below). The model replays it for inserts, and the RTL waits for skip nodes.
    * - F9. ``capacity_hosts`` on the built rule got its first no-memory at route 30,258 of 65,536, where the model had placed every route. A level-1 bitmap node in bank 1 has its internal group of about 140 level-2 lists in bank 2 or 3, window 2 to 4, as four quarter arrays of 132 to 148 units (order 8). Leaf arrays of the level-1 nodes, which start at node stage + 2 and shrink as their leaves split into lists, share banks 2 to 4 with these groups and leave them in blocks of order 2 to 7 (bank 3: 74x2 86x3 71x4 107x5 92x6 4x7 and the reserve). No bank of the window can take the group's copy or a move of four order-8 arrays, while usable headroom, counted in blocks of order 6, stays at 3,500 to 7,400 units and banks 5 to 19 are 79 percent free. The model popped each free list at its lowest address, which keeps the high blocks of a bank whole. Popping the block pushed last, as the allocator does, with ranges cut from the high end and ready blocks held, it is refused at route 30,010 with the same free blocks by order.
      - False no-memory, capacity missed
-     - An IPv6 node whose parent is a bitmap node places its first leaf array from node stage + 4, outside its internal group's window (node stage + 1 to + 3). The model pops free lists as the allocator does (``--list-heads``). Counting usable headroom in blocks of order 8, and a leaf gap of 3, were tried in a variant of the placement model and left out, because under ``--list-heads`` each still refuses ``hosts-ipv6`` with skip nodes.
-     - ``make placement`` (``hosts-ipv6``, ``customers-ipv6`` and ``aggregates-ipv6`` under ``--list-heads`` in both formats, and the refusal with the old gap under ``--narrow-leaf-gap``), then ``capacity_hosts``
-     - Modelled, not built. ``make placement`` places every required load in full, and under ``--list-heads`` the three IPv6 profiles in both formats. ``capacity_hosts`` not run on the fix.
+     - An IPv6 node whose parent is a bitmap node places its first leaf array from node stage + 5, outside every bank its internal group's window reaches (node stage + 1 to + 4). The model pops free lists as the allocator does (``--list-heads``). Gaps of 3 and 4 were tried in a variant of the placement model and left out, because under ``--list-heads`` they still refuse some random host tables. Counting usable headroom in blocks of order 8 placed them with a gap of 4 as well. With a gap of 2 it refused the 4,096-VRF IPv4 table under ``--list-heads`` with skip nodes, which places in full otherwise, so we kept the rule that changes leaf placement alone.
+     - ``make placement`` (five tables of random /128s, ``customers-ipv6`` and ``aggregates-ipv6`` under ``--list-heads`` in both formats, and the refusals with the old gap under ``--narrow-leaf-gap``), then ``capacity_hosts``
+     - Modelled, not built. ``make placement`` places every required load in full, and under ``--list-heads`` all seven IPv6 loads in both formats. With the old gap all ten host replays are refused, between routes 29,206 and 47,457. ``capacity_hosts`` not run on the fix.
    * - F10. Replayed with ``--list-heads``, three other required loads are refused by groups with narrow windows: the 4,096-VRF IPv4 table at route 251,236 of 262,144 and case F3 at route 249,436 of 253,952 in the earlier formats (level-0 groups with a window of one bank), and the IPv6 pair load at route 54,386 of 65,536 with skip nodes (a level-7 group with a window of two banks).
      - Capacity missed, predicted by the model
      - None yet.

@@ -295,7 +295,7 @@ Capacity profiles
 
 Every capacity profile must load in full through the update path. The figures below come from the placement model (``make placement``), which replays each load in its order through the placement rule of the next section on buddy allocators with exact-size arrays, the reserve and group moves. The model builds the canonical trie of this section for each table loaded fresh, with skip nodes and 2-unit lists, and places their blocks by the rows of the placement rules marked for skip nodes. Loaded alone, the three IPv4 tables of the arithmetic above take exactly the node units given there, in both formats (15,859, 24,026 and 16,912 units, and 17,565, 25,766 and 33,296 in the earlier formats), which checks the model's canonical form. It frees a command's old blocks only after the command, copies an array for every removal that is not at its end, moves both groups of a node in one command and restarts the moves of a command as the update engine does. It has no lookups, no deletes and no reclamation delay, so it never merges or narrows on a delete, and its figures are estimates that the loads of ``make capacity`` must confirm. A bank holds 32,768 units.
 
-By default the model pops every free list at its lowest address, which packs blocks low in a bank and keeps its high blocks whole. With ``--list-heads`` it follows the allocator section instead: a list pops the block pushed last, a range goes back cut from its high end, and every bank holds ready blocks of orders 0, 2 and 4. ``make placement`` replays ``hosts-ipv6``, ``customers-ipv6`` and ``aggregates-ipv6`` that way in both formats and fails when one of them is not placed in full. Without the leaf gap of 4 for IPv6 nodes under a bitmap node, that replay of ``hosts-ipv6`` in the earlier formats is refused at route 30,010, against route 30,258 in ``capacity_hosts``, with bank 3 holding free blocks of 74x2 75x3 82x4 98x5 76x6 11x7 1x8 1x9 1x10 by order. With skip nodes and 2-unit lists it is refused at route 29,206. ``make placement`` also replays the other required loads with ``--list-heads`` and reports them without failing. In the earlier formats the 4,096-VRF IPv4 table is refused at route 251,236 of 262,144 and case F3 at route 249,436 of 253,952, in both by a level-0 group with a window of one bank, and with skip nodes the IPv6 pair load is refused at route 54,386 of 65,536 by a level-7 group with a window of two banks. These loads have no fix yet.
+By default the model pops every free list at its lowest address, which packs blocks low in a bank and keeps its high blocks whole. With ``--list-heads`` it follows the allocator section instead: a list pops the block pushed last, a range goes back cut from its high end, and every bank holds ready blocks of orders 0, 2 and 4. ``make placement`` replays ``hosts-ipv6``, four more tables of 65,536 random /128s (``hosts-ipv6-2`` to ``hosts-ipv6-5``), ``customers-ipv6`` and ``aggregates-ipv6`` that way in both formats and fails when one of them is not placed in full. With the leaf gap of 2 that the rule had for IPv6 nodes under a bitmap node (``--narrow-leaf-gap``), that replay of ``hosts-ipv6`` in the earlier formats is refused at route 30,010, against route 30,258 in ``capacity_hosts``, with bank 3 holding free blocks of 74x2 75x3 82x4 98x5 76x6 11x7 1x8 1x9 1x10 by order. The ten replays of the five host tables in both formats are all refused, between routes 29,206 and 47,457. ``make placement`` also replays the other required loads with ``--list-heads`` and reports them without failing. In the earlier formats the 4,096-VRF IPv4 table is refused at route 251,236 of 262,144 and case F3 at route 249,436 of 253,952, in both by a level-0 group with a window of one bank, and with skip nodes the IPv6 pair load is refused at route 54,386 of 65,536 by a level-7 group with a window of two banks. These loads have no fix yet.
 
 The model keeps the earlier formats selectable (``--old-formats``), and ``make placement`` runs both. The earlier-format figures below are those of that run. It also keeps the skip rows that the current ones replaced (``--late-targets``, new targets in the last two stages of their level and the lower skip of a split placed early), and ``make placement`` replays the IPv6 profiles and the review cases through them. ``make placement`` exits non-zero when a required load is not placed in full with 20 stages under the rule of the next section, in either format.
 
@@ -330,9 +330,9 @@ The model keeps the earlier formats selectable (``--old-formats``), and ``make p
    * - ``hosts-ipv6``
      - 65,536
      - 323,846
-     - 3, 27,884 (85 %)
+     - 3, 27,904 (85 %)
      - 32
-     - 258
+     - 1
      - 324,816, bank 3 (85 %)
      - refused at 18,115
    * - ``customers-ipv6``
@@ -477,7 +477,7 @@ Placement of nodes in stages
 
 A node must sit in a later stage than its parent. A node at level L that can still get list or bitmap children is placed no later than the limit of its level, stage 16+L for IPv4 and L+4 for IPv6, so a legal stage always exists for every level that can still lie below it. Leaf arrays may sit in any stage after their node.
 
-The RTL places by the rule of this section, except for the skip rows, which wait for skip nodes, and the leaf gap of 4 for an IPv6 node whose parent is a bitmap node, which is specified and not built. The capacity loads of the README were measured with the rule it replaced, which placed a node's first list or bitmap array in the earliest bank of its range with 4,096 free units and moved at most one group per command.
+The RTL places by the rule of this section, except for the skip rows, which wait for skip nodes, and the leaf gap of 5 for an IPv6 node whose parent is a bitmap node, which is specified and not built. The capacity loads of the README were measured with the rule it replaced, which placed a node's first list or bitmap array in the earliest bank of its range with 4,096 free units and moved at most one group per command.
 
 Groups and windows
 ~~~~~~~~~~~~~~~~~~
@@ -574,7 +574,7 @@ Rules
      - ``PLACE_ROOM``
      - the group's window without its own stage
 
-The gap g of leaf arrays is 4 for IPv4 and 2 for IPv6, except that an IPv6 node whose parent is a bitmap node has a gap of 4. The policies are:
+The gap g of leaf arrays is 4 for IPv4 and 2 for IPv6, except that an IPv6 node whose parent is a bitmap node has a gap of 5. The policies are:
 
 - ``PLACE_EARLY`` takes the earliest admitting bank from the preferred stage, then the earliest admitting bank from the low stage.
 - ``PLACE_EMPTY`` takes the admitting bank with the most free units from the preferred stage, then from the low stage.
@@ -589,7 +589,7 @@ IPv4 has 16 stages to spare on a path of four levels. A gap of 4 at levels 0 to 
 
 IPv6 has only four spare stages on a path of sixteen levels, and a fixed gap per level fails one profile or another. Spent on levels 1 to 6 it pins levels 7 to 14 to one bank each, and spent nowhere it leaves the level-2 groups of 64K random /128s with one bank. We spend one where a group will be large. A node whose parent is a bitmap node sits in a group of up to 256 nodes, and that group keeps at least two banks only if the node's own children start two stages on. IPv6 leaf arrays start two stages on for the same reason, and they cost no stage on the path because nothing is placed below a leaf.
 
-The internal group of such a node sits at node stage + 2, and the leaf arrays of its list nodes start two stages later, so the group's window is node stage + 1 to node stage + 3. The node's own leaf arrays start at node stage + 4, outside that window. Leaf arrays of many sizes that shrink as their leaves split into lists would otherwise cut the window's banks into blocks of order 2 to 7, while a quarter array of more than 32 lists needs a block of order 8. Usable headroom and spare count order-6 blocks and units, not blocks of order 8, so they stay large in that state. In ``hosts-ipv6`` the level-1 groups then have no bank in their window with four order-8 blocks, and an insert answers no-memory at about route 30,000 with banks 5 to 19 mostly free.
+The internal group of such a node opens at node stage + 2 and can move within node stage + 1 to node stage + 3, or to node stage + 4 once it sits at + 3, because the leaf arrays of its list nodes start two stages after the group. The node's own leaf arrays start at node stage + 5, outside every bank that window reaches. Leaf arrays of many sizes that shrink as their leaves split into lists would otherwise cut the window's banks into blocks of order 2 to 7, while a quarter array of more than 32 lists needs a block of order 8. Usable headroom and spare count order-6 blocks and units, not blocks of order 8, so they stay large in that state. In ``hosts-ipv6`` the level-1 groups then have no bank in their window with four order-8 blocks, and an insert answers no-memory at about route 30,000 with banks 5 to 19 mostly free.
 
 The rows marked for skip nodes apply once they are built. In those rows s, k and L are the stage, count and level of the skip node that holds the target or that is split, and t is the stage of its target. The chain of a split of a leaf is then a skip node and its target. The skip node goes where the top of today's chain goes (into the node's list array, or as a standalone level-0 node), and the target by its own row. A skip node counts as a child in stage t-k+1 wherever a range is bounded by child stages. The placement model replays these rows for inserts (Capacity profiles).
 

@@ -74,12 +74,12 @@ placement: $(PLACEMENT_MODEL)
 	rm -f $(BUILD)/placement.status
 	{ $(PLACEMENT_MODEL); echo $$? >> $(BUILD)/placement.status; } | tee $(BUILD)/placement.log
 	{ $(PLACEMENT_MODEL) --old-formats; echo $$? >> $(BUILD)/placement.status; } | tee $(BUILD)/placement_old_formats.log
-	{ $(PLACEMENT_MODEL) --list-heads --old-formats hosts customers aggregates; echo $$? >> $(BUILD)/placement.status; } | tee $(BUILD)/placement_list_heads.log
-	{ $(PLACEMENT_MODEL) --list-heads hosts customers aggregates; echo $$? >> $(BUILD)/placement.status; } | tee -a $(BUILD)/placement_list_heads.log
+	{ $(PLACEMENT_MODEL) --list-heads --old-formats hosts hosts_reseeded customers aggregates; echo $$? >> $(BUILD)/placement.status; } | tee $(BUILD)/placement_list_heads.log
+	{ $(PLACEMENT_MODEL) --list-heads hosts hosts_reseeded customers aggregates; echo $$? >> $(BUILD)/placement.status; } | tee -a $(BUILD)/placement_list_heads.log
 	$(PLACEMENT_MODEL) --list-heads --old-formats ipv4 ipv4_vrfs early_bank mixed review | tee -a $(BUILD)/placement_list_heads.log
 	$(PLACEMENT_MODEL) --list-heads ipv4 ipv4_vrfs early_bank mixed ipv6_pairs review | tee -a $(BUILD)/placement_list_heads.log
-	$(PLACEMENT_MODEL) --list-heads --narrow-leaf-gap --old-formats hosts | tee -a $(BUILD)/placement_list_heads.log
-	$(PLACEMENT_MODEL) --list-heads --narrow-leaf-gap hosts | tee -a $(BUILD)/placement_list_heads.log
+	$(PLACEMENT_MODEL) --list-heads --narrow-leaf-gap --old-formats hosts hosts_reseeded | tee -a $(BUILD)/placement_list_heads.log
+	$(PLACEMENT_MODEL) --list-heads --narrow-leaf-gap hosts hosts_reseeded | tee -a $(BUILD)/placement_list_heads.log
 	$(PLACEMENT_MODEL) --today --old-formats | tee $(BUILD)/placement_today.log
 	$(PLACEMENT_MODEL) --stages-21 --old-formats hosts customers aggregates mixed_sparse | tee $(BUILD)/placement_21.log
 	$(PLACEMENT_MODEL) --stages-21 mixed_sparse ipv6_pairs | tee -a $(BUILD)/placement_21.log

@@ -23,13 +23,13 @@ constexpr uint32_t kReserveUnits = 1u << kReserveOrder;
 constexpr int kUsableOrder = 6;
 constexpr int kIpv4Gap = 4;
 constexpr int kIpv6LeafGap = 2;
-constexpr int kIpv6WideLeafGap = 4;  // node whose parent is a bitmap node
+constexpr int kIpv6WideLeafGap = 5;  // node whose parent is a bitmap node
 constexpr uint32_t kLevel0Reservation = 16;  // the bitmap node of a level-0 list's conversion
 
 bool g_windows = true;  // the specified rule, else the rule it replaces
 bool g_skips = true;    // skip nodes and 2-unit lists, else 4-unit lists and chains of them
 bool g_late_targets = false;    // the replaced skip rows, new targets in the last two stages of their level
-bool g_wide_leaf_gap = true;    // IPv6 leaf gap of 4 under a bitmap node, else 2 as in the rule it replaces
+bool g_wide_leaf_gap = true;    // IPv6 leaf gap of 5 under a bitmap node, else 2 as in the rule it replaces
 
 // BUDDY BANK
 // Each free list is kept in the order its head pops it: lowest address first, or with --list-heads the
@@ -399,8 +399,8 @@ int place_first_internal(const Node* node, uint32_t size) {
 
 // Leaf arrays keep off the stages just after their node, because a leaf array there caps the window of the
 // group that holds the node and, at level 0, the stages left for the node's conversion. An IPv6 node under a
-// bitmap node also keeps them out of its own internal window (stage + 1 to + 3), because leaf arrays that
-// shrink there cut the banks into blocks smaller than the order-8 quarter arrays of that group.
+// bitmap node also keeps them out of every bank its internal window reaches (stage + 1 to + 4), because leaf
+// arrays that shrink there cut the banks into blocks smaller than the order-8 quarter arrays of that group.
 int place_first_leaf(const Node* node, uint32_t size) {
   int stage = stage_of(node);
   int gap = !g_windows ? 1 : node->family == kIpv4 ? kIpv4Gap : kIpv6LeafGap;
@@ -1485,6 +1485,9 @@ int main(int argc, char** argv) {
     load("bgp-ipv4-256k as 4,096 VRFs of 64", routes, {}, true);
   }
   if (selected("hosts")) load("hosts-ipv6", ipv6_host_table("hosts-ipv6", 65536, 1), {}, true);
+  if (std::find(wanted.begin(), wanted.end(), "hosts_reseeded") != wanted.end())
+    for (const char* table : {"hosts-ipv6-2", "hosts-ipv6-3", "hosts-ipv6-4", "hosts-ipv6-5"})
+      load(table, ipv6_host_table(table, 65536, 1), {}, true);
   if (selected("customers")) load("customers-ipv6", ipv6_customer_table("customers-ipv6", 1), {}, true);
   if (selected("aggregates")) load("aggregates-ipv6", ipv6_aggregate_table("aggregates-ipv6", 1), {}, true);
   if (selected("early_bank")) load("131,072 /24s after small tables", quad_table(145), early_tables(), true);
