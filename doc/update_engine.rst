@@ -617,7 +617,7 @@ The rule and the figures behind it are in the specification (Placement of nodes 
      - 0
      - no
 
-The gap g is 4 for IPv4 and 2 for IPv6, and ``stage_pref`` is capped at ``stage_hi`` + 1, which leaves the preferred range empty. The limit of level l is 16 + l for IPv4 and l + 4 for IPv6, capped at 19. A leaf array and the list and bitmap arrays of a node use two stages, kept while the group has children. Deletes set ``reserve_ok`` in their requests, except for the blocks of a collapse or a shrink.
+The gap g is 4 for IPv4 and 2 for IPv6, and ``stage_pref`` is capped at ``stage_hi`` + 1, which leaves the preferred range empty. The placement rule gives an IPv6 node whose parent is a bitmap node a gap of 5, and the engine does not apply it yet (specification, Placement of nodes in stages). The limit of level l is 16 + l for IPv4 and l + 4 for IPv6, capped at 19. A leaf array and the list and bitmap arrays of a node use two stages, kept while the group has children. Deletes set ``reserve_ok`` in their requests, except for the blocks of a collapse or a shrink.
 
 An IPv6 first list or bitmap array is asked for in two requests at most. The first covers node stage + 1 and node stage + 2 with ``PLACE_EARLY``, and when its answer comes from a bank that does not admit it (``admitted`` clear in the answer), the engine gives the block back at once and asks again over the whole range with ``PLACE_ROOM``.
 
