@@ -306,7 +306,7 @@ The revision of the plan after the first capacity loads (group windows, IPv6 pat
 Placement rule
 --------------
 
-The first placement rule of the specification (an IPv4 gap, admission by usable headroom less a flat reservation per IPv6 group, and moves of both groups of a node) was reviewed before its RTL in the same way, with variants of the placement model. Every row below was fixed by revising the rule in the specification (Placement of nodes in stages). The revised rule is built except for the skip rows. The top-level tests ``window_full_ipv4``, ``window_full_ipv6``, ``move_double_ipv4`` and ``move_double_ipv6``, which fail on the rule it replaced, pass on it. No capacity load has been run on it.
+The first placement rule of the specification (an IPv4 gap, admission by usable headroom less a flat reservation per IPv6 group, and moves of both groups of a node) was reviewed before its RTL in the same way, with variants of the placement model. Every row below except F10 was fixed by revising the rule in the specification (Placement of nodes in stages). The revised rule is built except for the skip rows and the leaf gap of F9. The top-level tests ``window_full_ipv4``, ``window_full_ipv6``, ``move_double_ipv4`` and ``move_double_ipv6``, which fail on the rule it replaced, pass on it. No capacity load has been run on it.
 
 .. list-table::
    :header-rows: 1
