@@ -155,19 +155,19 @@ Tests
      - Passes, with 26 filler groups moved and the first leaf node's leaf group moved from bank 2 to bank 5
    * - Conversion move, IPv4
      - Top
-     - The node under test holds two level-2 bitmap nodes (32 units), a full level-2 list of 16 /24s and one more list, all in the filled bank. The 17th /24 of the full list converts it, so the node's bitmap array must grow to 48 units and its internal group must move (``move_removal_conversion_ipv4``, and ``move_conversion_ipv4`` on its own fill).
+     - The node under test holds two level-2 bitmap nodes (32 units), a full level-2 list of 16 /24s and one more list, all in the filled bank. The 17th /24 of the full list converts it, so the node's bitmap array must grow to 48 units and its internal group must move (``move_removal_conversion_ipv4``, and ``move_conversion_ipv4`` on its own fill in ``make test-long``).
      - Both pass. In the shared fill the conversion node's internal group moved from bank 8 to bank 18.
    * - Conversion move, IPv6
      - Top
-     - The same in IPv6 (``move_removal_conversion_ipv6``, and ``move_conversion_ipv6`` on its own fill).
+     - The same in IPv6 (``move_removal_conversion_ipv6``, and ``move_conversion_ipv6`` on its own fill in ``make test-long``).
      - Both pass. In the shared fill the conversion node's internal group moved from bank 3 to bank 6.
    * - Removal move, IPv4
      - Top
-     - The node under test holds 34 leaves (34 units) in the filled bank and no lists. A second /24 in the region of its third leaf splits that leaf, and the removal copy of the leaf array (33 units) cannot stay in its bank, so the leaf group must move while the new list array is placed afresh (``move_removal_conversion_ipv4``, and ``move_removal_ipv4`` on its own fill).
+     - The node under test holds 34 leaves (34 units) in the filled bank and no lists. A second /24 in the region of its third leaf splits that leaf, and the removal copy of the leaf array (33 units) cannot stay in its bank, so the leaf group must move while the new list array is placed afresh (``move_removal_conversion_ipv4``, and ``move_removal_ipv4`` on its own fill in ``make test-long``).
      - Passes, with the leaf group moved from bank 2 to bank 4 and the new list array placed in bank 2
    * - Removal move, IPv6
      - Top
-     - The same with 10 leaves of 4 units each, shrinking to 9 (``move_removal_conversion_ipv6``, and ``move_removal_ipv6`` on its own fill).
+     - The same with 10 leaves of 4 units each, shrinking to 9 (``move_removal_conversion_ipv6``, and ``move_removal_ipv6`` on its own fill in ``make test-long``).
      - Passes, with the leaf group moved from bank 2 to bank 4 and the new list array placed in bank 2
    * - Double move, IPv4
      - Top
