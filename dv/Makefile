@@ -78,6 +78,7 @@ placement: $(PLACEMENT_MODEL)
 	{ $(PLACEMENT_MODEL) --list-heads hosts hosts_reseeded customers aggregates; echo $$? >> $(BUILD)/placement.status; } | tee -a $(BUILD)/placement_list_heads.log
 	$(PLACEMENT_MODEL) --list-heads --old-formats ipv4 ipv4_vrfs early_bank mixed review | tee -a $(BUILD)/placement_list_heads.log
 	$(PLACEMENT_MODEL) --list-heads ipv4 ipv4_vrfs early_bank mixed ipv6_pairs review | tee -a $(BUILD)/placement_list_heads.log
+	$(PLACEMENT_MODEL) --list-heads hosts_sixth | tee -a $(BUILD)/placement_list_heads.log
 	$(PLACEMENT_MODEL) --list-heads --narrow-leaf-gap --old-formats hosts hosts_reseeded | tee -a $(BUILD)/placement_list_heads.log
 	$(PLACEMENT_MODEL) --list-heads --narrow-leaf-gap hosts hosts_reseeded | tee -a $(BUILD)/placement_list_heads.log
 	$(PLACEMENT_MODEL) --today --old-formats | tee $(BUILD)/placement_today.log

@@ -386,12 +386,17 @@ int place_today(int low, int high, uint32_t size) {
   return best;
 }
 
+bool wide_leaf_gap(const Node* node) {
+  return g_windows && g_wide_leaf_gap && node->family == kIpv6 && node->parent && node->parent->bitmap;
+}
+
 // IPv6 spends at most one spare stage here, and more only when neither bank admits the group
 int place_first_internal(const Node* node, uint32_t size) {
   int stage = stage_of(node), high = limit(node->family, node->level + 1);
   if (!g_windows) return place_today(stage + 1, high, size);
   if (node->family == kIpv4) return place_early(stage + kIpv4Gap, stage + 1, high, size, 0);
   bool wide = node->parent && node->parent->bitmap;
+  if (wide_leaf_gap(node)) high = std::min(high, stage + kIpv6WideLeafGap - 1);
   for (int candidate : {wide ? stage + 2 : stage + 1, wide ? stage + 1 : stage + 2})
     if (candidate <= high && admits(candidate, size, size) && banks[candidate].fits(size)) return candidate;
   return place_room(stage + 1, high, size, size);
@@ -401,11 +406,12 @@ int place_first_internal(const Node* node, uint32_t size) {
 // group that holds the node and, at level 0, the stages left for the node's conversion. An IPv6 node under a
 // bitmap node also keeps them out of every bank its internal window reaches (stage + 1 to + 4), because leaf
 // arrays that shrink there cut the banks into blocks smaller than the order-8 quarter arrays of that group.
+// The preferred stage is capped at the last bank, because past it PLACE_EMPTY falls back to node stage + 1.
 int place_first_leaf(const Node* node, uint32_t size) {
   int stage = stage_of(node);
   int gap = !g_windows ? 1 : node->family == kIpv4 ? kIpv4Gap : kIpv6LeafGap;
-  if (g_windows && g_wide_leaf_gap && node->family == kIpv6 && node->parent && node->parent->bitmap) gap = kIpv6WideLeafGap;
-  return place_empty(stage + gap, stage + 1, g_stages - 1, size);
+  if (wide_leaf_gap(node)) gap = kIpv6WideLeafGap;
+  return place_empty(std::min(stage + gap, g_stages - 1), stage + 1, g_stages - 1, size);
 }
 
 int place_level0(int high, uint32_t size) {
@@ -437,8 +443,20 @@ struct Move {
 };
 std::vector<Move> moves;  // moves of the command so far
 
+// WINDOWS
+// Under the gap of 5 the internal window stops at node stage + 4 and the leaf window starts at node stage + 5.
+// The leaf window falls back to node stage + 1 only when node stage + 5 is past the last bank.
+int window_low(const Node* node, bool internal) {
+  int stage = stage_of(node);
+  if (!internal && wide_leaf_gap(node) && stage + kIpv6WideLeafGap < g_stages) return stage + kIpv6WideLeafGap;
+  return stage + 1;
+}
+
 int window_high(const Node* node, bool internal) {
-  return internal ? std::min(limit(node->family, node->level + 1), smallest_child_stage(node) - 1) : g_stages - 1;
+  if (!internal) return g_stages - 1;
+  int high = std::min(limit(node->family, node->level + 1), smallest_child_stage(node) - 1);
+  if (wide_leaf_gap(node)) high = std::min(high, stage_of(node) + kIpv6WideLeafGap - 1);
+  return high;
 }
 
 // Every array of the group is placed in one bank of its window other than its own, most spare first. A bank
@@ -500,7 +518,7 @@ void give_back(std::vector<Move>* given_back) {
 
 bool place_group(Node* node, bool internal, const Sizes& sizes, std::vector<Move>* given_back) {
   int old = internal ? node->internal_stage : node->leaf_stage;
-  int low = stage_of(node) + 1, high = window_high(node, internal);
+  int low = window_low(node, internal), high = window_high(node, internal);
   std::vector<bool> tried(g_stages, false);
 
   std::vector<std::pair<int, int>> members;
@@ -646,7 +664,7 @@ void change(Node* node, int code, int q, int delta, bool at_end = true, uint32_t
   sizes.element[code][q] = element;
   if (move_group(node, internal, sizes)) return;
   if (!covered && copy_in_place()) return;
-  int low = stage_of(node) + 1;
+  int low = window_low(node, internal);
   int high = window_high(node, internal);
   refuse(std::string(node->family == kIpv6 ? "IPv6 " : "IPv4 ") + (internal ? "internal" : "leaf") +
          " group of a level-" + std::to_string(node->level) + (node->bitmap ? " bitmap" : " list") +
@@ -1087,8 +1105,8 @@ void report_levels(uint32_t family) {
       leaves[node->leaf_stage] += node->leaves.size() * leaf_units(node->family);
     }
     if (has_group(node, true)) {
-      int low = stage_of(node) + 1;
-      int high = std::min(limit(node->family, node->level + 1), smallest_child_stage(node) - 1);
+      int low = window_low(node, true);
+      int high = window_high(node, true);
       windows[node->level + 1][high - low + 1]++;
     }
     for (const auto& child : node->children) stack.push_back(child.second);
@@ -1488,6 +1506,8 @@ int main(int argc, char** argv) {
   if (std::find(wanted.begin(), wanted.end(), "hosts_reseeded") != wanted.end())
     for (const char* table : {"hosts-ipv6-2", "hosts-ipv6-3", "hosts-ipv6-4", "hosts-ipv6-5"})
       load(table, ipv6_host_table(table, 65536, 1), {}, true);
+  if (std::find(wanted.begin(), wanted.end(), "hosts_sixth") != wanted.end())
+    load("hosts-ipv6-15", ipv6_host_table("hosts-ipv6-15", 65536, 1));
   if (selected("customers")) load("customers-ipv6", ipv6_customer_table("customers-ipv6", 1), {}, true);
   if (selected("aggregates")) load("aggregates-ipv6", ipv6_aggregate_table("aggregates-ipv6", 1), {}, true);
   if (selected("early_bank")) load("131,072 /24s after small tables", quad_table(145), early_tables(), true);
