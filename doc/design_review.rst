@@ -306,7 +306,7 @@ The revision of the plan after the first capacity loads (group windows, IPv6 pat
 Placement rule
 --------------
 
-The first placement rule of the specification (an IPv4 gap, admission by usable headroom less a flat reservation per IPv6 group, and moves of both groups of a node) was reviewed before its RTL in the same way, with variants of the placement model. Every row below except F10 was fixed by revising the rule in the specification (Placement of nodes in stages). The revised rule is built except for the skip rows and the leaf gap of F9. The top-level tests ``window_full_ipv4``, ``window_full_ipv6``, ``move_double_ipv4`` and ``move_double_ipv6``, which fail on the rule it replaced, pass on it. No capacity load has been run on it.
+The first placement rule of the specification (an IPv4 gap, admission by usable headroom less a flat reservation per IPv6 group, and moves of both groups of a node) was reviewed before its RTL in the same way, with variants of the placement model. Every row below except F10 and F12 was fixed by revising the rule in the specification (Placement of nodes in stages). The revised rule is built except for the skip rows and the leaf gap of F9 with the changes of F11 and F14. F11 to F14 were found when the gap of 5 was reviewed with the placement model. The top-level tests ``window_full_ipv4``, ``window_full_ipv6``, ``move_double_ipv4`` and ``move_double_ipv6``, which fail on the rule it replaced, pass on it. No capacity load has been run on it.
 
 .. list-table::
    :header-rows: 1
@@ -361,12 +361,32 @@ The first placement rule of the specification (an IPv4 gap, admission by usable 
      - False no-memory, capacity missed
      - An IPv6 node whose parent is a bitmap node places its first leaf array from node stage + 5, outside every bank its internal group's window reaches (node stage + 1 to + 4). The model pops free lists as the allocator does (``--list-heads``). Gaps of 3 and 4 were tried in a variant of the placement model and left out, because under ``--list-heads`` they still refuse some random host tables. Counting usable headroom in blocks of order 8 placed them with a gap of 4 as well. With a gap of 2 it refused the 4,096-VRF IPv4 table under ``--list-heads`` with skip nodes, which places in full otherwise, so we kept the rule that changes leaf placement alone.
      - ``make placement`` (five tables of random /128s, ``customers-ipv6`` and ``aggregates-ipv6`` under ``--list-heads`` in both formats, and the refusals with the old gap under ``--narrow-leaf-gap``), then ``capacity_hosts``
-     - Modelled, not built. ``make placement`` places every required load in full, and under ``--list-heads`` all seven IPv6 loads in both formats. With the old gap all ten host replays are refused, between routes 29,206 and 47,457. ``capacity_hosts`` not run on the fix.
+     - Modelled, not built. ``make placement`` places every required load in full, and under ``--list-heads`` all seven IPv6 loads in both formats. With the old gap all ten host replays are refused, between routes 29,206 and 47,457. ``capacity_hosts`` not run on the fix. Five random host tables were tried, and a sixth is refused (F12).
    * - F10. Replayed with ``--list-heads``, three other required loads are refused by groups with narrow windows: the 4,096-VRF IPv4 table at route 251,236 of 262,144 and case F3 at route 249,436 of 253,952 in the earlier formats (level-0 groups with a window of one bank), and the IPv6 pair load at route 54,386 of 65,536 with skip nodes (a level-7 group with a window of two banks).
      - Capacity missed, predicted by the model
      - None yet.
      - ``make placement``, which reports these replays without failing, then ``capacity_vrfs`` and ``capacity_ipv6_pairs``
      - Open
+   * - F11. The members of the internal group of an IPv6 node N under a bitmap node are IPv6 nodes under a bitmap node too, so their leaf arrays also start five stages on. A group of level-2 nodes in stage 2 then had a window of 2 to 6, which holds N's own leaf bank (stage 6). In ``hosts-ipv6`` bank 6 held 928 units of level-2 nodes beside the level-1 leaf arrays, and a level-2 node there left its own group only bank 7 (5 level-3 groups with a window of one bank by default, and 7 to 35 per host table under ``--list-heads`` in the earlier formats). Leaf group moves used node stage + 1 to 19 and brought leaf arrays back into the internal window (80 moves in ``hosts-ipv6`` under ``--list-heads``).
+     - Rule broken, a test that fails a correct design
+     - The internal window of such a node stops at node stage + 4, and its leaf group moves within node stage + 5 to 19 (node stage + 1 to 19 when node stage + 5 is past 19).
+     - ``make placement`` (level-2 and level-3 windows of the host tables in both formats under ``--list-heads``)
+     - Specified and modelled, not built. ``make placement`` places every required load in full. Level-2 nodes of ``hosts-ipv6`` sit in banks 2 to 5, and no level-2 or level-3 group of the ten host replays has a window of one bank. In the IPv6 pair load 495 of 512 level-8 groups have a window of four banks (247 had five), and the load is still placed.
+   * - F12. ``hosts-ipv6-15``, a sixth table of 65,536 random /128s, with skip nodes under ``--list-heads``. A level-1 internal group in bank 2 with a window of banks 2 and 3 cannot grow, while both banks are full and banks 4 to 6 are mostly free. In single runs of the model outside ``make placement``, ``hosts-ipv6-6`` to ``-14`` are placed in that format and ``-6`` to ``-15`` in the earlier formats, and with the gap of 2 all ten are refused with skip nodes, between routes 29,423 and 32,858.
+     - Capacity missed, predicted by the model
+     - None yet. The cause is the window of the level-1 group, bounded by its members' internal arrays at member stage + 2, and not the leaf arrays (the fix of F11 does not place it either).
+     - ``make placement``, which reports this replay without failing
+     - Open. Refused at route 56,653 of 65,536 with the fix of F11 (56,507 before it).
+   * - F13. The summary and windows tables of Capacity profiles still gave figures from before the gap of 5 (one-VRF IPv4 fullest bank 22,849 with 321 and 6 moves, 4,096 VRFs with 11 level-1 groups of one bank, ``hosts-ipv6`` level 2 in banks 2 to 4).
+     - Stale figures
+     - Both tables regenerated from ``make placement``.
+     - ``make placement``
+     - Specified and modelled, not built
+   * - F14. For a node in stage 15 or later, node stage + 5 is past 19, so the preferred stage of its leaf array was capped at 20 and ``PLACE_EMPTY`` could take node stage + 1. A level-12 node in stage 15 under a level-11 bitmap node in stage 13 could then put its leaf array in stage 16, which caps the window of its holding group at 14 to 15.
+     - Window narrower than the rule intends, levels 12 to 14 only
+     - The preferred stage of a leaf array is the lower of node stage + g and 19.
+     - ``make placement``
+     - Specified and modelled, not built
 
 Skip nodes and 2-unit lists
 ---------------------------

@@ -295,7 +295,7 @@ Capacity profiles
 
 Every capacity profile must load in full through the update path. The figures below come from the placement model (``make placement``), which replays each load in its order through the placement rule of the next section on buddy allocators with exact-size arrays, the reserve and group moves. The model builds the canonical trie of this section for each table loaded fresh, with skip nodes and 2-unit lists, and places their blocks by the rows of the placement rules marked for skip nodes. Loaded alone, the three IPv4 tables of the arithmetic above take exactly the node units given there, in both formats (15,859, 24,026 and 16,912 units, and 17,565, 25,766 and 33,296 in the earlier formats), which checks the model's canonical form. It frees a command's old blocks only after the command, copies an array for every removal that is not at its end, moves both groups of a node in one command and restarts the moves of a command as the update engine does. It has no lookups, no deletes and no reclamation delay, so it never merges or narrows on a delete, and its figures are estimates that the loads of ``make capacity`` must confirm. A bank holds 32,768 units.
 
-By default the model pops every free list at its lowest address, which packs blocks low in a bank and keeps its high blocks whole. With ``--list-heads`` it follows the allocator section instead: a list pops the block pushed last, a range goes back cut from its high end, and every bank holds ready blocks of orders 0, 2 and 4. ``make placement`` replays ``hosts-ipv6``, four more tables of 65,536 random /128s (``hosts-ipv6-2`` to ``hosts-ipv6-5``), ``customers-ipv6`` and ``aggregates-ipv6`` that way in both formats and fails when one of them is not placed in full. With the leaf gap of 2 that the rule had for IPv6 nodes under a bitmap node (``--narrow-leaf-gap``), that replay of ``hosts-ipv6`` in the earlier formats is refused at route 30,010, against route 30,258 in ``capacity_hosts``, with bank 3 holding free blocks of 74x2 75x3 82x4 98x5 76x6 11x7 1x8 1x9 1x10 by order. The ten replays of the five host tables in both formats are all refused, between routes 29,206 and 47,457. ``make placement`` also replays the other required loads with ``--list-heads`` and reports them without failing. In the earlier formats the 4,096-VRF IPv4 table is refused at route 251,236 of 262,144 and case F3 at route 249,436 of 253,952, in both by a level-0 group with a window of one bank, and with skip nodes the IPv6 pair load is refused at route 54,386 of 65,536 by a level-7 group with a window of two banks. These loads have no fix yet.
+By default the model pops every free list at its lowest address, which packs blocks low in a bank and keeps its high blocks whole. With ``--list-heads`` it follows the allocator section instead: a list pops the block pushed last, a range goes back cut from its high end, and every bank holds ready blocks of orders 0, 2 and 4. ``make placement`` replays ``hosts-ipv6``, four more tables of 65,536 random /128s (``hosts-ipv6-2`` to ``hosts-ipv6-5``), ``customers-ipv6`` and ``aggregates-ipv6`` that way in both formats and fails when one of them is not placed in full. With the leaf gap of 2 that the rule had for IPv6 nodes under a bitmap node (``--narrow-leaf-gap``), that replay of ``hosts-ipv6`` in the earlier formats is refused at route 30,010, against route 30,258 in ``capacity_hosts``, with bank 3 holding free blocks of 74x2 75x3 82x4 98x5 76x6 11x7 1x8 1x9 1x10 by order. The ten replays of the five host tables in both formats are all refused, between routes 29,206 and 47,457. Only these five random host tables were tried for the gap of 5. A sixth (``hosts-ipv6-15``), which ``make placement`` replays with skip nodes under ``--list-heads`` and reports without failing, is refused at route 56,653 by a level-1 group with a window of banks 2 and 3, while banks 4 to 6 are mostly free. That limit is still open. ``make placement`` also replays the other required loads with ``--list-heads`` and reports them without failing. In the earlier formats the 4,096-VRF IPv4 table is refused at route 251,236 of 262,144 and case F3 at route 249,436 of 253,952, in both by a level-0 group with a window of one bank, and with skip nodes the IPv6 pair load is refused at route 54,386 of 65,536 by a level-7 group with a window of two banks. These loads have no fix yet.
 
 The model keeps the earlier formats selectable (``--old-formats``), and ``make placement`` runs both. The earlier-format figures below are those of that run. It also keeps the skip rows that the current ones replaced (``--late-targets``, new targets in the last two stages of their level and the lower skip of a split placed early), and ``make placement`` replays the IPv6 profiles and the review cases through them. ``make placement`` exits non-zero when a required load is not placed in full with 20 stages under the rule of the next section, in either format.
 
@@ -314,15 +314,15 @@ The model keeps the earlier formats selectable (``--old-formats``), and ``make p
    * - ``bgp-ipv4-256k`` in one VRF
      - 262,144
      - 216,543
-     - 8, 22,849 (70 %)
-     - 321
-     - 6
+     - 8, 22,488 (69 %)
+     - 327
+     - 2
      - 216,647, bank 8 (71 %)
      - refused at 42,124
    * - ``bgp-ipv4-256k`` as 4,096 VRFs of 64
      - 262,144
      - 428,986
-     - 1, 31,626 (97 %)
+     - 1, 31,644 (97 %)
      - 0
      - 0
      - 464,086, bank 2 (97 %)
@@ -362,9 +362,9 @@ The model keeps the earlier formats selectable (``--old-formats``), and ``make p
    * - 131,072 IPv4 and 32,768 IPv6 over 1,024 VRFs
      - 163,840
      - 223,751
-     - 4, 23,791 (73 %)
-     - 143
-     - 58
+     - 4, 23,527 (72 %)
+     - 166
+     - 51
      - 273,645, bank 0 (67 %)
      - refused at 48,753
    * - 32,768 IPv6 /128 pairs after their aggregates
@@ -393,15 +393,15 @@ Every required profile is placed in full with skip nodes and 2-unit lists, and n
    * - ``bgp-ipv4-256k`` as 4,096 VRFs of 64
      - 1
      - 1 to 8
-     - 11 of 1 bank, 474 of 4, the rest of 5 or more, 1,303 of them of 7
+     - 1 of 4 banks, 1 of 5, the rest of 7 or more, 1,769 of them of 7
    * - ``hosts-ipv6``
      - 2
-     - 2 to 4
-     - 36 of 2 banks, 28 of 3
+     - 2 to 5
+     - 35 of 2 banks, 26 of 3, 3 of 4
    * - ``hosts-ipv6``
      - 3
      - 4 to 7
-     - 4 of 2 banks, the rest 3 to 5
+     - 60 of 2 banks, 276 of 3, 128 of 4
    * - ``customers-ipv6``
      - 7
      - 7 to 11
@@ -421,19 +421,19 @@ Every required profile is placed in full with skip nodes and 2-unit lists, and n
    * - IPv6 pairs
      - 8 (skip nodes)
      - 8 to 12
-     - 17 of 3 banks, 248 of 4, 247 of 5
+     - 17 of 3 banks, 495 of 4
 
 Notes on the profiles:
 
 - Skip nodes and 2-unit lists change the one-VRF IPv4 table little, because its regions are dense. The 4,096-VRF table saves 35,100 units, and the early-bank table halves, because each of its level-2 regions holds four /24s in a 2-unit list.
-- In the one-VRF BGP table the 321 moves are about one insert in 800, and the largest reads 105 nodes.
+- In the one-VRF BGP table the 327 moves are about one insert in 800, and the largest reads 117 nodes.
 - The 4,096-VRF table fills 65 percent of node memory, mostly with leaves. Banks 0 to 3 hold standalone level-0 nodes and fill to 97 percent. Each level-0 list reserves 16 units in its bank, so its conversion finds a block before the stages of its children.
-- In the host routes the level-1 nodes are bitmap nodes, so their level-2 nodes open their level-3 lists two stages on, and IPv6 leaf arrays start two stages after their node. Every level-2 group keeps a window of two banks or more.
+- In the host routes the level-0 and level-1 nodes are bitmap nodes, so the level-2 nodes open their level-3 lists two stages on, and the leaf arrays of the level-1 and level-2 nodes start five stages after their node. Every level-2 and level-3 group keeps a window of two banks or more, here and in the ten ``--list-heads`` replays of the five host tables.
 - A new skip target above the last level goes to the earliest admitting bank from s+k. In the customer and aggregate profiles the targets of the skip nodes above the dense level therefore sit right after their skip nodes, and every group of the dense level (the level-7 lists of the customer profile and the level-5 lists of the aggregate profile) keeps all five banks of its window. Under the replaced rows those targets took the last stages of their levels, and the dense level kept five banks in 24 of 256 groups and at most two banks respectively.
-- The same rule leaves some IPv4 groups that hold a skip node with their own bank only, because the target sits k stages after the skip. In the 4,096-VRF table 11 level-0 groups are in that state, and the table still loads without a move.
+- An IPv4 target prefers the gap of its family per skipped level, so no group of the 4,096-VRF table that holds a skip node is left with its own bank only, and the table loads without a move.
 - In the early-bank load three VRFs of six IPv6 /128 pairs and a small IPv4 table (10.0.0.0/8 with 10.1.2.0/24) go first. In the earlier formats each pair is a chain of 16 lists through banks 0 to 15. With skip nodes it is a skip node and a target, so the early banks stay nearly empty. The large table is 131,072 /24s, four in every /17 below 0.0.0.0/1. Its 67 moves read at most 159 nodes.
 - In the mixed load, VRF v holds routes 128v to 128v+127 of ``bgp-ipv4-256k`` in load order and the 32 /64 routes of four customers of ``customers-ipv6`` (the routes 64v to 64v+31 of that profile in address order), all shuffled together.
-- The IPv6 pairs load 2000::/3, 2001::/16, 2001:db8::/32 and 2001:db8::/48 first, then ::1/128 and ::2/128 of 2001:db8:0:2i::/64 for i from 0 to 32,767 in that order, as ``capacity_ipv6_pairs`` sends them. The targets of the level-2 and level-4 skip nodes above the pairs sit right after them (stages 3 and 5), so the level-7 nodes are in bank 7 and the level-8 skip nodes spread over banks 8 to 12. The 32,768 level-15 targets go to the latest admitting banks and fill banks 19 and 18 to 97 percent before the last 1,086 go to bank 17. Every level-8 group keeps a window of three banks or more.
+- The IPv6 pairs load 2000::/3, 2001::/16, 2001:db8::/32 and 2001:db8::/48 first, then ::1/128 and ::2/128 of 2001:db8:0:2i::/64 for i from 0 to 32,767 in that order, as ``capacity_ipv6_pairs`` sends them. The targets of the level-2 and level-4 skip nodes above the pairs sit right after them (stages 3 and 5), so the level-7 nodes are in bank 7 and the level-8 skip nodes spread over banks 8 to 12. The level-7 nodes sit under a bitmap node, so their windows stop at bank 11, and the groups that the lower skip nodes of splits opened in bank 12 stay there. The 32,768 level-15 targets go to the latest admitting banks and fill banks 19 and 18 to 97 percent before the last 1,086 go to bank 17. Every level-8 group keeps a window of three banks or more.
 - Under the replaced rows the targets above the pairs took the last stages of levels 3 and 5 (stages 6 and 9), the level-6 and level-7 nodes sat at their limits (stages 10 and 11) and every level-8 skip node landed in bank 12. Its level-15 targets all landed in bank 19, each exactly k stages after its skip node, so all 124 level-8 groups had a window of one bank, and bank 12 refused at route 15,858 the first copy that its full groups needed.
 
 The model does not place two loads in full:
@@ -477,7 +477,7 @@ Placement of nodes in stages
 
 A node must sit in a later stage than its parent. A node at level L that can still get list or bitmap children is placed no later than the limit of its level, stage 16+L for IPv4 and L+4 for IPv6, so a legal stage always exists for every level that can still lie below it. Leaf arrays may sit in any stage after their node.
 
-The RTL places by the rule of this section, except for the skip rows, which wait for skip nodes, and the leaf gap of 5 for an IPv6 node whose parent is a bitmap node, which is specified and not built. The capacity loads of the README were measured with the rule it replaced, which placed a node's first list or bitmap array in the earliest bank of its range with 4,096 free units and moved at most one group per command.
+The RTL places by the rule of this section, except for the skip rows, which wait for skip nodes, and the leaf gap of 5 for an IPv6 node whose parent is a bitmap node with the windows that go with it and the cap of a leaf array's preferred stage at 19, which are specified and not built. The capacity loads of the README were measured with the rule it replaced, which placed a node's first list or bitmap array in the earliest bank of its range with 4,096 free units and moved at most one group per command.
 
 Groups and windows
 ~~~~~~~~~~~~~~~~~~
@@ -492,8 +492,12 @@ The arrays of a node form two groups, and every array of a group sits in the gro
      - Window
    * - Leaf group
      - N's stage + 1 to 19
+   * - Leaf group of an IPv6 node N whose parent is a bitmap node
+     - N's stage + 5 to 19, or N's stage + 1 to 19 when N's stage + 5 is past 19
    * - Internal group, holding nodes of level l
      - N's stage + 1 to the lower of limit(l) and the smallest child stage of the nodes in the group minus 1
+   * - Internal group of an IPv6 node N whose parent is a bitmap node
+     - as above, and no later than N's stage + 4
 
 The smallest child stage counts the leaf and internal stages of every node in the group that has children of that kind. Once skip nodes exist, a skip node with k skipped levels and its target in stage t counts as a child in stage t-k+1, so a move never takes the stages that a later split of the skip needs.
 
@@ -536,7 +540,7 @@ Rules
      - node stage + 4 to limit(child level), then from node stage + 1
    * - IPv6 node's first list or bitmap array
      - ``PLACE_EARLY``
-     - node stage + 2 if the node's parent is a bitmap node, else node stage + 1, then the other of the two, each within limit(child level)
+     - node stage + 2 if the node's parent is a bitmap node, else node stage + 1, then the other of the two, each within limit(child level), then the internal window
    * - Target of a new IPv4 skip node above the last level (once skip nodes are built)
      - ``PLACE_EARLY``
      - the lower of s+4k and limit(L+k) to limit(L+k), then from s+k
@@ -557,7 +561,7 @@ Rules
      - N's stage + 1 to t-(k-j-1)
    * - A node's first leaf array
      - ``PLACE_EMPTY``
-     - node stage + g to 19, then from node stage + 1
+     - the lower of node stage + g and 19 to 19, then from node stage + 1
    * - Standalone level-0 node
      - ``PLACE_EARLY``
      - 0 to limit(0)
@@ -583,13 +587,15 @@ The gap g of leaf arrays is 4 for IPv4 and 2 for IPv6, except that an IPv6 node 
 - When no bank admits, all four take the bank with the largest spare that can hold the block.
 - Ties go to the lower stage.
 
-The IPv6 first list or bitmap array has two candidate stages only, and the fallback to the largest spare over the whole range is the one place that can spend more than one spare stage.
+The IPv6 first list or bitmap array has two candidate stages only, and the fallback to the largest spare over the group's window is the one place that can spend more than one spare stage.
 
 IPv4 has 16 stages to spare on a path of four levels. A gap of 4 at levels 0 to 2 puts a level-3 group no later than stage 12 for a level-0 node in stage 0, well within the limit, and gives every IPv4 group a window of several banks. Leaf arrays keep the gap as well, because a leaf array right after its node would cap the window of the group that holds the node at that node's own stage, and at level 0 it would leave a conversion only the stages before it. The banks a gap skips take the level-0 nodes and leaves of other tables, IPv6 nodes, and the groups that move into them.
 
 IPv6 has only four spare stages on a path of sixteen levels, and a fixed gap per level fails one profile or another. Spent on levels 1 to 6 it pins levels 7 to 14 to one bank each, and spent nowhere it leaves the level-2 groups of 64K random /128s with one bank. We spend one where a group will be large. A node whose parent is a bitmap node sits in a group of up to 256 nodes, and that group keeps at least two banks only if the node's own children start two stages on. IPv6 leaf arrays start two stages on for the same reason, and they cost no stage on the path because nothing is placed below a leaf.
 
-The internal group of such a node opens at node stage + 2 and can move within node stage + 1 to node stage + 3, or to node stage + 4 once it sits at + 3, because the leaf arrays of its list nodes start two stages after the group. The node's own leaf arrays start at node stage + 5, outside every bank that window reaches. Leaf arrays of many sizes that shrink as their leaves split into lists would otherwise cut the window's banks into blocks of order 2 to 7, while a quarter array of more than 32 lists needs a block of order 8. Usable headroom and spare count order-6 blocks and units, not blocks of order 8, so they stay large in that state. In ``hosts-ipv6`` the level-1 groups then have no bank in their window with four order-8 blocks, and an insert answers no-memory at about route 30,000 with banks 5 to 19 mostly free.
+The internal group of such a node opens at node stage + 2 and moves within node stage + 1 to node stage + 4. The cap is needed because the members of that group are themselves IPv6 nodes under a bitmap node. Their leaf arrays start five stages after the group, so the smallest child stage alone would let the window reach node stage + 5 or later. The node's own leaf arrays start at node stage + 5 and their group moves within node stage + 5 to 19, so the two windows of the node never share a bank. Leaf arrays of many sizes that shrink as their leaves split into lists would otherwise cut the window's banks into blocks of order 2 to 7, while a quarter array of more than 32 lists needs a block of order 8. Usable headroom and spare count order-6 blocks and units, not blocks of order 8, so they stay large in that state. In ``hosts-ipv6`` the level-1 groups then have no bank in their window with four order-8 blocks, and an insert answers no-memory at about route 30,000 with banks 5 to 19 mostly free.
+
+The gap is fixed when a node's first leaf array is placed. Leaf arrays placed while the parent was still a list keep their stage until their group moves, and the move then uses the window of a node under a bitmap node. A node in stage 15 or later has no stage + 5, so its leaf arrays prefer stage 19 and its leaf group moves within node stage + 1 to 19. The lower skip node S2 of a split and the old target of a split at j = k-1 open N's internal group by their own rows and can lie past N's stage + 4. Such a group grows in its bank and moves only within its window.
 
 The rows marked for skip nodes apply once they are built. In those rows s, k and L are the stage, count and level of the skip node that holds the target or that is split, and t is the stage of its target. The chain of a split of a leaf is then a skip node and its target. The skip node goes where the top of today's chain goes (into the node's list array, or as a standalone level-0 node), and the target by its own row. A skip node counts as a child in stage t-k+1 wherever a range is bounded by child stages. The placement model replays these rows for inserts (Capacity profiles).
 

@@ -533,7 +533,7 @@ The rule and the figures behind it are in the specification (Placement of nodes 
      - no
    * - The same when no bank of that range admits it
      - ``PLACE_ROOM``
-     - node stage + 1, none, limit(child level)
+     - node stage + 1, none, limit(child level), or the lower of that and node stage + 4 when the node's parent is a bitmap node
      - size, or 0 for an array of level-15 nodes
      - no
    * - Target of a new IPv4 skip node above the last level (with skip nodes)
@@ -578,7 +578,7 @@ The rule and the figures behind it are in the specification (Placement of nodes 
      - no
    * - A node's first leaf array, and the leaf array of the split node
      - ``PLACE_EMPTY``
-     - node stage + 1, node stage + g, 19
+     - node stage + 1, the lower of node stage + g and 19, 19
      - 0
      - no
    * - Copy of an array of a group that holds elements, or a new array of such a group
@@ -617,7 +617,7 @@ The rule and the figures behind it are in the specification (Placement of nodes 
      - 0
      - no
 
-The gap g is 4 for IPv4 and 2 for IPv6, and ``stage_pref`` is capped at ``stage_hi`` + 1, which leaves the preferred range empty. The placement rule gives an IPv6 node whose parent is a bitmap node a gap of 5, and the engine does not apply it yet (specification, Placement of nodes in stages). The limit of level l is 16 + l for IPv4 and l + 4 for IPv6, capped at 19. A leaf array and the list and bitmap arrays of a node use two stages, kept while the group has children. Deletes set ``reserve_ok`` in their requests, except for the blocks of a collapse or a shrink.
+The gap g is 4 for IPv4 and 2 for IPv6, and 5 for an IPv6 node whose parent is a bitmap node. Such a node's internal window stops at node stage + 4 and its leaf window starts at node stage + 5 (specification, Groups and windows). In other rows ``stage_pref`` is capped at ``stage_hi`` + 1, which leaves the preferred range empty. The engine does not apply the gap of 5, its two windows or the cap of a leaf array's ``stage_pref`` at 19 yet. It still asks for the leaf array with ``stage_pref`` at node stage + g, capped at 20. The limit of level l is 16 + l for IPv4 and l + 4 for IPv6, capped at 19. A leaf array and the list and bitmap arrays of a node use two stages, kept while the group has children. Deletes set ``reserve_ok`` in their requests, except for the blocks of a collapse or a shrink.
 
 An IPv6 first list or bitmap array is asked for in two requests at most. The first covers node stage + 1 and node stage + 2 with ``PLACE_EARLY``, and when its answer comes from a bank that does not admit it (``admitted`` clear in the answer), the engine gives the block back at once and asks again over the whole range with ``PLACE_ROOM``.
 
