@@ -376,7 +376,7 @@ The first placement rule of the specification (an IPv4 gap, admission by usable 
      - Capacity missed, predicted by the model
      - None yet. The cause is the window of the level-1 group, bounded by its members' internal arrays at member stage + 2, and not the leaf arrays (the fix of F11 does not place it either).
      - ``make placement``, which reports this replay without failing
-     - Open. Refused at route 56,653 of 65,536 with the fix of F11 (56,507 before it).
+     - Placed in full once IPv6 skip targets under a bitmap node start at s+k+1 (F15). Refused at route 56,653 of 65,536 with the fix of F11 alone (56,507 before it).
    * - F13. The summary and windows tables of Capacity profiles still gave figures from before the gap of 5 (one-VRF IPv4 fullest bank 22,849 with 321 and 6 moves, 4,096 VRFs with 11 level-1 groups of one bank, ``hosts-ipv6`` level 2 in banks 2 to 4).
      - Stale figures
      - Both tables regenerated from ``make placement``.
@@ -387,6 +387,11 @@ The first placement rule of the specification (an IPv4 gap, admission by usable 
      - The preferred stage of a leaf array is the lower of node stage + g and 19.
      - ``make placement``
      - Specified and modelled, not built
+   * - F15. ``window_full_ipv6`` worked through the skip rows. Each filler's level-1 node starts as a one-level skip node under the level-0 bitmap node, and its target goes to s+k, one stage after the skip. A split at the skip's first level leaves a list node N in the skip's place with the target as its list array, and the target's own list array sits one stage further on, so all 512 groups of N get a window of one bank and the test answers no-memory once that bank fills.
+     - Refused insert with room
+     - An IPv6 target above the last level prefers s+k+1 when the skip node's parent is a bitmap node, as the first array of a node under a bitmap node prefers two stages on, and falls back to s+k. Reviewed with concrete cases and the placement model, with three findings on stale figures and one sentence, all fixed.
+     - ``window_full_ipv6`` once skip nodes are built, ``make placement``
+     - Specified and modelled, not built, because skip nodes are not built
 
 Skip nodes and 2-unit lists
 ---------------------------

@@ -295,7 +295,7 @@ Capacity profiles
 
 Every capacity profile must load in full through the update path. The figures below come from the placement model (``make placement``), which replays each load in its order through the placement rule of the next section on buddy allocators with exact-size arrays, the reserve and group moves. The model builds the canonical trie of this section for each table loaded fresh, with skip nodes and 2-unit lists, and places their blocks by the rows of the placement rules marked for skip nodes. Loaded alone, the three IPv4 tables of the arithmetic above take exactly the node units given there, in both formats (15,859, 24,026 and 16,912 units, and 17,565, 25,766 and 33,296 in the earlier formats), which checks the model's canonical form. It frees a command's old blocks only after the command, copies an array for every removal that is not at its end, moves both groups of a node in one command and restarts the moves of a command as the update engine does. It has no lookups, no deletes and no reclamation delay, so it never merges or narrows on a delete, and its figures are estimates that the loads of ``make capacity`` must confirm. A bank holds 32,768 units.
 
-By default the model pops every free list at its lowest address, which packs blocks low in a bank and keeps its high blocks whole. With ``--list-heads`` it follows the allocator section instead: a list pops the block pushed last, a range goes back cut from its high end, and every bank holds ready blocks of orders 0, 2 and 4. ``make placement`` replays ``hosts-ipv6``, four more tables of 65,536 random /128s (``hosts-ipv6-2`` to ``hosts-ipv6-5``), ``customers-ipv6`` and ``aggregates-ipv6`` that way in both formats and fails when one of them is not placed in full. With the leaf gap of 2 that the rule had for IPv6 nodes under a bitmap node (``--narrow-leaf-gap``), that replay of ``hosts-ipv6`` in the earlier formats is refused at route 30,010, against route 30,258 in ``capacity_hosts``, with bank 3 holding free blocks of 74x2 75x3 82x4 98x5 76x6 11x7 1x8 1x9 1x10 by order. The ten replays of the five host tables in both formats are all refused, between routes 29,206 and 47,457. Only these five random host tables were tried for the gap of 5. A sixth (``hosts-ipv6-15``), which ``make placement`` replays with skip nodes under ``--list-heads`` and reports without failing, is refused at route 56,653 by a level-1 group with a window of banks 2 and 3, while banks 4 to 6 are mostly free. That limit is still open. ``make placement`` also replays the other required loads with ``--list-heads`` and reports them without failing. In the earlier formats the 4,096-VRF IPv4 table is refused at route 251,236 of 262,144 and case F3 at route 249,436 of 253,952, in both by a level-0 group with a window of one bank, and with skip nodes the IPv6 pair load is refused at route 54,386 of 65,536 by a level-7 group with a window of two banks. These loads have no fix yet.
+By default the model pops every free list at its lowest address, which packs blocks low in a bank and keeps its high blocks whole. With ``--list-heads`` it follows the allocator section instead: a list pops the block pushed last, a range goes back cut from its high end, and every bank holds ready blocks of orders 0, 2 and 4. ``make placement`` replays ``hosts-ipv6``, four more tables of 65,536 random /128s (``hosts-ipv6-2`` to ``hosts-ipv6-5``), ``customers-ipv6`` and ``aggregates-ipv6`` that way in both formats and fails when one of them is not placed in full. With the leaf gap of 2 that the rule had for IPv6 nodes under a bitmap node (``--narrow-leaf-gap``), that replay of ``hosts-ipv6`` in the earlier formats is refused at route 30,010, against route 30,258 in ``capacity_hosts``, with bank 3 holding free blocks of 74x2 75x3 82x4 98x5 76x6 11x7 1x8 1x9 1x10 by order. The ten replays of the five host tables in both formats are all refused, between routes 29,206 and 47,457. Only these five random host tables were tried for the gap of 5. A sixth (``hosts-ipv6-15``), which ``make placement`` replays with skip nodes under ``--list-heads`` and reports without failing, was refused at route 56,653 by a level-1 group with a window of banks 2 and 3, while banks 4 to 6 were mostly free, and is placed in full since IPv6 skip targets under a bitmap node start at s+k+1. ``make placement`` replays these six random tables in that mode. Tables ``hosts-ipv6-6`` to ``hosts-ipv6-14`` were placed in single runs of the model before that change of the targets. ``make placement`` also replays the other required loads with ``--list-heads`` and reports them without failing. In the earlier formats the 4,096-VRF IPv4 table is refused at route 251,236 of 262,144 and case F3 at route 249,436 of 253,952, in both by a level-0 group with a window of one bank, and with skip nodes the IPv6 pair load is refused at route 54,386 of 65,536 by a level-7 group with a window of two banks. These loads have no fix yet.
 
 The model keeps the earlier formats selectable (``--old-formats``), and ``make placement`` runs both. The earlier-format figures below are those of that run. It also keeps the skip rows that the current ones replaced (``--late-targets``, new targets in the last two stages of their level and the lower skip of a split placed early), and ``make placement`` replays the IPv6 profiles and the review cases through them. ``make placement`` exits non-zero when a required load is not placed in full with 20 stages under the rule of the next section, in either format.
 
@@ -330,8 +330,8 @@ The model keeps the earlier formats selectable (``--old-formats``), and ``make p
    * - ``hosts-ipv6``
      - 65,536
      - 323,846
-     - 3, 27,904 (85 %)
-     - 32
+     - 3, 27,900 (85 %)
+     - 34
      - 1
      - 324,816, bank 3 (85 %)
      - refused at 18,115
@@ -397,11 +397,11 @@ Every required profile is placed in full with skip nodes and 2-unit lists, and n
    * - ``hosts-ipv6``
      - 2
      - 2 to 5
-     - 35 of 2 banks, 26 of 3, 3 of 4
+     - 15 of 2 banks, 45 of 3, 4 of 4
    * - ``hosts-ipv6``
      - 3
      - 4 to 7
-     - 60 of 2 banks, 276 of 3, 128 of 4
+     - 44 of 2 banks, 315 of 3, 105 of 4
    * - ``customers-ipv6``
      - 7
      - 7 to 11
@@ -429,7 +429,7 @@ Notes on the profiles:
 - In the one-VRF BGP table the 327 moves are about one insert in 800, and the largest reads 117 nodes.
 - The 4,096-VRF table fills 65 percent of node memory, mostly with leaves. Banks 0 to 3 hold standalone level-0 nodes and fill to 97 percent. Each level-0 list reserves 16 units in its bank, so its conversion finds a block before the stages of its children.
 - In the host routes the level-0 and level-1 nodes are bitmap nodes, so the level-2 nodes open their level-3 lists two stages on, and the leaf arrays of the level-1 and level-2 nodes start five stages after their node. Every level-2 and level-3 group keeps a window of two banks or more, here and in the ten ``--list-heads`` replays of the five host tables.
-- A new skip target above the last level goes to the earliest admitting bank from s+k. In the customer and aggregate profiles the targets of the skip nodes above the dense level therefore sit right after their skip nodes, and every group of the dense level (the level-7 lists of the customer profile and the level-5 lists of the aggregate profile) keeps all five banks of its window. Under the replaced rows those targets took the last stages of their levels, and the dense level kept five banks in 24 of 256 groups and at most two banks respectively.
+- A new skip target above the last level goes to the earliest admitting bank from s+k, or from s+k+1 in IPv6 when its skip node sits under a bitmap node. In the customer and aggregate profiles the targets of the skip nodes above the dense level therefore sit right after their skip nodes, and every group of the dense level (the level-7 lists of the customer profile and the level-5 lists of the aggregate profile) keeps all five banks of its window. Under the replaced rows those targets took the last stages of their levels, and the dense level kept five banks in 24 of 256 groups and at most two banks respectively.
 - An IPv4 target prefers the gap of its family per skipped level, so no group of the 4,096-VRF table that holds a skip node is left with its own bank only, and the table loads without a move.
 - In the early-bank load three VRFs of six IPv6 /128 pairs and a small IPv4 table (10.0.0.0/8 with 10.1.2.0/24) go first. In the earlier formats each pair is a chain of 16 lists through banks 0 to 15. With skip nodes it is a skip node and a target, so the early banks stay nearly empty. The large table is 131,072 /24s, four in every /17 below 0.0.0.0/1. Its 67 moves read at most 159 nodes.
 - In the mixed load, VRF v holds routes 128v to 128v+127 of ``bgp-ipv4-256k`` in load order and the 32 /64 routes of four customers of ``customers-ipv6`` (the routes 64v to 64v+31 of that profile in address order), all shuffled together.
@@ -546,7 +546,7 @@ Rules
      - the lower of s+4k and limit(L+k) to limit(L+k), then from s+k
    * - Target of a new IPv6 skip node above the last level (once skip nodes are built)
      - ``PLACE_EARLY``
-     - s+k to limit(L+k)
+     - s+k+1 if the skip node's parent is a bitmap node, else s+k, to limit(L+k), then from s+k
    * - Target of a new skip node at the last level (once skip nodes are built)
      - ``PLACE_LATE``
      - limit(L+k) down to s+k
@@ -599,7 +599,7 @@ The gap is fixed when a node's first leaf array is placed. Leaf arrays placed wh
 
 The rows marked for skip nodes apply once they are built. In those rows s, k and L are the stage, count and level of the skip node that holds the target or that is split, and t is the stage of its target. The chain of a split of a leaf is then a skip node and its target. The skip node goes where the top of today's chain goes (into the node's list array, or as a standalone level-0 node), and the target by its own row. A skip node counts as a child in stage t-k+1 wherever a range is bounded by child stages. The placement model replays these rows for inserts (Capacity profiles).
 
-An IPv6 skip target above the last level is placed like the node N of a split, as early as its bank admits it from s+k. Its own subtree then keeps the most stages below it, and the groups under it keep their windows. The group that holds the skip node loses the banks from t-k+1 on. IPv4 has stages to spare, and a target at s+k would cap the window of the group that holds the skip node at that node's own stage, as a leaf array right after its node would. An IPv4 target therefore prefers the gap of its family per skipped level, s+4k, capped at limit(L+k). A target at the last level goes as late as admission allows, from limit(L+k) down to s+k, so the group that holds the skip node keeps its whole window, and it reserves nothing because nothing is placed below it. S2 of a split goes to the bank with the largest spare between N's stage + 1 and t-(k-j-1), which spreads the skip nodes of many splits over the banks they may use.
+An IPv6 skip target above the last level is placed like the node N of a split, as early as its bank admits it from s+k, or from s+k+1 when the skip node's parent is a bitmap node. A split of the skip node at its first level leaves a list node N in its place with the target as N's list array, and N then holds a group whose window ends before the target's own children. The extra stage keeps that window two banks wide, as the first list or bitmap array of a node under a bitmap node is placed two stages on. Its own subtree then keeps the most stages below it, and the groups under it keep their windows. The extra stage under a bitmap node comes out of that subtree, as it does for the first array of a node under a bitmap node. The group that holds the skip node loses the banks from t-k+1 on. IPv4 has stages to spare, and a target at s+k would cap the window of the group that holds the skip node at that node's own stage, as a leaf array right after its node would. An IPv4 target therefore prefers the gap of its family per skipped level, s+4k, capped at limit(L+k). A target at the last level goes as late as admission allows, from limit(L+k) down to s+k, so the group that holds the skip node keeps its whole window, and it reserves nothing because nothing is placed below it. S2 of a split goes to the bank with the largest spare between N's stage + 1 and t-(k-j-1), which spreads the skip nodes of many splits over the banks they may use.
 
 The rows these replace (``--late-targets`` in the placement model) put every new target in the last two stages of its level with ``PLACE_EMPTY`` and S2 with ``PLACE_EARLY``. In the IPv6 pair profile the targets above the pairs then took the last stages of levels 3 and 5, every level-8 skip node landed in bank 12 with a window of one bank, and the load was refused at route 15,858 of 65,536 (Capacity profiles).
 

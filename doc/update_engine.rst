@@ -543,7 +543,7 @@ The rule and the figures behind it are in the specification (Placement of nodes 
      - no
    * - Target of a new IPv6 skip node above the last level (with skip nodes)
      - ``PLACE_EARLY``
-     - s+k, s+k, limit(L+k)
+     - s+k, s+k+1 if the skip node's parent is a bitmap node else s+k, limit(L+k)
      - size
      - no
    * - Target of a new skip node at the last level (with skip nodes)

@@ -715,6 +715,11 @@ void place_target(Node* target, uint32_t units, bool rebuilt) {
   // An IPv4 target keeps the gap of its family per skipped level, so the group holding its skip keeps a window
   int preferred_early = low;
   if (target->family == kIpv4 && !g_late_targets) preferred_early = std::min(low - skip->skip + kIpv4Gap * skip->skip, high);
+
+  // An IPv6 target under a bitmap node starts one stage later, as the first array of a node there does, so
+  // the node that a split at the first level leaves in place of the skip keeps two banks for its group
+  if (target->family == kIpv6 && !g_late_targets && skip->parent && skip->parent->bitmap)
+    preferred_early = std::min(low + 1, high);
   if (stage < 0 && !g_late_targets && !at_last_level(target)) stage = place_early(preferred_early, low, high, units, reservation);
   if (stage < 0 && !g_late_targets) {
     for (int candidate = high; candidate >= low && stage < 0; --candidate)
