@@ -36,7 +36,7 @@ Paysandu-LPM is a longest-prefix-match route lookup block for IPv4 and IPv6 unic
 - Update engine with walk, plan, copy-on-write build, write fence, a commit counted from the answer of its anchor write, commit spacing of one pipeline latency, deferred reclamation, and completions in command order with the table version.
 - Deletes collapse a list left with a single route, and the chain of single-entry lists above it, into one leaf, and rebuild a bitmap node left with 12 entries or fewer as a list. Growing and shrinking thresholds leave a gap, so one route inserted and deleted at the boundary never rebuilds a node.
 - Placement by group windows. IPv4 first arrays prefer the bank four stages after their node, IPv6 first internal arrays go one or two stages after it, and a bank admits a block only while its usable headroom (free units in blocks of order 6 or more, less the reserve and the reservations of its IPv6 groups) covers it. The allocator keeps the usable count and the reservations per bank and ranks the banks in its five-cycle choice.
-- A copied array that its bank refuses or does not admit on an insert moves with its whole group to another bank of its window, with one commit for the new stage and every new base, and tries every other bank of the window before no-memory. A split can move both groups of its node in one command. This covers new leaf children, splits, the removal copy of a split and the parent's arrays in a list-to-bitmap conversion. The copier reads the source bank and writes the destination bank.
+- A copied array that its bank refuses or does not admit on an insert moves with its whole group to another bank of its window, with one commit for the new stage and every new base, and tries every other bank of the window before no-memory. A split can move both groups of its node in one command. This covers new leaf children, splits, the removal copy of a split, the parent's arrays in a list-to-bitmap conversion and the new bitmap node's leaf array. A restart after a refusal in the new bank is led by the refused group, so the other group chooses its bank afterwards. The copier reads the source bank and writes the destination bank.
 - A delete whose array had to be cut from the reserve block of a full memory copies it back into the old array after the commit and frees the reserve block again before the next command, so the reserve is whole for the next large delete.
 - A buddy allocator sequencer per bank and for the result memory, each with its own free lists, range queue, ready blocks and head-bit RAM, exact-size arrays, order-checked merges, a sweep after reset and a no-memory answer given only after every pending tail and free of the memory has reached its lists.
 - The allocator reports frees outside a memory, second frees that it can see and frees that would take a bank's reserved count below zero, and the engine reports corrupt nodes met by a walk and answers it never asked for, each to its own ERR_STATUS bit. A command that the engine abandons for such an error completes with its own status, internal error.
@@ -95,10 +95,14 @@ Each figure names the make target that measured it.
 | Churned against fresh table, `bgp-ipv4-16k` after 10,000 inserts and deletes that end on the same routes | `make capacity` (`churn_fresh_ipv4_full`) | 17,841 node units churned, 17,565 fresh, with 23 bitmap nodes of 13 to 16 entries, so 276 units over, exactly the bound | at most 12 units per such node, the update engine specification's bound |
 | Same, the table placed below 2001:db8::/32 | `make capacity` (`churn_fresh_ipv6_full`) | 25,420 node units churned, 25,108 fresh, 26 such nodes, 312 units over | same bound |
 | Capacity, 256K BGP-like IPv4 routes, placement model only | `make placement` | every route placed, fullest bank 70 percent, 321 internal group moves | 262,144 routes |
-| Capacity, 256K BGP-like IPv4 routes | `make capacity` (`capacity_ipv4`) | first no-memory at route 42,124, 66 refusals in the first 65,536 routes (stopped there) | 262,144 routes |
+| Capacity, 256K BGP-like IPv4 routes | `make capacity` (`capacity_ipv4`) | first no-memory at route 169,996, in the result memory, 180,304 routes held at 1,001 refusals (42,124 on the placement rule before) | 262,144 routes |
+| Capacity, 256K BGP-like IPv4 routes as 4,096 VRFs of 64 | `make capacity` (`capacity_vrfs`) | first no-memory at route 163,096 (stopped at 196,608 routes offered, 107 refused) | 262,144 routes |
+| Capacity, 131,072 IPv4 and 32,768 IPv6 routes over 1,024 VRFs, lookups in 74.4 percent of cycles checked throughout | `make capacity` (`capacity_mixed`) | first no-memory at route 106,187, 148,919 routes held at 1,000 refusals, 8,811,902 lookups checked | 163,840 routes |
+| Capacity, 131,072 /24s after small tables in banks 0 to 15 | `make capacity` (`capacity_early_bank`) | all 131,072 routes, none refused | 131,072 routes |
+| Capacity, `bgp-ipv4-16k` into a second VRF after 10,000 churn commands in a first | `make capacity` (`capacity_second_vrf`) | all 16,384 routes, none refused | 16,384 routes |
 | Capacity, 8,192 IPv6 /56s with eight /64s each | `make capacity` (`capacity_customers`) | all 65,536 routes, 7.15 bytes per route | 65,536 routes |
 | Capacity, 64K IPv6 /48s eight to a /41 | `make capacity` (`capacity_aggregates`) | all 65,536 routes, 7.08 bytes per route | 65,536 routes |
-| Capacity, 64K random IPv6 /128s | `make capacity` (`capacity_hosts`) | first no-memory at route 18,023, 21,096 routes held at 1,000 refusals | 65,536 routes |
+| Capacity, 64K random IPv6 /128s | `make capacity` (`capacity_hosts`) | first no-memory at route 30,258, 32,738 routes held at 1,003 refusals (18,023 on the placement rule before) | 65,536 routes |
 | CI run time, clean clone, empty HOME | `.ci/run` | 36 minutes on six of the eight cores with the other two busy, 107 minutes on two cores (`taskset -c 0,1`) for the design before the placement rule and its ten bank-fill tests | 30 minutes on eight cores, well under 120 on two |
 | Worst setup slack at the slow corner on data pins, before placement, full design (run 3) | `make synth` | +204.3 ps after resizing, no failing endpoint | 0 ps or more |
 | Standard cells and macros, same design | `make synth` | 1,069,037 standard cells, 126,373.6 um2, 863 macros | |
@@ -107,7 +111,7 @@ Each figure names the make target that measured it.
 | Netlist of run 3, top-level test against the reference model | `make -C syn gate-test` | passes, 11 completions and 17 results in 2,857 cycles | passes |
 | Netlist of run 3 from unknown values | `make -C syn gate-reset` | passes, every control output known | passes |
 
-The `make capacity` figures were measured on the design with the allocator sequencer split and group moves, before the conversion moves, the reserve restore and the placement rule of the specification, and none has been run on the placement rule. `make placement` replays the capacity profiles on modelled banks with no lookups, deletes or reclamation lag, and places every required profile in full under the rule that is built (the pairs of `capacity_ipv6_pairs` only with skip nodes, which are not built). Run 3 of the synthesis is of the same design. Its worst path is the engine's list-to-bitmap conversion, and area by unit is in the implementation notes. Runs 1 and 2, of earlier designs, gave +189.4 and +209.1 ps. The update-rate run also reports that up to 1,404 bank units and 65,386 result entries were held at once by the reclamation queue, returning tails and ready blocks. Its reclamation lag has a median of 486 cycles, but one block was seen free only after 19,004 cycles, an upper bound because a block parked in a ready block is seen only when it is used. The placed-and-routed figures have not been measured.
+Every `make capacity` figure above was measured on the placement rule of the specification as built before the restart led by the refused group and the conversion moves at the parent's list array and the new node's leaf array, with the IPv6 leaf gap of 2 and without skip nodes. `make placement` replays the capacity profiles on modelled banks with no lookups, deletes or reclamation lag, and places every required profile in full under the rule of the specification, which adds the IPv6 leaf gap of 5 under a bitmap node, not built, and skip nodes and 2-unit lists, not built. Run 3 of the synthesis is of an earlier design. Its worst path is the engine's list-to-bitmap conversion, and area by unit is in the implementation notes. Runs 1 and 2, of earlier designs, gave +189.4 and +209.1 ps. The update-rate run also reports that up to 1,404 bank units and 65,386 result entries were held at once by the reclamation queue, returning tails and ready blocks. Its reclamation lag has a median of 486 cycles, but one block was seen free only after 19,004 cycles, an upper bound because a block parked in a ready block is seen only when it is used. The placed-and-routed figures have not been measured.
 
 ## Known issues
 
@@ -115,19 +119,23 @@ Each line is a missing feature, a missed or unmeasured target, a failing test or
 
 - The allocator catches a second free only when a free block starts at the freed block or its buddy heads a larger free block. The check before each push adds three cycles to every free.
 - No internal error can be provoked through the ports, so the ENGINE and ALLOC sources and the internal-error completion status are tested only by the allocator, engine and register unit tests.
-- No capacity load has been run on the placement rule of the specification, so whether the block holds 256K IPv4 or 64K IPv6 routes through the update path is not measured. On the rule it replaced, two of the four capacity loads missed their target (`make capacity`, measured on the design with the allocator sequencer split and group moves, before the conversion moves and the reserve restore). `capacity_ipv4` gets its first no-memory at route 42,124 of 262,144, with 66 refusals in the first 65,536 routes (the run was stopped there). `capacity_hosts` gets its first at route 18,023 of 65,536 and holds 21,096 routes at 1,000 refusals. Each refusal is a split whose level-1 list array in bank 2 must grow past a power of two while bank 2 holds only split tails and its reserve block, and the group cannot move, because its node is in bank 1 and its list nodes have children in bank 3. That rule counted tails as headroom, which is what left these groups a window of one bank. The placement model places both loads in full under the new rule.
-- Loading `bgp-ipv4-16k` into a second VRF after 10,000 churn commands in the first (`capacity_second_vrf`, in `make capacity`) refused 3 routes, the first at its 16,009th route with 32,392 routes in memory, each a conversion whose parent's group in bank 2 could not move. It was measured before conversions could move that group and has not been run since.
-- `capacity_early_bank`, `capacity_ipv6_pairs`, `capacity_pair_density`, `capacity_vrfs` and `capacity_mixed` have not been run.
-- Two parts of the placement rule are not built. A restart after a move is refused in its new bank is not led by the refused group, so a split whose two groups fit only in one bank, and only when the leaf group takes its large block first, completes with no-memory (review case F6). No top-level test reaches F6, because it needs every bank of the leaf group's window but one unable to hold the group, which a fill through the command port cannot reach in the time of a test. A conversion refused at its parent's list array after the bitmap array was granted, or at the new bitmap node's leaf array, does not move and completes with no-memory (`move_conversion_parent_list` and `move_conversion_leaf`, both in IPv6, listed).
+- The block does not yet hold 256K IPv4 or 64K IPv6 routes through the update path. On the placement rule as built (`make capacity`, before the restart led by the refused group and the conversion moves at the parent's list array and the new leaf array), every load that misses is refused by fragmentation: the memory has room, but not in blocks of the order the refused array needs.
+  - `capacity_ipv4` gets its first no-memory at route 169,996 of 262,144 in the result memory, which then holds 231,654 free entries, all in blocks of at most 128 entries, while a bitmap node's result array must grow to 108 entries. Exact-size result arrays return their tails as blocks of 1 to 8 pairs that seldom merge. The placement rule covers the node banks only, and the result memory has no rule against this yet. The load holds 180,304 routes at 1,001 refusals.
+  - `capacity_vrfs` gets its first at route 163,096 of 262,144. A level-1 internal group of 28 units finds no block of order 5 in any bank of its window (banks 5 to 11 hold 9,000 to 16,000 free units each, in smaller blocks besides the reserve).
+  - `capacity_hosts` gets its first at route 30,258 of 65,536 and holds 32,738 routes at 1,003 refusals. The level-1 internal groups (four quarter list arrays of order 8) find no bank of their window (banks 2 to 4) with blocks of order 8, because the level-1 nodes' own leaf arrays cut those banks into blocks of order 2 to 7. The placement model, once it follows the allocator's list order, reproduces this at route 30,010. A leaf gap of 5 for IPv6 nodes under a bitmap node, with the windows that go with it, places all ten replays of five random host tables in the model. It is specified, reviewed and not built (design review F9, F11 to F14).
+  - `capacity_mixed` gets its first at route 106,187 of 163,840 and holds 148,919 routes at 1,000 refusals, with every lookup of the load checked against the model. An IPv4 level-0 internal group of 48 units finds no block of order 6 in banks 2 to 5.
+  - In the model with the allocator's list order, the 4,096-VRF IPv4 table and review case F3 are refused at routes 251,236 and 249,436 by level-0 groups with windows of one bank, and the IPv6 pair load at route 54,386 (design review F10). These have no fix yet.
+  - `capacity_early_bank`, `capacity_second_vrf`, `capacity_customers` and `capacity_aggregates` load in full. `capacity_ipv6_pairs` and `capacity_pair_density` have not been run.
+- No top-level test reaches review case F6 (a split whose two groups fit only in one bank, and only when the leaf group takes its large block first), because it needs every bank of the leaf group's window but one unable to hold the group, which a fill through the command port cannot reach in the time of a test. The restart led by the refused group is tested by the engine unit test `move_lead_restart`. The leaf gap of 5 for IPv6 nodes under a bitmap node (design review F9, F11, F14) is specified and not built.
 - A probe of `alloc_returning_tail_bank` saw IPv4 list groups move out of their bank when they grew while the bank still seemed to have room (a testbench estimate of 1,472 units of spare against a copy of about 60 units). The estimate counts ready blocks as free and is taken before each growth, not at the refusal, so it is not confirmed that the bank's spare covered the copy. The test now grows 96 fillers instead of 64 to reach its state.
 - The worst command time of a move with both groups and restarts is estimated at about 860,000 cycles in the update engine specification and not measured. `move_bitmap_group` times one move of an internal group without a restart, 509 cycles for 32 level-2 bitmap nodes in `make test`. Its full size of 256 nodes, in `make test-long`, took 2,424 cycles, six times the 400-cycle share of one update at one million updates per second.
-- The restart of a move in a later bank is covered only by the engine unit tests `convert_move` and `split_removal_move`. Conversion moves, removal moves and moves of leaf and internal groups run at the top level in both families (`move_removal_*`, `move_conversion_*`, `move_groups_*`), but no random test causes them.
+- The restart of a move in a later bank is covered only by the engine unit tests (`convert_move`, `split_removal_move`, `move_lead_restart`, `convert_removal_move`, `convert_leaf_move`). The conversion refusals at the parent's list array and at the new node's leaf array also run at the top level in IPv6 (`move_conversion_parent_list`, `move_conversion_leaf`), and removal, conversion and group moves run at the top level in both families (`move_removal_conversion_*`, `move_groups_*`, with the separate `move_removal_*` and `move_conversion_*` in `make test-long`), but no random test causes them. After a conversion moves the new node's leaf group, the internal window keeps the list's old leaf stage as a bound, so it can be narrower than the rule allows.
 - `move_conversion_parent_list`, `move_conversion_leaf` and `move_bitmap_group` at 32 nodes fill their bank through the command port like the other bank-fill move tests, and took 216 to 226 CPU seconds each in CI's list on a machine at a load average near 30. The testbench has no backdoor fill of a bank yet.
 - A copy between two banks waits at each switch between them, because the update paths give the copier one memory at a time: 160 cycles against 130 for a 64-element bitmap array (`make -C dv/unit/copy run`).
 - `review_early_bank` now projects a 131,072-route /24 table per level within the windows its groups have, and passes. That projection ignores split tails, and the full-size load (`capacity_early_bank`) has not been run.
 - A bank whose list arrays grow by copying refuses their growth while about a third of it is free, because the tail of a split block only serves smaller arrays (`churn_bank_full` had 10,096 free units in blocks of 4 to 32 at its first refusal before group moves were built). The allocator follows its specification here. With group moves built the load is no longer refused, but bank 2 reaches 68.9 percent, short of the test's 85 percent. The test now compares the free units of the node banks in total, and that check passes with 952 free units moved between banks 2 and 3 in the churn.
 - `review_reserve_restore` fills its bank until the reserve is the only free block of order 9 or more (about 4,300 other units stay free in smaller blocks), not until an insert is refused, because group moves carry refused growth to the next bank. It reads the use and return of the reserve from the free lists, not from the allocator's flag, and audits the fill only at its end. The Murphi publication models leave out the restore's second anchor write.
-- IPv6 internal nodes have no path compression. A /128 pair below its own /64 costs 32 units on levels 8 to 15, so stages 8 to 19 hold 12,288 such pairs instead of 32,768 (`review_ipv6_pairs`). Skip nodes and 2-unit lists are specified and reviewed, with their bit layouts, walk-stage decode, update cases and memory arithmetic, and are not built. Their placement rows for skip targets were changed after that review, when the placement model showed the reviewed rows refusing `capacity_ipv6_pairs` at route 15,858, and the changed rows have not been reviewed.
+- IPv6 internal nodes have no path compression. A /128 pair below its own /64 costs 32 units on levels 8 to 15, so stages 8 to 19 hold 12,288 such pairs instead of 32,768 (`review_ipv6_pairs`). Skip nodes and 2-unit lists are specified and reviewed, with their bit layouts, walk-stage decode, update cases and memory arithmetic, and are not built. Their placement rows for skip targets were changed after that review, when the placement model showed the reviewed rows refusing `capacity_ipv6_pairs` at route 15,858. The changed rows were then reviewed with three findings (design review F1 to F3), and two more rows followed from worked cases (F15, and the leaf gap F9). For a rebuilt last-level target whose range is full, F1 specifies a move of the group that holds its skip node.
 - A /17 region holding two prefixes costs a 32-byte list and two results, 18.76 bytes per prefix against the 16-byte density target (`review_pair_density`). A 2-unit list for up to four entries is not built. The BGP-like table of the density target meets it.
 - A bitmap node left with one prefix or one leaf child is not collapsed into a leaf. This arises only after a shrink was left out for lack of memory.
 - Completion and freeing do not overlap the walk of the next command.
