@@ -66,7 +66,7 @@ The plan was reviewed before design work by reviewers who had no part in it and 
      - IPv4 capacity missed
      - Internal nodes take the earliest legal bank with at least 4,096 free units, and only leaves take the emptiest bank. A copy refused in its full bank moves the node's whole group: a leaf group to any bank after the node, an internal group to a bank between the node and its old bank.
      - Engine unit test ``copy_move`` (both groups), top-level test ``review_early_bank`` (projected), ``capacity_early_bank`` in ``make capacity``
-     - Placement fixed and group moves built. ``copy_move`` passes. ``review_early_bank`` still fails and is listed, because its projection ignores moves.
+     - Placement fixed and group moves built. ``copy_move`` passes, and ``capacity_early_bank`` loads all 131,072 routes on the placement rule as built.
    * - With memory full apart from the reserve, a small delete takes one pair from the reserve and the old pairs are freed elsewhere, so the next large delete finds no block of the reserve's size and fails.
      - Control-plane lockup
      - The allocator flags a block granted only through the reserve. After such a delete the engine keeps the old block, waits out the commit spacing, copies the new array back into it, rewrites the anchor without a new version and frees the reserve block, all before the next command.

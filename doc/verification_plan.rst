@@ -196,7 +196,7 @@ Tests
    * - Capacity
      - Top
      - 256K BGP-like IPv4 routes in one VRF and as 64 routes in each of 4,096 VRFs, both IPv6 profiles of the design review, 64K random /128 routes, 131,072 IPv4 and 32,768 IPv6 routes over 1,024 VRFs with lookups in 74.4 percent of cycles checked through the whole load (``route_tables.rst``), and full-size versions of the second review cases and churn tests, loaded through the update path by ``make capacity``.
-     - ``capacity_customers`` and ``capacity_aggregates`` pass, ``capacity_ipv4`` and ``capacity_hosts`` fail, and ``capacity_second_vrf`` (a second table loaded after churn in the first) fails (see the README). ``churn_fresh_ipv4_full`` and ``churn_fresh_ipv6_full`` pass (see Node kinds below). The other full-size review and churn runs have not been run, and neither have ``capacity_vrfs`` and ``capacity_mixed``.
+     - On the placement rule as built, ``capacity_customers``, ``capacity_aggregates``, ``capacity_early_bank`` and ``capacity_second_vrf`` (a second table loaded after churn in the first) pass, and ``capacity_ipv4``, ``capacity_vrfs``, ``capacity_hosts`` and ``capacity_mixed`` fail (see the README). ``capacity_mixed`` checked 8,811,902 lookups against the model through its load. ``churn_fresh_ipv4_full`` and ``churn_fresh_ipv6_full`` pass (see Node kinds below). ``capacity_ipv6_pairs``, ``capacity_pair_density`` and the other full-size review and churn runs have not been run on this rule.
    * - Registers
      - Top and unit
      - Reset values, every access type, unmapped accesses, counters against the model's counts after a random run, atomic wide reads while counting, the interrupt raised and cleared for each error source, reset in mid-traffic on every port and an access on every port in the first cycle after reset. The C header is checked against the RTL register package.
