@@ -945,13 +945,20 @@ Two full runs of ``.ci/run`` were timed before these changes, each on a clean cl
 - On six of the eight cores (``taskset -c 2-7``), on the design as it lands apart from the four separate move tests: 2,151 seconds (36 minutes). Its last 40 minutes overlapped the two-core run below on the other two cores. ``memory_exhausted`` took 1,206 CPU seconds and started only after the 10-minute top-level build, so the top-level build and that test alone were about 30 minutes of the run.
 - On two cores (``taskset -c 0,1``), on the design before the shared update row, the placement rule and the ten bank-fill move tests: 6,425 seconds (107 minutes), every step passed. For its first hour the other six cores ran up to eight further builds and test runs, which share memory bandwidth and caches with it.
 
-We expect the following of the run as it stands, and have not timed it:
+We expected the following of the run before timing it:
 
 - Critical path. The top-level model builds beside the proofs, lint and elaboration only (about 560 CPU seconds), about 45 seconds in Verilator and 3 to 4 minutes in all on eight cores. ``memory_exhausted`` follows at 3.27 million cycles, 13 to 15 minutes at the 3,800 to 4,100 cycles per CPU second seen so far, so it ends after 17 to 19 minutes. The proofs of M05 and M06 end at about the same time, since each waits for the model, a copy testbench build (about 2.5 minutes) and the copy test (about a minute) and then takes about 10 minutes.
 - Eight cores. The run is bound by its CPU time, about 12,000 / 8 seconds or 25 minutes, and we expect 26 to 29 minutes with the tail of the last long jobs.
 - Two cores. The run is bound by its CPU time, about 100 minutes at full use of both cores, under 120 but well above the 75 minutes wanted. The two-core run above took longer than its CPU time alone would give, partly because of the load on the other six cores.
 
 The largest costs left are the mutant builds and runs (about 2,800 CPU seconds), the twelve bank-fill tests (about 1,870, each filling a bank with about 10,000 inserts), the two equivalence proofs (about 1,200) and the fill of ``memory_exhausted`` (about 800). A bank fill cannot be shortened by the backdoor. The RAM models accept a write (``pys_lpm_ram_poke``), but the free counts, the list heads and the ready blocks of the allocator are flops with read exports only, so blocks taken off the free lists by a backdoor write would break the accounting that every audit checks. A smaller fill would leave blocks of the size under test free. The engine does not start the walk of a command before the one ahead of it has completed and freed its blocks, so more commands in flight would not shorten a fill either.
+
+Two runs of ``.ci/run`` were then timed on the design as it lands, each on a clean clone with an empty HOME, at the same time on the two halves of the machine. Every other process of the machine was held off cores 0 and 1 for the whole of the two-core run.
+
+- On two cores (``taskset -c 0,1``): 5,686 seconds (95 minutes), every step passed, with 69 top-level tests and no unexpected failure, every mutant killed, proved equivalent or listed, and all six proofs. The top-level tests took 5,680 CPU seconds, the largest ``memory_exhausted`` (771), ``alloc_returning_tail_bank`` (315), ``alloc_churn_group`` (296), ``review_reserve_restore`` (295) and ``measure_updates`` (292). This run was of the commit before the last documentation changes, which touch no file that CI builds or runs.
+- On six cores (``taskset -c 2-7``), on the last commit: 1,969 seconds (33 minutes), every step passed. Its first 24 minutes overlapped the two-core run, and the other six cores also ran other builds and tests.
+
+So the two-core run stays under the 120-minute limit by 25 minutes, not by the wide margin that a slower two-core machine would need, and the six-core run misses half an hour by 3 minutes. We expect about 26 to 28 minutes on eight idle cores, which the last CI landing (1,784 seconds) matches. The costs to cut next are the eleven bank-fill move tests (1,636 CPU seconds in the two-core run), the mutant builds and the two equivalence proofs.
 
 What was not run
 ----------------
