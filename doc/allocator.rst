@@ -445,7 +445,7 @@ The unit testbench checks ``error_o`` in every cycle. An assertion (``error_unpr
 Reset
 -----
 
-Reset empties the reclamation queue and every range queue, and puts the list heads into the starting state: one free block of order 15 at unit 0 of every bank, and six blocks of order 15 pairs in the result memory linked in address order. Every sequencer then writes its 2,048 head-bit rows, setting only the bits of its starting blocks, and writes its starting heads on its update port. ``sweep_done_o`` rises when every sequencer has done both, 2,049 cycles after reset when the update ports are ready. The ready slots start empty and are filled after the sweep, so ``idle_o`` rises later than ``sweep_done_o``. Nothing depends on other RAM contents, because a head is only read after its head bit has been seen set, or through a list link.
+Reset empties the reclamation queue and every range queue, and puts the list heads into the starting state: one free block of order 15 at unit 0 of every bank, and six blocks of order 15 pairs in the result memory linked in address order. Every sequencer then writes its 2,048 head-bit rows, setting only the bits of its starting blocks, and writes its starting heads on its update port. ``sweep_done_o`` rises when every sequencer has done both, 2,049 cycles after the first cycle with ``rst_ni`` high. The ready slots start empty and are filled after the sweep, so ``idle_o`` rises later than ``sweep_done_o``. Nothing depends on other RAM contents, because a head is only read after its head bit has been seen set, or through a list link.
 
 Latency
 -------

@@ -21,7 +21,7 @@ Ports
    * - ``rst_ni``
      - in
      - 1
-     - Asynchronous reset, active low, released synchronously by the system
+     - Asynchronous reset, active low, released synchronously by the system, also the ARESETn of both AXI4-Stream ports, so the command source and the completion sink are reset with the block
    * - ``lkp_valid_i``
      - in
      - 1
@@ -252,7 +252,7 @@ Each command produces exactly one completion beat, in command order, with ``m_ax
      - a delete of a prefix that is not present, nothing changed
    * - 4
      - no-memory
-     - an insert that did not fit, nothing changed
+     - a command that did not fit (an insert, or a delete that needs two large arrays in one full memory), nothing changed
    * - 5
      - malformed
      - see Commands, nothing changed
@@ -552,7 +552,7 @@ A wide counter is read low word first. The read of CNT_*_LO returns bits 31:0 an
 Errors and interrupt
 ~~~~~~~~~~~~~~~~~~~~
 
-An error sets its ERR_STATUS bit, which stays set until software writes one to it. A no-memory or malformed error is raised when the completion enters the completion queue. ``irq_o`` is high while any bit of IRQ_STATUS is set. It comes from a flop, rises in the cycle after the one in which an enabled bit is set, and falls in the cycle after the write that clears or disables the last enabled bit. Enabling a bit that is already set raises ``irq_o`` in the cycle after the write.
+An error sets its ERR_STATUS bit, which stays set until software writes one to it. A no-memory or malformed error is raised when the completion enters the completion queue, in the cycle in which its CNT_CMD_* counter counts it, so a read set up in cycle t+2 or later sees the error of a completion taken at the port in cycle t. ``irq_o`` is high while any bit of IRQ_STATUS is set. It comes from a flop, rises in the cycle after the one in which an enabled bit is set, and falls in the cycle after the write that clears or disables the last enabled bit. Enabling a bit that is already set raises ``irq_o`` in the cycle after the write.
 
 ERR_LAST takes every error. ERR_FIRST takes an error only while its VALID bit is clear, so it keeps the first error since reset or since software last cleared it. When a clear of a record meets a new error in the same cycle, the record takes the new error. When several errors arrive in one cycle, both records take the one with the lowest kind, and every ERR_STATUS bit of them is set.
 
@@ -568,7 +568,7 @@ Reset
 
 The block has one reset, and every unit and port is behind it. While ``rst_ni`` is low the block drops every lookup in flight, ``res_valid_o``, ``m_axis_cpl_tvalid_o``, ``s_axis_cmd_tready_o``, ``pready_o``, ``pslverr_o`` and ``irq_o`` are low, and ``table_version_o`` is zero. Reset empties every table, the command and completion queues and all memory management state, and returns every register to its reset value, the counters, error bits, records and interrupt enables included. A command that was partly transferred or in progress is lost and gets no completion. An APB4 transfer that is in its access phase when reset asserts does not complete and changes nothing.
 
-From the first cycle after ``rst_ni`` rises, lookups are accepted and return miss until routes are loaded. ``s_axis_cmd_tready_o`` stays low while the block clears its memory management state, which takes at most 4,096 cycles, and then rises. An APB4 transfer set up in the first cycle after reset completes in the next cycle without wait states, and one whose setup phase falls in the last reset cycle completes in the second cycle after reset, with one wait state. Registers read their reset values until the units report new state (STATUS.SWEEP_DONE rises with ``s_axis_cmd_tready_o``). The contents of the memories before reset do not matter.
+From the first cycle after ``rst_ni`` rises, lookups are accepted and return miss until routes are loaded. ``s_axis_cmd_tready_o`` stays low while the block clears its memory management state, which takes at most 4,096 cycles, and then rises. An APB4 transfer set up in the first cycle after reset completes in the next cycle without wait states, and one whose setup phase falls in the last reset cycle completes in the second cycle after reset, with one wait state. Registers read their reset values until the units report new state (STATUS.SWEEP_DONE rises with ``s_axis_cmd_tready_o``). The contents of the memories before reset do not matter. The first command beat after reset is a header.
 
 .. list-table:: What reset does to each unit
    :header-rows: 1
@@ -600,7 +600,7 @@ From the first cycle after ``rst_ni`` rises, lookups are accepted and return mis
      - Completions only for commands accepted after reset
    * - Allocator
      - Free lists back to one block per memory, reclamation and tail queues emptied, ready blocks dropped
-     - Sweep of the head bits, ``sweep_done`` after 3,329 cycles when the bus grants at once, ready blocks refilled after it
+     - Sweep of the head bits, ``sweep_done`` 2,049 cycles after the first cycle with ``rst_ni`` high, ready blocks refilled after it
    * - Register block
      - Every register at its reset value, ``pready_o``, ``pslverr_o`` and ``irq_o`` low
      - Transfers accepted from the first cycle after reset
@@ -608,4 +608,4 @@ From the first cycle after ``rst_ni`` rises, lookups are accepted and return mis
 Capacity
 --------
 
-Node memory is 20 banks of 32,768 units of 64 bits, and the result memory holds 393,216 next hops. How many routes fit depends on how they cluster, as the specification explains. An insert that does not fit completes with no-memory and changes nothing.
+Node memory is 20 banks of 32,768 units of 64 bits, and the result memory holds 393,216 next hops. How many routes fit depends on how they cluster, as the specification explains. A command that does not fit completes with no-memory and changes nothing.
