@@ -133,6 +133,8 @@ The top-level tests in ``dv/tests/reg_tests.cpp`` go through the APB4 port of ``
      - What it checks
    * - ``reg_reset_values``
      - Every register read from the first cycle after reset, during the sweep, against the header. STATUS after the sweep and once the allocator is idle.
+   * - ``reg_free_after_reset``
+     - Every BANK_FREE[n] and RESULT_FREE read back to back from the read that first finds SWEEP_DONE set until STATUS shows ALLOC_IDLE, once with no lookups and once with a lookup in every cycle. Each count must lie between its reset value and that value less the ready blocks (21 units or 42 entries), must equal the lower figure at rest, and every low-water mark must then equal its count.
    * - ``reg_access_types``
      - Ones and zeros written to every register with the expected ``pslverr_o`` and read-back, and byte strobes on IRQ_ENABLE and ERR_STATUS.
    * - ``reg_unmapped``

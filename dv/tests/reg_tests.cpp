@@ -241,6 +241,160 @@ void test_reg_reset_values(Harness& harness, TestContext&) {
          after.read(PYS_LPM_BANK_FREE_OFFSET(0)), after.read(PYS_LPM_RESULT_FREE_OFFSET));
 }
 
+// FREE COUNTS AFTER RESET
+// Once the allocator is idle every memory holds one ready block of each of orders 0, 2 and 4, which its free
+// count leaves out. In the result memory these are arrays of 2, 8 and 32 entries.
+constexpr uint32_t kReadyUnits = 1 + 4 + 16;
+constexpr uint32_t kReadyEntries = 2 + 8 + 32;
+constexpr uint64_t kIdleLimit = 20000;  // cycles from SWEEP_DONE to ALLOC_IDLE
+
+struct FreeCount {
+  std::string name;
+  std::string mark_name;
+  uint32_t offset;
+  uint32_t mark_offset;
+  uint32_t full;
+  uint32_t idle;
+};
+
+std::vector<FreeCount> free_counts() {
+  std::vector<FreeCount> counts;
+  for (uint32_t bank = 0; bank < PYS_LPM_BANK_FREE_COUNT; ++bank) {
+    std::string index = "[" + std::to_string(bank) + "]";
+    counts.push_back({"BANK_FREE" + index, "BANK_LOW" + index, PYS_LPM_BANK_FREE_OFFSET(bank),
+                      PYS_LPM_BANK_LOW_OFFSET(bank), PYS_LPM_BANK_FREE_RESET, PYS_LPM_BANK_FREE_RESET - kReadyUnits});
+  }
+  counts.push_back({"RESULT_FREE", "RESULT_LOW", PYS_LPM_RESULT_FREE_OFFSET, PYS_LPM_RESULT_LOW_OFFSET,
+                    PYS_LPM_RESULT_FREE_RESET, PYS_LPM_RESULT_FREE_RESET - kReadyEntries});
+  return counts;
+}
+
+ApbResult read_checked(Harness& harness, RegPort& port, uint32_t address, const std::string& name) {
+  ApbResult result = port.access(false, address, 0);
+  if (result.error) harness.error(name + " read with pslverr_o");
+  return result;
+}
+
+// Reads run back to back from the first cycle after reset. Only the first bad read of a run is reported in full.
+void check_free_after_reset(Harness& harness, bool lookups) {
+  const std::string when = lookups ? " with a lookup in every cycle" : " with no lookups";
+  std::vector<FreeCount> counts = free_counts();
+  if (lookups) {
+    harness.set_load(1.0, LoadShape::kEven, [](std::mt19937_64& rng) {
+      LookupKey key;
+      key.family = rng() & 1;
+      key.vrf = rng() & 0xfff;
+      key.address = random_bits(rng);
+      if (key.family == kIpv4) key.address &= prefix_mask(32);
+      return key;
+    });
+  } else {
+    harness.stop_load();
+  }
+  harness.reset(8);
+  RegPort port(harness);
+  const uint64_t release_cycle = harness.cycle();
+  const uint64_t lookups_before = harness.stats.lookups_sent;
+  const uint64_t misses_before = harness.stats.result_count[kMiss];
+
+  // Sweep
+  uint32_t status = 0;
+  while (!(status & PYS_LPM_STATUS_SWEEP_DONE_MASK)) {
+    if (harness.cycle() - release_cycle > kSweepLimit + 8)
+      harness.fatal("STATUS.SWEEP_DONE still clear " + std::to_string(harness.cycle() - release_cycle) +
+                    " cycles after reset" + when);
+    status = read_checked(harness, port, PYS_LPM_STATUS_OFFSET, "STATUS").read_data;
+  }
+  const uint64_t sweep_cycle = harness.cycle();
+
+  // Every count between its idle and reset values until the allocator is idle
+  std::vector<uint32_t> bad_reads(counts.size(), 0);
+  std::vector<uint32_t> lowest(counts.size(), ~0u);
+  uint32_t rounds = 0;
+  bool reported = false;
+  while (!(status & PYS_LPM_STATUS_ALLOC_IDLE_MASK)) {
+    if (harness.cycle() - sweep_cycle > kIdleLimit)
+      harness.fatal("STATUS.ALLOC_IDLE still clear " + std::to_string(harness.cycle() - sweep_cycle) +
+                    " cycles after SWEEP_DONE" + when);
+    for (size_t index = 0; index < counts.size(); ++index) {
+      const FreeCount& count = counts[index];
+      ApbResult result = read_checked(harness, port, count.offset, count.name);
+      lowest[index] = std::min(lowest[index], result.read_data);
+      if (result.read_data >= count.idle && result.read_data <= count.full) continue;
+      if (bad_reads[index]++ == 0 && !reported) {
+        reported = true;
+        harness.error(count.name + " reads " + std::to_string(result.read_data) + " in a read set up in cycle " +
+                      std::to_string(result.setup_cycle) + ", " + std::to_string(result.setup_cycle - release_cycle) +
+                      " cycles after reset" + when + ", expected " + std::to_string(count.idle) + " to " +
+                      std::to_string(count.full));
+      }
+    }
+    status = read_checked(harness, port, PYS_LPM_STATUS_OFFSET, "STATUS").read_data;
+    if (!(status & PYS_LPM_STATUS_SWEEP_DONE_MASK))
+      harness.error("STATUS.SWEEP_DONE cleared after it was read set" + when);
+    ++rounds;
+  }
+  const uint64_t idle_cycle = harness.cycle();
+
+  size_t bad_counts = 0;
+  for (size_t index = 0; index < counts.size(); ++index) {
+    if (!bad_reads[index]) continue;
+    ++bad_counts;
+    printf("INFO %s out of range in %u of %u reads%s, lowest %u\n", counts[index].name.c_str(), bad_reads[index],
+           rounds, when.c_str(), lowest[index]);
+  }
+  if (bad_counts > 1)
+    harness.error(std::to_string(bad_counts) + " of " + std::to_string(counts.size()) +
+                  " free counts read out of range between SWEEP_DONE and ALLOC_IDLE" + when);
+
+  // At rest every count is at its idle value and every mark equals its count
+  harness.run(8);
+  std::vector<uint32_t> resting;
+  for (const FreeCount& count : counts) {
+    uint32_t value = read_checked(harness, port, count.offset, count.name).read_data;
+    resting.push_back(value);
+    if (value != count.idle)
+      harness.error(count.name + " reads " + std::to_string(value) + " at rest" + when + ", expected " +
+                    std::to_string(count.idle));
+  }
+  size_t bad_marks = 0;
+  for (size_t index = 0; index < counts.size(); ++index) {
+    const FreeCount& count = counts[index];
+    uint32_t mark = read_checked(harness, port, count.mark_offset, count.mark_name).read_data;
+    if (mark == resting[index]) continue;
+    if (bad_marks++ == 0)
+      harness.error(count.mark_name + " reads " + std::to_string(mark) + " at rest" + when + ", " + count.name +
+                    " reads " + std::to_string(resting[index]));
+    printf("INFO %s reads %u at rest%s\n", count.mark_name.c_str(), mark, when.c_str());
+  }
+  if (bad_marks > 1)
+    harness.error(std::to_string(bad_marks) + " of " + std::to_string(counts.size()) +
+                  " low-water marks differ from their counts at rest" + when);
+  printf("INFO%s: SWEEP_DONE read set %llu cycles after reset, ALLOC_IDLE %llu cycles later, %u rounds of reads\n",
+         when.c_str(), static_cast<unsigned long long>(sweep_cycle - release_cycle),
+         static_cast<unsigned long long>(idle_cycle - sweep_cycle), rounds);
+
+  // Lookups ran in every cycle and all of them missed
+  if (lookups) {
+    uint64_t presented = harness.stats.lookups_sent - lookups_before;
+    uint64_t cycles = harness.cycle() - release_cycle;
+    if (presented != cycles)
+      harness.error(std::to_string(presented) + " lookups presented in " + std::to_string(cycles) +
+                    " cycles after reset");
+    harness.stop_load();
+    flush_lookups(harness);
+    uint64_t misses = harness.stats.result_count[kMiss] - misses_before;
+    if (misses != presented)
+      harness.error(std::to_string(misses) + " of " + std::to_string(presented) + " lookups after reset returned miss");
+  }
+  cover(harness, rounds > 0, "a free count read between SWEEP_DONE and ALLOC_IDLE" + when);
+}
+
+void test_reg_free_after_reset(Harness& harness, TestContext&) {
+  check_free_after_reset(harness, false);
+  check_free_after_reset(harness, true);
+}
+
 // Write ones and zeros to every register and check the access type that the header gives it
 void test_reg_access_types(Harness& harness, TestContext&) {
   start(harness);
@@ -759,6 +913,7 @@ void test_reg_reset_traffic(Harness& harness, TestContext&) {
 
 const TestEntry kRegTests[] = {
     {"reg_reset_values", true, test_reg_reset_values, nullptr},
+    {"reg_free_after_reset", true, test_reg_free_after_reset, nullptr},
     {"reg_access_types", true, test_reg_access_types, nullptr},
     {"reg_unmapped", true, test_reg_unmapped, nullptr},
     {"reg_counters", true, test_reg_counters, nullptr},
