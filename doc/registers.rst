@@ -147,5 +147,7 @@ The top-level tests in ``dv/tests/reg_tests.cpp`` go through the APB4 port of ``
      - Memory filled until an insert is refused, then NO_MEMORY, the records with the refused tags, ``irq_o``, CNT_CMD_NO_MEMORY, the low-water marks and the clear. A replace, a delete, a delete of the same prefix and a malformed command follow on the full memory, and each of the six CNT_CMD_* counters must equal the completions of its status.
    * - ``reg_reset_traffic``
      - Four resets, each landing with lookups, commands, completions held back and APB4 transfers in flight and ``irq_o`` high, then a lookup, a command, completion ready and APB4 reads in the first cycle after reset, with the counters restarting from zero.
+   * - ``reg_free_marks_updates``
+     - 300 random inserts and deletes of both families, from an empty block, one at a time under lookups. Before each command, at rest, all 21 marks are rearmed and every count read. Once the block is at rest after it, each mark must lie at or below both counts and at or above their sum plus the ready blocks less the memory size.
 
 The 48-bit carry is reached only in the unit testbench, because the top level cannot count 2^32 events in a test.

@@ -199,8 +199,8 @@ Tests
      - On the placement rule as built, ``capacity_customers``, ``capacity_aggregates``, ``capacity_early_bank`` and ``capacity_second_vrf`` (a second table loaded after churn in the first) pass, and ``capacity_ipv4``, ``capacity_vrfs``, ``capacity_hosts`` and ``capacity_mixed`` fail (see the README). ``capacity_mixed`` checked 8,811,902 lookups against the model through its load. ``churn_fresh_ipv4_full`` and ``churn_fresh_ipv6_full`` pass (see Node kinds below). ``capacity_ipv6_pairs``, ``capacity_pair_density`` and the other full-size review and churn runs have not been run on this rule.
    * - Registers
      - Top and unit
-     - Reset values, every access type, unmapped accesses, counters against the model's counts after a random run, atomic wide reads while counting, the interrupt raised and cleared for each error source, reset in mid-traffic on every port and an access on every port in the first cycle after reset. The C header is checked against the RTL register package.
-     - Passes (``reg_*`` tests and the register unit testbench)
+     - Reset values, every access type, unmapped accesses, counters against the model's counts after a random run, atomic wide reads while counting, the free counts and low-water marks around each of 300 random commands (``reg_free_marks_updates``), the interrupt raised and cleared for each error source, reset in mid-traffic on every port and an access on every port in the first cycle after reset. The C header is checked against the RTL register package.
+     - Passes (``reg_*`` tests and the register unit testbench), except ``reg_free_marks_updates``, which fails and is listed as a known failure. A free count drops by the whole block that the allocator pops and rises again as its tail returns, so BANK_LOW[0] reads 32,739 after the first insert against a bound of 32,743.
    * - Completion statuses
      - Top and model
      - ``memory_exhausted`` reaches inserted and no-memory by filling memory, then sends a replace, a delete, the same delete again and a malformed command on the full memory. Each of the six statuses must be reached, and each CNT_CMD_* counter must equal the completions of its status as the harness decodes them. The internal-error status (code 6) cannot be reached through the ports. The harness decodes it by name and counts it as an unexpected status, which fails any test. ``model_selftest`` decodes every code of the status field and checks its name.

@@ -1,4 +1,5 @@
 #include <algorithm>
+#include <cstdint>
 #include <cstdio>
 #include <deque>
 #include <string>
@@ -757,6 +758,174 @@ void test_reg_reset_traffic(Harness& harness, TestContext&) {
   cover(harness, irq_at_reset, "irq_o high when reset asserted");
 }
 
+// FREE COUNTS AND LOW-WATER MARKS
+// Node banks 0 to 19, then the result memory
+constexpr uint32_t kFreeCounts = kStages + 1;
+constexpr uint32_t kReadyUnits = 1 + 4 + 16;  // ready blocks of orders 0, 2 and 4
+
+uint32_t free_offset(uint32_t memory) {
+  return memory < kStages ? PYS_LPM_BANK_FREE_OFFSET(memory) : PYS_LPM_RESULT_FREE_OFFSET;
+}
+
+uint32_t low_offset(uint32_t memory) {
+  return memory < kStages ? PYS_LPM_BANK_LOW_OFFSET(memory) : PYS_LPM_RESULT_LOW_OFFSET;
+}
+
+uint32_t memory_size(uint32_t memory) { return memory < kStages ? kBankUnits : kResultEntries; }
+
+// Result blocks are counted in pairs of entries
+uint32_t ready_size(uint32_t memory) { return memory < kStages ? kReadyUnits : 2 * kReadyUnits; }
+
+std::string memory_name(uint32_t memory) {
+  return memory < kStages ? "bank " + std::to_string(memory) : std::string("the result memory");
+}
+
+// At rest the engine holds nothing and the allocator is idle, so its reclamation queue is empty. Two reads
+// some cycles apart must agree, so that a free passing from the engine to the queue is not missed.
+void wait_at_rest(Harness& harness, RegPort& port, const std::string& when) {
+  const uint32_t busy = PYS_LPM_STATUS_ENGINE_BUSY_MASK | PYS_LPM_STATUS_CMD_LEVEL_MASK |
+                        PYS_LPM_STATUS_CPL_LEVEL_MASK | PYS_LPM_STATUS_RECLAIM_LEVEL_MASK;
+  auto rest = [&] {
+    uint32_t status = port.read(PYS_LPM_STATUS_OFFSET);
+    return !(status & busy) && (status & PYS_LPM_STATUS_ALLOC_IDLE_MASK);
+  };
+  bool reached = harness.run_until(
+      [&] {
+        if (harness.commands_outstanding() || harness.beats_queued() || !rest()) return false;
+        harness.run(8);
+        return rest();
+      },
+      50000, "the block at rest " + when);
+  if (!reached) harness.fatal("the block never came to rest " + when);
+  harness.run(4);
+}
+
+// Each mark is rearmed at rest before a command and read at rest after it. It must lie at or below both counts
+// and at or above before + after + ready - size. The bound holds because the unused part of a popped block
+// counts as free, and every unit allocated by a command that neither moves a group nor uses the reserve is
+// reachable before or after it.
+void test_reg_free_marks_updates(Harness& harness, TestContext& context) {
+  start(harness);
+  RegPort port(harness);
+  std::mt19937_64& rng = harness.rng;
+  PrefixMaker maker(rng);
+  KeyPool pool;
+  std::vector<uint32_t> vrfs = {0, 4095, static_cast<uint32_t>(rng() & 0xfff), static_cast<uint32_t>(rng() & 0xfff),
+                                static_cast<uint32_t>(rng() & 0xfff)};
+  auto pick = [&pool](std::mt19937_64& generator) { return pool.pick(generator); };
+  harness.set_load(0.744, LoadShape::kEven, pick);
+  const uint32_t commands = context.commands ? context.commands : 300;
+
+  uint32_t changed[kFreeCounts] = {};  // commands after which the count differed
+  int64_t least_margin[kFreeCounts];    // mark minus its lower bound
+  for (int64_t& margin : least_margin) margin = INT64_MAX;
+  uint32_t transient = 0;  // marks found below both counts
+  wait_at_rest(harness, port, "after the sweep");
+
+  for (uint32_t sent = 0; sent < commands; ++sent) {
+    if (sent % 40 == 0) {
+      static const double rates[] = {0.744, 0.9, 0.6};
+      static const LoadShape shapes[] = {LoadShape::kEven, LoadShape::kRandom, LoadShape::kBursts};
+      uint32_t phase = (sent / 40) % 3;
+      harness.set_load(rates[phase], shapes[phase], pick);
+      harness.set_completion_ready(phase == 1 ? 0.5 : 0.9);
+    }
+
+    // Rearm and read at rest
+    uint32_t before[kFreeCounts];
+    for (uint32_t memory = 0; memory < kFreeCounts; ++memory) port.write(low_offset(memory), rng());
+    for (uint32_t memory = 0; memory < kFreeCounts; ++memory) before[memory] = port.read(free_offset(memory));
+    for (uint32_t memory = 0; memory < kFreeCounts; ++memory) {
+      uint32_t mark = port.read(low_offset(memory));
+      if (mark != before[memory])
+        harness.error("low-water mark of " + memory_name(memory) + " reads " + std::to_string(mark) +
+                      " after a rearm at rest, free count " + std::to_string(before[memory]));
+    }
+
+    // One command
+    uint32_t family = rng() & 1;
+    uint32_t vrf = vrfs[rng() % vrfs.size()];
+    uint32_t choice = rng() % 100;
+    std::vector<Route> live;
+    if (choice < 40) live = harness.model.routes();
+    std::string what;
+    if (choice < 10 && !live.empty()) {
+      const Route& route = live[rng() % live.size()];
+      harness.insert(route.family, route.vrf, route.prefix, route.length, rng() & 0xfffff);
+      what = "replace of " + route.str();
+    } else if (choice < 40 && !live.empty()) {
+      const Route& route = live[rng() % live.size()];
+      harness.remove(route.family, route.vrf, route.prefix, route.length);
+      what = "delete of " + route.str();
+    } else if (choice < 45) {
+      uint32_t length = maker.length(rng, family);
+      u128 prefix = maker.prefix(rng, family, length);
+      harness.remove(family, vrf, prefix, length);
+      what = "delete of " + route_string(family, vrf, prefix, length);
+    } else {
+      uint32_t length = rng() % 2 ? static_cast<uint32_t>(rng() % (family_width(family) + 1)) : maker.length(rng, family);
+      u128 prefix = maker.prefix(rng, family, length);
+      if (rng() % 4 == 0) {
+        maker.dense(rng, family, prefix, length);
+        vrf = vrfs[0];
+      }
+      pool.add(family, vrf, prefix, length);
+      harness.insert(family, vrf, prefix, length, rng() & 0xfffff);
+      what = "insert of " + route_string(family, vrf, prefix, length);
+    }
+    const std::string when = "after command " + std::to_string(sent) + ", the " + what;
+    wait_at_rest(harness, port, when);
+
+    // Counts and marks at rest after the command
+    uint32_t after[kFreeCounts];
+    uint32_t low[kFreeCounts];
+    for (uint32_t memory = 0; memory < kFreeCounts; ++memory) after[memory] = port.read(free_offset(memory));
+    for (uint32_t memory = 0; memory < kFreeCounts; ++memory) low[memory] = port.read(low_offset(memory));
+    for (uint32_t memory = 0; memory < kFreeCounts; ++memory) {
+      const int64_t size = memory_size(memory);
+      const int64_t ready = ready_size(memory);
+      const int64_t bound = static_cast<int64_t>(before[memory]) + after[memory] + ready - size;
+      const uint32_t highest = std::min(before[memory], after[memory]);
+      const std::string counts = " (free count " + std::to_string(before[memory]) + " before and " +
+                                 std::to_string(after[memory]) + " after)";
+      if (after[memory] > size - ready)
+        harness.error("free count of " + memory_name(memory) + " reads " + std::to_string(after[memory]) + " " +
+                      when + ", above its size less the ready blocks");
+      if (memory == kStages && after[memory] % 2)
+        harness.error("RESULT_FREE reads the odd count " + std::to_string(after[memory]) + " " + when);
+      if (low[memory] < bound)
+        harness.error("low-water mark of " + memory_name(memory) + " reads " + std::to_string(low[memory]) + " " +
+                      when + ", below its bound of " + std::to_string(bound) + counts);
+      if (low[memory] > highest)
+        harness.error("low-water mark of " + memory_name(memory) + " reads " + std::to_string(low[memory]) + " " +
+                      when + ", above a free count" + counts);
+      least_margin[memory] = std::min(least_margin[memory], static_cast<int64_t>(low[memory]) - bound);
+      if (after[memory] != before[memory]) ++changed[memory];
+      if (low[memory] < highest) ++transient;
+    }
+  }
+  harness.stop_load();
+  flush_lookups(harness);
+
+  uint32_t banks_changed = 0;
+  std::string margins;
+  for (uint32_t memory = 0; memory < kFreeCounts; ++memory) {
+    if (memory < kStages && changed[memory]) ++banks_changed;
+    if (changed[memory])
+      margins += " " + std::string(memory < kStages ? std::to_string(memory) : "result") + ":" +
+                 std::to_string(changed[memory]) + "/" + std::to_string(least_margin[memory]);
+  }
+  printf("INFO %u commands, %zu routes at the end, %u marks below both counts\n", commands,
+         harness.model.route_count(), transient);
+  printf("INFO commands that changed each count, and least margin of its mark over the bound:%s\n", margins.c_str());
+  cover(harness, banks_changed >= 4, "free counts changed in four banks");
+  cover(harness, changed[kStages] > 0, "a change of RESULT_FREE");
+  cover(harness, transient > 0, "a low-water mark below the counts before and after its command");
+  cover_statuses(harness, {kInserted, kReplaced, kDeleted, kNotFound});
+  cover_results(harness, {kHit, kDefault, kMiss});
+  settle(harness, "after the free-count run");
+}
+
 const TestEntry kRegTests[] = {
     {"reg_reset_values", true, test_reg_reset_values, nullptr},
     {"reg_access_types", true, test_reg_access_types, nullptr},
@@ -766,6 +935,7 @@ const TestEntry kRegTests[] = {
     {"reg_interrupts", true, test_reg_interrupts, nullptr},
     {"memory_exhausted", true, test_memory_exhausted, nullptr},
     {"reg_reset_traffic", true, test_reg_reset_traffic, nullptr},
+    {"reg_free_marks_updates", true, test_reg_free_marks_updates, nullptr},
 };
 
 const TestRegistration kRegistration(kRegTests);
