@@ -27,7 +27,7 @@ Units
    * - ``pys_lpm_alloc_port``
      - Link words of one memory packed into update requests and read back from answers
    * - ``pys_lpm_alloc_counts``
-     - Free unit counts of one memory, in all blocks, in blocks of order 6 or more and in blocks of the reserve order or more
+     - Free unit counts of one memory, on its lists in all blocks, in blocks of order 6 or more and in blocks of the reserve order or more, and the count reported on the status outputs
    * - ``pys_lpm_alloc_resv``
      - Reservation of every bank and its spare
    * - ``pys_lpm_alloc_range``
@@ -72,10 +72,10 @@ Ports
      - No allocation in progress, every sequencer quiet (no range waiting, no block in progress or parked, no ready block due for a refill, no access waiting for its answer) and the reclamation queue empty
    * - ``bank_free_units_o[b]``
      - out
-     - Free units of bank b, 0 to 32,768. Ready blocks are not counted. The counts follow the free lists one cycle late.
+     - Free units of bank b, 0 to 32,768, outside the ready blocks. Units in the range queue and in the block that the sequencer merges or has parked count as free, so an allocation lowers the count by its size alone and a merge leaves it unchanged. The count changes one cycle after the answer of an allocation and two cycles after the sequencer takes a free.
    * - ``result_free_entries_o``
      - out
-     - Free result entries, always even
+     - Free result entries, counted in the same way, always even
    * - ``reclaim_level_o``
      - out
      - Deferred frees waiting in the reclamation queue, 0 to 32. A free that is not deferred is not counted.
@@ -210,6 +210,8 @@ Placement counts
    * - Spare S
      - ``pys_lpm_alloc_resv``, registered, 18-bit signed
      - S = U - R, computed from Fu and Rc in the same cycle
+
+The bank choice, the reserve rule and the refill of ready blocks decide on the list counts in this table (F, Fu and the count in blocks of the reserve order or more), which take in a tail or a free only as its blocks reach the lists. The count on ``bank_free_units_o`` and ``result_free_entries_o`` is kept apart and serves no decision.
 
 A request carries the units r that its block adds to the reservation (``resv``), and the engine sends the same figure back with the block's free. Only a bank free that reaches the lists changes the count, so a free of size zero or one dropped as outside its memory leaves it alone. When a grant and a free of the same bank fall in one cycle, the grant is counted first. The admission compare S >= r + n uses the request's size n in units. A granted request that is refused later by the sequencer adds nothing. Because the counts follow the lists one cycle late and the spare is registered once more, a choice can see counts up to three cycles old, as it already sees list heads a few cycles old. A stale spare only changes which bank is preferred. Whether a block is granted is still decided by the sequencer on the lists as they are.
 
@@ -491,7 +493,7 @@ Verification
 
 The unit testbench (``dv/unit/alloc``) drives the allocator from C++ with a memory model on each of the 21 update ports. Each port model takes a request when its register is free and performs it in a later cycle that its random lookup load leaves idle, then answers one cycle later. The memories start from random contents. The reference model keeps the owner of every unit and pair and the number of free units in every aligned block. Because free buddies are always merged, the free blocks are exactly the fully free aligned blocks whose parent is not fully free. The testbench reads the ready blocks through the backdoor, checks that each lies on units the model holds free, and takes them out of the model's free space. From that, the reserved counts it keeps from the requests granted and the frees it sent, the placement rules, the no-memory rule and the reserve rule, the model predicts the answer, the bank, and the ready block or block order of every allocation made while nothing else is in flight.
 
-After every operation, the testbench audits every free list through the memory models (order, both links, head bit) against the model's free blocks, reads every head-bit row, and checks the free counts on the ports and the backdoor. It reads the reserved count and spare of every bank through the backdoor one cycle after ``idle_o`` rises, when the spare register has caught up. Ready blocks must show as held, and allocated, free and ready units must add up to the memory. In every cycle ``reclaim_level_o`` must be at most 32, zero while ``idle_o`` is set, and 32 whenever a deferred free is held off. It also checks that no port writes a live unit, a ready block, or a unit less than 46 cycles after its deferred free. The tests are:
+After every operation, the testbench audits every free list through the memory models (order, both links, head bit) against the model's free blocks, reads every head-bit row, and checks the free counts on the ports and the backdoor. In every cycle the count on each port must be at least the memory less its live blocks, its ready blocks and the frees still in the reclamation queue, where a ready block that comes or goes and a free that leaves the queue may reach the port up to two cycles late. It reads the reserved count and spare of every bank through the backdoor one cycle after ``idle_o`` rises, when the spare register has caught up. Ready blocks must show as held, and allocated, free and ready units must add up to the memory. In every cycle ``reclaim_level_o`` must be at most 32, zero while ``idle_o`` is set, and 32 whenever a deferred free is held off. It also checks that no port writes a live unit, a ready block, or a unit less than 46 cycles after its deferred free. The tests are:
 
 - reset and sweep, and a reset in the middle of traffic with an allocation offered in the first cycle after reset;
 - the A, B, C sequence above, on a block of four wherever it was placed;
@@ -527,11 +529,13 @@ With ``PYS_LPM_BACKDOOR`` defined, the allocator registers its scope as kind ``a
    * - Function
      - Returns
    * - ``pys_lpm_alloc_free_units(memory, units)``
-     - Free units, or free entries for the result memory
+     - Free units on the lists, or free entries for the result memory
    * - ``pys_lpm_alloc_head(memory, order, valid, addr)``
      - Head of one free list, in units or in pairs
    * - ``pys_lpm_alloc_held_units(memory, units)``
      - Units or entries that are neither free nor allocated, in the reclamation queue, the range queue, the block in progress or parked, and the ready blocks
+   * - ``pys_lpm_alloc_queued_units(memory, units)``
+     - The part of the held units that is still in the reclamation queue
    * - ``pys_lpm_alloc_ready_units(memory, units)``
      - The part of the held units that sits in ready blocks. It stays held while the allocator is idle.
    * - ``pys_lpm_alloc_ready(memory, slot, valid, addr, order)``

@@ -75,6 +75,7 @@ module pys_lpm_alloc
   logic      [   NumMems-1:0][    CountW-1:0] free_count;
   logic      [   NumMems-1:0][    CountW-1:0] big_count;
   logic      [   NumMems-1:0][    CountW-1:0] usable_count;
+  logic      [   NumMems-1:0][    CountW-1:0] report_count;
   logic      [ NumStages-1:0][ ReservedW-1:0] reserved;
   logic      [ NumStages-1:0][    SpareW-1:0] spare;
   logic                                       grant;
@@ -103,7 +104,7 @@ module pys_lpm_alloc
       default: free_outside = 1'b1;
     endcase
     free_outside = free_outside && (free_req_i.size != '0);
-    free_req = free_req_i;
+    free_req     = free_req_i;
     if (free_outside) begin
       free_req.size = '0;
     end
@@ -213,6 +214,7 @@ module pys_lpm_alloc
       .free_count_o  (free_count[m]),
       .big_count_o   (big_count[m]),
       .usable_count_o(usable_count[m]),
+      .report_count_o(report_count[m]),
       .quiet_o       (seq_quiet[m]),
       .drained_o     (seq_drained[m]),
       .sweep_done_o  (seq_swept[m]),
@@ -231,9 +233,9 @@ module pys_lpm_alloc
   assign idle_o       = sweep_done && !front_busy && (&seq_quiet) && reclaim_empty;
 
   for (genvar b = 0; b < NumStages; b++) begin : gen_bank_free
-    assign bank_free_units_o[b] = free_count[b][15:0];
+    assign bank_free_units_o[b] = report_count[b][15:0];
   end
-  assign result_free_entries_o = ResultIdxW'({free_count[NumStages], 1'b0});
+  assign result_free_entries_o = ResultIdxW'({report_count[NumStages], 1'b0});
 
   // INTERNAL ERRORS
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -257,7 +259,7 @@ module pys_lpm_alloc
   always_comb begin
     unused_count_bits = 1'b0;
     for (int unsigned b = 0; b < NumStages; b++) begin
-      unused_count_bits ^= ^free_count[b][CountW-1:16];
+      unused_count_bits ^= ^report_count[b][CountW-1:16];
     end
     unused_count_bits ^= ^usable_count[NumStages];
   end
@@ -277,6 +279,7 @@ module pys_lpm_alloc
   export "DPI-C" function pys_lpm_alloc_free_units;
   export "DPI-C" function pys_lpm_alloc_head;
   export "DPI-C" function pys_lpm_alloc_held_units;
+  export "DPI-C" function pys_lpm_alloc_queued_units;
   export "DPI-C" function pys_lpm_alloc_ready;
   export "DPI-C" function pys_lpm_alloc_ready_units;
   export "DPI-C" function pys_lpm_alloc_allow_error;
@@ -327,6 +330,12 @@ module pys_lpm_alloc
     end else if (memory == NumStages) begin
       unit_count += 2 * view_held[memory];
     end
+  endfunction
+
+  // Part of the held units still in the reclamation queue
+  function automatic void pys_lpm_alloc_queued_units(input int unsigned memory,
+                                                     output int unsigned unit_count);
+    unit_count = u_reclaim.held(memory);
   endfunction
 
   // Ready block in one slot, in units or in result pairs

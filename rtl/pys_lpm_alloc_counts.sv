@@ -19,7 +19,14 @@ module pys_lpm_alloc_counts
   output logic [CountW-1:0] free_o,
   output logic [CountW-1:0] big_o,     // free units in blocks of the reserve order or more
   output logic [CountW-1:0] usable_o,  // free units in blocks of the usable order or more
-  output logic              pending_o
+  output logic              pending_o,
+
+  // REPORTED COUNT
+  input logic [CountW-1:0] gain_i,  // units that join it
+  input logic [CountW-1:0] loss_i,  // units that leave it
+
+  output logic [CountW-1:0] report_o,         // free units outside ready blocks
+  output logic              report_pending_o
 );
 
   localparam logic [CountW-1:0] MemUnits = IsResult ? CountW'(ResultPairs) : CountW'(BankUnits);
@@ -66,6 +73,27 @@ module pys_lpm_alloc_counts
   assign usable_o  = usable_q;
   assign pending_o = pending_q;
 
+  // REPORTED COUNT
+  // Changes are registered as they come and applied a cycle later, like the list counts
+  logic [CountW-1:0] report_q;
+  logic [CountW-1:0] gain_q;
+  logic [CountW-1:0] loss_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      report_q <= MemUnits;
+      gain_q   <= '0;
+      loss_q   <= '0;
+    end else begin
+      report_q <= report_q + gain_q - loss_q;
+      gain_q   <= gain_i;
+      loss_q   <= loss_i;
+    end
+  end
+
+  assign report_o         = report_q;
+  assign report_pending_o = (gain_q != '0) || (loss_q != '0);
+
   // ASSERTIONS
   `PYS_ASSERT(one_change_a, !(add_i && sub_i), clk_i, rst_ni)
   `PYS_ASSERT(spacing_a, add_i || sub_i |-> !pending_q, clk_i, rst_ni)
@@ -74,5 +102,7 @@ module pys_lpm_alloc_counts
   `PYS_ASSERT(big_within_usable_a, UsableOrder > ReserveOrder || big_q <= usable_q, clk_i, rst_ni)
   `PYS_ASSERT(usable_within_free_a, usable_q <= free_q, clk_i, rst_ni)
   `PYS_ASSERT(within_memory_a, free_q <= MemUnits, clk_i, rst_ni)
+  `PYS_ASSERT(report_no_wrap_a, report_q + gain_q >= loss_q, clk_i, rst_ni)
+  `PYS_ASSERT(report_within_memory_a, report_q <= MemUnits, clk_i, rst_ni)
 
 endmodule

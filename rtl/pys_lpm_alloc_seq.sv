@@ -40,6 +40,7 @@ module pys_lpm_alloc_seq
   output logic [   CountW-1:0] free_count_o,
   output logic [   CountW-1:0] big_count_o,     // free units in blocks of the reserve order or more
   output logic [   CountW-1:0] usable_count_o,  // free units in blocks of order 6 or more
+  output logic [   CountW-1:0] report_count_o,  // free units for the status registers
   output logic                 quiet_o,
   output logic                 drained_o,
   output logic                 sweep_done_o,
@@ -100,6 +101,10 @@ module pys_lpm_alloc_seq
   logic [    CountW-1:0]                 count_q;
   logic [    CountW-1:0]                 big_q;
   logic                                  count_pending;
+  logic [    CountW-1:0]                 report_count;
+  logic                                  report_pending;
+  logic [    CountW-1:0]                 report_gain;
+  logic [    CountW-1:0]                 report_loss;
 
   logic                                  head_write;
   logic                                  head_write_valid;
@@ -128,6 +133,8 @@ module pys_lpm_alloc_seq
   logic                         buddy_bit;
   logic        [    OrderW-1:0] unlink_order;
   logic                         push_dropped;
+  logic                         block_dropped;
+  logic                         settled;  // idle with nothing queued and the list counts current
   logic                         hb_swept;
 
   // BLOCK IN PROGRESS
@@ -244,15 +251,19 @@ module pys_lpm_alloc_seq
     .IsResult    (IsResult),
     .ReserveOrder(ReserveOrder)
   ) u_counts (
-    .clk_i    (clk_i),
-    .rst_ni   (rst_ni),
-    .add_i    (count_add),
-    .sub_i    (count_sub),
-    .order_i  (count_order),
-    .free_o   (count_q),
-    .big_o    (big_q),
-    .usable_o (usable_count_o),
-    .pending_o(count_pending)
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .add_i           (count_add),
+    .sub_i           (count_sub),
+    .order_i         (count_order),
+    .free_o          (count_q),
+    .big_o           (big_q),
+    .usable_o        (usable_count_o),
+    .pending_o       (count_pending),
+    .gain_i          (report_gain),
+    .loss_i          (report_loss),
+    .report_o        (report_count),
+    .report_pending_o(report_pending)
   );
 
   // LIST HEADS AND LINK EDITS
@@ -630,21 +641,37 @@ module pys_lpm_alloc_seq
     alloc_base_q  <= alloc_base_d;
   end
 
-  // The end of the oldest range is read by a check only
-  logic unused_head_end;
-  assign unused_head_end = ^range_head_end;
+  // REPORTED COUNT
+  // The range queue and the block in progress or parked count as free, so a pop takes out only the
+  // request and a merge changes nothing. Every other range push adds its units, and a dropped block
+  // takes its own back out, in the same cycle as a free push when they meet.
+  assign block_dropped = ((state_q == StMergeCheck) && (read_link.order > block_order_q))
+                      || ((state_q == StPushDone) && push_dropped);
+  assign report_gain = (range_push && (state_q != StAllocPop)) ? CountW'(range_push_left) : '0;
+
+  always_comb begin
+    report_loss = '0;
+    if (state_q == StAllocPop) begin
+      report_loss = CountW'(need_q);
+    end else if (block_dropped) begin
+      report_loss = CountW'(1) << block_order_q;
+    end
+  end
+
+  // The end of the oldest range and the pending report are read by checks only
+  logic unused_checked;
+  assign unused_checked = ^{range_head_end, report_pending};
 
   // STATUS
-  assign list_valid_o = head_valid;
-  assign free_count_o = count_q;
-  assign big_count_o = big_q;
-  assign sweep_done_o = hb_swept && (state_q != StInit);
-  assign error_o      = ((state_q == StMergeCheck) && (read_link.order > block_order_q))
-                     || ((state_q == StPushDone) && push_dropped);
-  assign quiet_o      = (state_q == StIdle) && !range_busy && !park_valid_q && !count_pending
-                     && !want_any;
-  assign drained_o    = (state_q == StIdle) && !range_busy && !park_valid_q && !count_pending
-                     && !ready_held;
+  assign list_valid_o   = head_valid;
+  assign free_count_o   = count_q;
+  assign big_count_o    = big_q;
+  assign report_count_o = report_count;
+  assign sweep_done_o   = hb_swept && (state_q != StInit);
+  assign error_o        = block_dropped;
+  assign settled        = (state_q == StIdle) && !range_busy && !park_valid_q && !count_pending;
+  assign quiet_o        = settled && !want_any;
+  assign drained_o      = settled && !ready_held;
 
   // TESTBENCH BACKDOOR
 `ifdef PYS_LPM_BACKDOOR
@@ -678,6 +705,8 @@ module pys_lpm_alloc_seq
   `PYS_ASSERT(park_once_a, preempt |-> !park_valid_q, clk_i, rst_ni)
   `PYS_ASSERT(refill_room_a, ready_fill |-> range_room, clk_i, rst_ni)
   `PYS_ASSERT(alloc_held_a, alloc_valid_i && !alloc_ready_o |=> alloc_valid_i, clk_i, rst_ni)
+  `PYS_ASSERT(report_at_rest_a, settled && !report_pending |-> report_count == count_q, clk_i,
+              rst_ni)
   `PYS_ASSERT(reserve_only_if_allowed_a, answer_cut_o |-> answer_ok_o && reserve_ok_q && !refill_q,
               clk_i, rst_ni)
   `PYS_COVER(ready_hit_c, state_q == StAllocPick && ready_hit && !refill_q, clk_i, rst_ni)

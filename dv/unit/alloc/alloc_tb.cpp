@@ -45,6 +45,8 @@ static const unsigned kMemResult = 2;
 static const unsigned kSrcAlloc = 2;
 // One merge step (23 cycles) and the answer (9), with an always-ready bus
 static const unsigned kPreemptBound = 32;
+// Cycles by which the free counts on the ports may follow the ready blocks and the reclamation queue
+static const unsigned kCountLag = 2;
 
 // DPI SCOPES
 static svScope g_alloc_scope = nullptr;
@@ -318,6 +320,10 @@ class Bench {
   std::vector<Port> ports = std::vector<Port>(kMems);
   uint64_t bus_accesses = 0;
 
+  // freed units past the reclamation queue, and units in ready blocks, over the last cycles
+  std::vector<std::deque<long>> passed = std::vector<std::deque<long>>(kMems);
+  std::vector<std::deque<long>> readied = std::vector<std::deque<long>>(kMems);
+
   Stats alloc_latency;
   Stats ready_latency;
   Stats giveback_latency;
@@ -419,6 +425,15 @@ class Bench {
       port.answer = false;
     }
     dut->eval();
+
+    if (dut->rst_ni) {
+      check_count_floor();
+    } else {
+      for (unsigned m = 0; m < kMems; m++) {
+        passed[m].clear();
+        readied[m].clear();
+      }
+    }
 
     if (dut->rst_ni && dut->error_o) {
       error_pulses++;
@@ -1096,6 +1111,48 @@ class Bench {
     svSetScope(g_alloc_scope);
     pys_lpm_alloc_held_units(memory, &units);
     return units;
+  }
+
+  unsigned dut_ready(unsigned memory) {
+    unsigned units = 0;
+    svSetScope(g_alloc_scope);
+    pys_lpm_alloc_ready_units(memory, &units);
+    return units;
+  }
+
+  unsigned dut_queued(unsigned memory) {
+    unsigned units = 0;
+    svSetScope(g_alloc_scope);
+    pys_lpm_alloc_queued_units(memory, &units);
+    return units;
+  }
+
+  // FREE COUNT FLOOR
+  // The ports count a tail or a free in a range queue as free, so they never read below the memory
+  // less its live blocks, its ready blocks and the frees still in the reclamation queue. The model
+  // is read before this cycle's handshakes reach it, so an answer or a free taken by the queue
+  // moves it in step with the ports. A free that leaves the queue and a ready block that comes or
+  // goes reach the ports a cycle or two late, so the worst of the recent values is taken for them.
+  static void remember(std::deque<long>& history, long value) {
+    history.push_back(value);
+    if (history.size() > kCountLag + 1) {
+      history.pop_front();
+    }
+  }
+
+  void check_count_floor() {
+    for (unsigned m = 0; m < kMems; m++) {
+      const Space& s = space[m];
+      long scale = m == kResult ? 2 : 1;
+      remember(passed[m], scale * s.held_total - (long)dut_queued(m));
+      remember(readied[m], (long)dut_ready(m));
+      long floor = scale * s.free_total + *std::min_element(passed[m].begin(), passed[m].end()) -
+                   *std::max_element(readied[m].begin(), readied[m].end());
+      long port = m < kBanks ? (long)get_bits(dut->bank_free_units_o, 16 * m, 16) : (long)dut->result_free_entries_o;
+      if (port < floor) {
+        fail("cycle %" PRIu64 ": memory %u free count %ld on the port, below the floor of %ld", cycle, m, port, floor);
+      }
+    }
   }
 
   // Free-list record of a unit or pair, read from the memory models
