@@ -72,7 +72,7 @@ Ports
      - No allocation in progress, every sequencer quiet (no range waiting, no block in progress or parked, no ready block due for a refill, no access waiting for its answer) and the reclamation queue empty
    * - ``bank_free_units_o[b]``
      - out
-     - Free units of bank b, 0 to 32,768, outside the ready blocks. Units in the range queue and in the block that the sequencer merges or has parked count as free, so an allocation lowers the count by its size alone and a merge leaves it unchanged. The count changes one cycle after the answer of an allocation and two cycles after the sequencer takes a free.
+     - Free units of bank b, 0 to 32,768, outside the ready blocks. Units in the range queue and in the block that the sequencer merges or has parked count as free, so an allocation cut from a list block lowers the count by its size alone and a merge leaves it unchanged. An allocation served from a ready block raises the count by the rest of that block, and the refill of the slot lowers it by the slot size. The count changes one cycle after the answer of an allocation and two cycles after the sequencer takes a free.
    * - ``result_free_entries_o``
      - out
      - Free result entries, counted in the same way, always even

@@ -613,6 +613,11 @@ Single units were synthesized with ``make -C syn synth BUILD=<dir> DESIGN_NAME=<
      - ``g_mem[17].u_seq/u_range/head_q[0]`` to ``g_mem[17].u_seq/u_range/end_q[18]``, 37
      - 234,327 and 23 macros
      - 27,269.7
+   * - ``pys_lpm_alloc_seq``, bank sequencer
+     - +920.4
+     - ``u_range/head_q[0]`` to ``u_range/count_q[1]``, 35
+     - 10,492 and 1 macro
+     - 1,236.7
    * - ``pys_lpm_copy``
      - +942.1
      - input ``copy_i[1039]`` to ``last_row_q[15]``, 23
@@ -629,7 +634,7 @@ Single units were synthesized with ``make -C syn synth BUILD=<dir> DESIGN_NAME=<
      - 57,302
      - 5,666.0
 
-The timing report of the previous arbiter was still running when these figures were recorded, and that of the shared bus row was stopped (see below), so both rows give the Yosys statistics (``synth_stat.txt``) only. None of the other units has a failing path. The engine, allocator and copier were taken from the design that run 2 does not yet cover (split allocator sequencer and group moves), the engine both before and after the change below. They also predate the move of the engine's path registers to ``pys_lpm_upd_path``, of its allocation record to ``pys_lpm_upd_blocks``, of its command state machine to ``pys_lpm_upd_control`` and of each sequencer's head-bit RAM into ``pys_lpm_alloc_links``. These moves change no logic, but the walk's paths now lie below ``u_path`` and the command state below ``u_control``, and no unit run has been repeated since. The allocator row also predates the placement counts and reservations (``pys_lpm_alloc_resv``) and the bank key tree, which add 20 reserved counts of 20 bits and 20 spares of 18 bits, and no synthesis has been run on them.
+The timing report of the previous arbiter was still running when these figures were recorded, and that of the shared bus row was stopped (see below), so both rows give the Yosys statistics (``synth_stat.txt``) only. None of the other units has a failing path. The engine, allocator and copier were taken from the design that run 2 does not yet cover (split allocator sequencer and group moves), the engine both before and after the change below. They also predate the move of the engine's path registers to ``pys_lpm_upd_path``, of its allocation record to ``pys_lpm_upd_blocks``, of its command state machine to ``pys_lpm_upd_control`` and of each sequencer's head-bit RAM into ``pys_lpm_alloc_links``. These moves change no logic, but the walk's paths now lie below ``u_path`` and the command state below ``u_control``, and no unit run has been repeated since. The sequencer row is of the design as it stands. Its worst path into the reported free count (``u_counts`` ``gain_q``, ``loss_q`` and ``report_q``) has +1,118.8 ps, and the unit without that count had 10,177 cells, 1,192.2 um\ :sup:`2` and +838.5 ps. Hold at BC is +12.2 ps, from the head-bit sweep row into the macro. The allocator row also predates the placement counts and reservations (``pys_lpm_alloc_resv``) and the bank key tree, which add 20 reserved counts of 20 bits and 20 spares of 18 bits, and no synthesis has been run on them.
 
 List-to-bitmap conversion
 ^^^^^^^^^^^^^^^^^^^^^^^^^

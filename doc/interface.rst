@@ -475,7 +475,7 @@ A transfer is decoded in its setup phase and completes in its first access cycle
 Status, version and free counts
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-STATUS, VERSION and the free counts are registered once on their way to the APB4 port, so a read set up in cycle t returns the values of cycle t-1. A free count leaves out the ready blocks that the allocator holds, so an idle empty block reads slightly below the reset value once the sweep is done. The free counts follow the allocator, which returns the unused tail of an allocation in the background, so they can dip below what the live tables need for a while after an allocation.
+STATUS, VERSION and the free counts are registered once on their way to the APB4 port, so a read set up in cycle t returns the values of cycle t-1. A free count leaves out the ready blocks that the allocator holds (21 units of a bank, 42 result entries), so an idle empty block reads that much below the reset value once the sweep is done. An allocation lowers a count by its own size, and the unused part of the block it is cut from counts as free throughout. When the allocation is served from a ready block, the count first rises by the rest of that block and then falls by the size of the block when the allocator refills it. A freed block counts as free once it leaves the reclamation queue, so after a copy-on-write the count stays below what the live tables leave free until the old blocks are reclaimed.
 
 A low-water mark takes the free count whenever the count drops below it. A write sets the mark to the count that a read set up in the access cycle of the write would return, and from the next cycle on the mark follows the count down again.
 

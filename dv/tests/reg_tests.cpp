@@ -246,7 +246,7 @@ void test_reg_reset_values(Harness& harness, TestContext&) {
 // Once the allocator is idle every memory holds one ready block of each of orders 0, 2 and 4, which its free
 // count leaves out. In the result memory these are arrays of 2, 8 and 32 entries.
 constexpr uint32_t kReadyUnits = 1 + 4 + 16;
-constexpr uint32_t kReadyEntries = 2 + 8 + 32;
+constexpr uint32_t kReadyEntries = 2 * kReadyUnits;
 constexpr uint64_t kIdleLimit = 20000;  // cycles from SWEEP_DONE to ALLOC_IDLE
 
 struct FreeCount {
@@ -915,7 +915,6 @@ void test_reg_reset_traffic(Harness& harness, TestContext&) {
 // FREE COUNTS AND LOW-WATER MARKS
 // Node banks 0 to 19, then the result memory
 constexpr uint32_t kFreeCounts = kStages + 1;
-constexpr uint32_t kReadyUnits = 1 + 4 + 16;  // ready blocks of orders 0, 2 and 4
 
 uint32_t free_offset(uint32_t memory) {
   return memory < kStages ? PYS_LPM_BANK_FREE_OFFSET(memory) : PYS_LPM_RESULT_FREE_OFFSET;
@@ -927,8 +926,7 @@ uint32_t low_offset(uint32_t memory) {
 
 uint32_t memory_size(uint32_t memory) { return memory < kStages ? kBankUnits : kResultEntries; }
 
-// Result blocks are counted in pairs of entries
-uint32_t ready_size(uint32_t memory) { return memory < kStages ? kReadyUnits : 2 * kReadyUnits; }
+uint32_t ready_size(uint32_t memory) { return memory < kStages ? kReadyUnits : kReadyEntries; }
 
 std::string memory_name(uint32_t memory) {
   return memory < kStages ? "bank " + std::to_string(memory) : std::string("the result memory");
