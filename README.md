@@ -103,7 +103,7 @@ Each figure names the make target that measured it.
 | Capacity, 8,192 IPv6 /56s with eight /64s each | `make capacity` (`capacity_customers`) | all 65,536 routes, 7.15 bytes per route | 65,536 routes |
 | Capacity, 64K IPv6 /48s eight to a /41 | `make capacity` (`capacity_aggregates`) | all 65,536 routes, 7.08 bytes per route | 65,536 routes |
 | Capacity, 64K random IPv6 /128s | `make capacity` (`capacity_hosts`) | first no-memory at route 30,258, 32,738 routes held at 1,003 refusals (18,023 on the placement rule before) | 65,536 routes |
-| CI run time, clean clone, empty HOME | `.ci/run` | 95 minutes on two cores (`taskset -c 0,1`), 33 minutes on six of the eight cores beside it | 30 minutes on eight cores, well under 120 on two |
+| CI run time, clean clone, empty HOME | `.ci/run` | 23.5 minutes on eight cores, 95 minutes on two cores (`taskset -c 0,1`) on the design before the reported free counts | 30 minutes on eight cores, well under 120 on two |
 | Worst setup slack at the slow corner on data pins, before placement, full design (run 3) | `make synth` | +204.3 ps after resizing, no failing endpoint | 0 ps or more |
 | Standard cells and macros, same design | `make synth` | 1,069,037 standard cells, 126,373.6 um2, 863 macros | |
 | Worst setup slack of the update engine alone, conversion counts registered | `make -C syn synth DESIGN_NAME=pys_lpm_upd_engine` | +159.4 ps | 0 ps or more |
@@ -151,5 +151,5 @@ Each line is a missing feature, a missed or unmeasured target, a failing test or
 - The full sizes of the reduced tests and the engine's full-size churn run only in `make test-long`, outside CI, and have not been run on the design as it stands, apart from the full `memory_exhausted`, which passed (1,195 CPU seconds).
 - The lookup unit testbench still takes numbered seeds, because the named seeds tried miss two of its coverage bins (`list child rank 3+`, `read stage 1`).
 - `make coverage` has been run only for five unit testbenches (lookup, copy, cmd, regs, engine), at 99.2 percent of lines and 99.1 percent of branch arms. The top-level list and the allocator unit have not run with coverage, and no exclusions are defined. The engine bench takes every read request at once, so the wait arms of the engine's read states are never reached there.
-- CI misses its timing aims, after two attempts at them. `.ci/run` took 95 minutes on two cores (`taskset -c 0,1`), under the 120-minute limit but not well under it, and 33 minutes on six cores beside that run, against 30 minutes on eight (about 26 to 28 expected on eight idle cores). The eleven bank-fill move tests (1,636 CPU seconds in the two-core run, each filling a bank through the command port), the mutant builds and runs (about 2,800) and the two equivalence proofs (about 1,200) are the largest costs left (implementation notes, CI run time).
+- CI misses its two-core timing aim, after two attempts at it. `.ci/run` took 95 minutes on two cores (`taskset -c 0,1`), under the 120-minute limit but not well under it, on the design before the reported free counts, whose two register tests add about 27 CPU seconds. On eight cores it took 23.5 minutes, within the 30-minute aim. The eleven bank-fill move tests (1,636 CPU seconds in the two-core run, each filling a bank through the command port), the mutant builds and runs (about 2,800) and the two equivalence proofs (about 1,200) are the largest costs left (implementation notes, CI run time).
 - Placement and routing (`make pnr`) is not run.
