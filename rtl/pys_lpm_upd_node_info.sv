@@ -4,7 +4,6 @@
 module pys_lpm_upd_node_info
   import pys_lpm_pkg::*;
   import pys_lpm_upd_pkg::*;
-  import pys_lpm_walk_pkg::count_ones;
 (
   // Clock and reset serve only the assertions, which synthesis leaves out
   // verilator lint_off UNUSEDSIGNAL
@@ -23,20 +22,45 @@ module pys_lpm_upd_node_info
   localparam int unsigned Quarters = 4;
   localparam int unsigned QuarterW = 2;
   localparam int unsigned QuarterIndexW = 6;
-  localparam int unsigned QuarterSize = pys_lpm_walk_pkg::CountBits;
+  localparam int unsigned QuarterSize = Positions / Quarters;
   localparam int unsigned TreeLevels = 9;  // log2 of twice Positions
+  localparam int unsigned PositionLevels = $clog2(Positions);
+  localparam int unsigned QuarterLevels = $clog2(QuarterSize);
+  localparam int unsigned ListLevels = $clog2(ListEntries);
 
-  // Popcount of all positions from four balanced trees of a quarter each
-  function automatic logic [CountW-1:0] count_positions(input logic [Positions-1:0] bits);
-    logic [Quarters-1:0][CountW-1:0] part;
-    for (int q = 0; q < Quarters; q++) begin
-      part[q] = CountW'(count_ones(bits[q*QuarterSize+:QuarterSize]));
+  // The adders are written out as gates, because Yosys merges a tree of
+  // additions into one carry-save sum over every flag, which maps about
+  // 250 ps slower than a tree of ripple-carry adders.
+  function automatic logic [CountW-1:0] add_counts(input logic [CountW-1:0] augend,
+                                                   input logic [CountW-1:0] addend,
+                                                   input int unsigned width);
+    logic [CountW-1:0] sum;
+    logic              carry;
+    sum   = '0;
+    carry = 1'b0;
+    for (int i = 0; i < width; i++) begin
+      sum[i] = augend[i] ^ addend[i] ^ carry;
+      carry  = (augend[i] & addend[i]) | (carry & (augend[i] ^ addend[i]));
     end
-    return (part[0] + part[1]) + (part[2] + part[3]);
+    if (width < CountW) begin
+      sum[width] = carry;
+    end
+    return sum;
   endfunction
 
-  function automatic logic [CountW-1:0] count_quarter(input logic [QuarterSize-1:0] bits);
-    return CountW'(count_ones(bits));
+  // Balanced adder tree over the low 2**levels flags
+  function automatic logic [CountW-1:0] count_flags(input logic [Positions-1:0] flags,
+                                                    input int unsigned levels);
+    logic [CountW-1:0] sum[Positions];
+    for (int i = 0; i < (1 << levels); i++) begin
+      sum[i] = CountW'(flags[i]);
+    end
+    for (int level = 0; level < levels; level++) begin
+      for (int i = 0; i < ((1 << levels) >> (level + 1)); i++) begin
+        sum[i] = add_counts(sum[2*i], sum[2*i+1], level + 1);
+      end
+    end
+    return sum[0];
   endfunction
 
   // Exactly one bit set, as a tree of any and many flags
@@ -106,14 +130,14 @@ module pys_lpm_upd_node_info
     end
   end
 
-  assign list_rank          = count_quarter(QuarterSize'(list_prefix_below));
-  assign list_prefixes      = count_quarter(QuarterSize'(list_prefix));
-  assign list_in_quarter    = count_quarter(QuarterSize'(list_leaf_in_quarter));
-  assign list_below_quarter = count_quarter(QuarterSize'(list_leaf_below_quarter));
+  assign list_rank          = count_flags(Positions'(list_prefix_below), ListLevels);
+  assign list_prefixes      = count_flags(Positions'(list_prefix), ListLevels);
+  assign list_in_quarter    = count_flags(Positions'(list_leaf_in_quarter), ListLevels);
+  assign list_below_quarter = count_flags(Positions'(list_leaf_below_quarter), ListLevels);
 
   for (genvar c = 0; c < NumCodes; c++) begin : g_list_code
-    assign list_count[c]       = count_quarter(QuarterSize'(list_of_code[c]));
-    assign list_below_index[c] = count_quarter(QuarterSize'(list_code_below[c]));
+    assign list_count[c]       = count_flags(Positions'(list_of_code[c]), ListLevels);
+    assign list_below_index[c] = count_flags(Positions'(list_code_below[c]), ListLevels);
   end
 
   assign list_full = &(list_prefix | list_child);
@@ -124,11 +148,13 @@ module pys_lpm_upd_node_info
   logic        [ListEntries-1:0] list_second;
   list_entry_t [            1:0] list_pair_entry;
   logic                          list_pair;
+  logic        [     CountW-1:0] list_entries;
 
-  assign list_used   = list_prefix | list_child;
-  assign list_first  = list_used & ~(list_used - 1'b1);
-  assign list_second = list_used & ~list_first;
-  assign list_pair   = count_quarter(QuarterSize'(list_used)) == CountW'(2);
+  assign list_used    = list_prefix | list_child;
+  assign list_first   = list_used & ~(list_used - 1'b1);
+  assign list_second  = list_used & ~list_first;
+  assign list_entries = count_flags(Positions'(list_used), ListLevels);
+  assign list_pair    = list_entries == CountW'(2);
 
   always_comb begin
     list_pair_entry = '0;
@@ -180,13 +206,13 @@ module pys_lpm_upd_node_info
     end
   end
 
-  assign bitmap_rank     = count_positions(bitmap_prefix_below);
-  assign bitmap_prefixes = count_positions(bitmap_prefix);
-  assign bitmap_children = count_positions(bitmap_child);
+  assign bitmap_rank     = count_flags(bitmap_prefix_below, PositionLevels);
+  assign bitmap_prefixes = count_flags(bitmap_prefix, PositionLevels);
+  assign bitmap_children = count_flags(bitmap_child, PositionLevels);
 
   for (genvar c = 0; c < NumCodes; c++) begin : g_bitmap_code
-    assign bitmap_in_quarter[c]  = count_quarter(quarter_of_code[c]);
-    assign bitmap_below_index[c] = count_quarter(quarter_code_below[c]);
+    assign bitmap_in_quarter[c]  = count_flags(Positions'(quarter_of_code[c]), QuarterLevels);
+    assign bitmap_below_index[c] = count_flags(Positions'(quarter_code_below[c]), QuarterLevels);
   end
 
   assign bitmap_single = exactly_one({bitmap_prefix, bitmap_child});
@@ -197,7 +223,7 @@ module pys_lpm_upd_node_info
       facts_o.present                 = bitmap.int_bitmap[pos_i];
       facts_o.prefix_rank             = bitmap_rank;
       facts_o.prefix_count            = bitmap_prefixes;
-      facts_o.entries                 = bitmap_prefixes + bitmap_children;
+      facts_o.entries                 = add_counts(bitmap_prefixes, bitmap_children, CountW);
       facts_o.code                    = bitmap.child_code[index_i];
       facts_o.group_count             = bitmap_in_quarter;
       facts_o.group_rank              = bitmap_below_index;
@@ -220,7 +246,7 @@ module pys_lpm_upd_node_info
       facts_o.present                 = list_present;
       facts_o.prefix_rank             = list_rank;
       facts_o.prefix_count            = list_prefixes;
-      facts_o.entries                 = count_quarter(QuarterSize'(list_used));
+      facts_o.entries                 = list_entries;
       facts_o.code                    = list_code;
       facts_o.group_count             = list_count;
       facts_o.group_rank              = list_below_index;
