@@ -118,26 +118,24 @@ module pys_lpm_upd_arb
   row_owner_e               row_owner_d;
   logic                     owner_valid;
   logic                     other_valid;
-  logic                     owner_free;
   logic                     owner_taken;
+  // The memory, stage and source of the owner's request are read by the checks only
+  /* verilator lint_off UNUSEDSIGNAL */
   upd_req_t                 owner_req;
-  logic       [TargetW-1:0] owner_target;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   always_comb begin
     if (row_owner_q == ROW_COPIER) begin
       owner_valid = copy_req_valid_i;
       other_valid = eng_req_valid_i;
-      owner_free  = copy_free;
       owner_req   = copy_req_i;
     end else begin
       owner_valid = eng_req_valid_i;
       other_valid = copy_req_valid_i;
-      owner_free  = eng_free;
       owner_req   = eng_req_i;
     end
   end
 
-  assign owner_target = target_of(owner_req);
   assign owner_taken = eng_taken || copy_taken;
   assign row_owner_d = (other_valid && (owner_taken || !owner_valid))
                      ? row_owner_e'(~row_owner_q) : row_owner_q;
@@ -158,8 +156,10 @@ module pys_lpm_upd_arb
 
   // PER-MEMORY GRANTS
   // Only the row owner can be a candidate besides the allocator port, and the
-  // copier never addresses the root table.
-  logic [NumTargets-1:0][NumSrc-1:0] eligible;
+  // copier never addresses the root table. Each master's win over the
+  // allocator port is decided from its own request, and the row owner joins
+  // only in the last gate, because row_owner_q also drives the whole bus row
+  // and arrives late through its buffers.
   logic [NumTargets-1:0][NumSrc-1:0] select;  // picked source, before the memory is ready
   logic [NumTargets-1:0][NumSrc-1:0] grant;
   logic [NumTargets-1:0][       1:0] first_q;  // master tried first in this memory
@@ -168,8 +168,8 @@ module pys_lpm_upd_arb
     localparam bit HasCopy = (t != 32'(RootTarget));
 
     logic [1:0] pick;
-    logic [2:0] candidate;
-    logic       owner_here;
+    logic       eng_wins;
+    logic       copy_wins;
     logic       alloc_valid;
 
     if (t < NumAlloc) begin : g_alloc_port
@@ -178,30 +178,27 @@ module pys_lpm_upd_arb
       assign alloc_valid = 1'b0;
     end
 
-    assign owner_here = owner_valid && owner_free && (owner_target == TargetW'(t));
-
+    // Round robin from first_q over the engine, the copier and the allocator
+    // port, in that order. The engine goes before the port only from its own
+    // turn, and the copier from its own turn and the engine's.
     always_comb begin
-      eligible[t][Eng] = owner_here && (row_owner_q == ROW_ENGINE);
-      eligible[t][Copy] = HasCopy && owner_here && (row_owner_q == ROW_COPIER);
-      eligible[t][Alloc] = alloc_valid;
-
-      // Round robin from first_q, wrapped without a modulo
-      pick = first_q[t];
-      for (int step = NumSrc - 1; step >= 0; step--) begin
-        candidate = {1'b0, first_q[t]} + 3'(step);
-        if (candidate >= 3'(NumSrc)) begin
-          candidate = candidate - 3'(NumSrc);
-        end
-        if (eligible[t][candidate[1:0]]) begin
-          pick = candidate[1:0];
-        end
-      end
+      eng_wins = eng_req_valid_i && eng_free && (eng_target == TargetW'(t))
+              && (!alloc_valid || first_q[t] == 2'(Eng));
+      copy_wins = HasCopy && copy_req_valid_i && copy_free && (copy_target == TargetW'(t))
+               && (!alloc_valid || first_q[t] != 2'(Alloc));
 
       select[t] = '0;
-      if (eligible[t] != '0) begin
-        select[t][pick] = 1'b1;
-      end
+      select[t][Eng] = eng_wins && (row_owner_q == ROW_ENGINE);
+      select[t][Copy] = copy_wins && (row_owner_q == ROW_COPIER);
+      select[t][Alloc] = alloc_valid && !select[t][Eng] && !select[t][Copy];
       grant[t] = (active_q && mem_up_ready_i[t]) ? select[t] : '0;
+
+      pick = 2'(Alloc);
+      if (select[t][Eng]) begin
+        pick = 2'(Eng);
+      end else if (select[t][Copy]) begin
+        pick = 2'(Copy);
+      end
     end
 
     // Granted only in a cycle the wrapper takes it, so a grant never waits
@@ -304,8 +301,12 @@ module pys_lpm_upd_arb
   logic [1:0] owner_wait_q;  // ready cycles the owner waited while it could go
   logic [1:0] eng_turns_q;  // copier takes while the engine waits
   logic [1:0] copy_turns_q;  // engine takes while the copier waits
+  logic owner_free;
+  logic [TargetW-1:0] owner_target;
   logic owner_could_go;
 
+  assign owner_free = (row_owner_q == ROW_COPIER) ? copy_free : eng_free;
+  assign owner_target = target_of(owner_req);
   assign owner_could_go = owner_valid && owner_free && mem_up_ready_i[owner_target];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
