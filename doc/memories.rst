@@ -278,7 +278,7 @@ Timing
 
 The bus row is not registered between the arbiter and the memories. It is a two-way multiplexer of the engine's and the copier's request registers, selected by ``row_owner_q``, and it ends in the update registers of the wrappers, which serve as the register stage of the bus. The select therefore settles at the start of the cycle. The long parts of the path are the fan-out of ``row_owner_q`` to about 1,060 multiplexer inputs and the row itself, which has about 22 loads per bit spread over the memories. We leave their buffering to synthesis and placement rather than copy the row in the RTL, where synthesis would merge the copies.
 
-The grant of memory t is built from the owner's target and one-memory rule, the request of allocator port t, the pointer of memory t and the wrapper's ready. These all come from flops, and no grant depends on a pick in another memory. The ready of the engine or the copier is the grant of the owner's own memory, gated by ownership.
+The grant of memory t is built from the target and one-memory rule of the engine and of the copier, the request of allocator port t, the pointer of memory t and the wrapper's ready. These all come from flops, and no grant depends on a pick in another memory. Each of the two masters is matched against allocator port t from its own request, and ``row_owner_q`` enters only in the last gate of the grant, so the grants and the ready of the engine and the copier do not wait for the buffers of its wide fan-out. The ready of the engine or the copier is the grant of the owner's own memory, gated by ownership.
 
 A register on the row would add a cycle to every access. Because a wrapper knows only in the cycle itself whether the lookups leave it free, a registered row would also need a second held entry in every wrapper to keep one access per cycle into one memory. The arbiter's own timing from ``make -C syn synth DESIGN_NAME=pys_lpm_upd_arb`` is given in the implementation notes under Unit runs.
 
