@@ -49,11 +49,20 @@ export PRE_GLOBAL_ROUTE_TCL = $(SYN_DIR)hold.tcl
 export HOLD_SLACK_MARGIN = 10
 
 # UNIT FLOORPLANS
-# The own logic of the update walk gains about 8,000 hold buffers in front of
-# the registers that take its children's outputs, which a core at 40 percent
-# cannot route.
+# The own logic of the update walk has 3,800 registers, and 2,800 of them
+# take an input port through one or two gates, so each needs the clock
+# latency as hold delay. The clock pin sits in the middle of an edge and the
+# tree has larger clusters, one level fewer, which takes 60 ps off the
+# latency at WC. The placer picks the left edge for 2,800 of the 7,265 pins,
+# and with a pin at every track the hold buffers beside them had no
+# horizontal track left, so the pins keep a free track between them on a
+# longer edge.
 ifeq ($(DESIGN_NAME),pys_lpm_upd_walk)
-  export CORE_UTILIZATION = 25
+  export CORE_UTILIZATION = 20
+  export PLACE_PINS_ARGS = -min_distance 2 -min_distance_in_tracks
+  export IO_CONSTRAINTS = $(SYN_DIR)clock_pin.tcl
+  export CTS_CLUSTER_SIZE = 50
+  export CTS_CLUSTER_DIAMETER = 100
 endif
 
 # Each full timing update of the update arbiter takes minutes, because OpenSTA
