@@ -52,7 +52,7 @@ export HOLD_SLACK_MARGIN = 10
 # The own logic of the update walk has 3,800 registers, and 2,800 of them
 # take an input port through one or two gates, so each needs the clock
 # latency as hold delay. The clock pin sits in the middle of an edge and the
-# tree has larger clusters, one level fewer, which takes 60 ps off the
+# tree has larger clusters, one level fewer, which takes 40 ps off the
 # latency at WC. The placer picks the left edge for 2,800 of the 7,265 pins,
 # and with a pin at every track the hold buffers beside them had no
 # horizontal track left, so the pins keep a free track between them on a
