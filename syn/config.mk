@@ -49,8 +49,8 @@ export PRE_GLOBAL_ROUTE_TCL = $(SYN_DIR)hold.tcl
 export HOLD_SLACK_MARGIN = 10
 
 # UNIT FLOORPLANS
-# The own logic of the update walk has 3,800 registers, and 2,800 of them
-# take an input port through one or two gates, so each needs the clock
+# The own logic of the update walk has 3,840 registers, and about 3,200 of
+# them take an input port through one or two gates, so each needs the clock
 # latency as hold delay. The clock pin sits in the middle of an edge and the
 # tree has larger clusters, one level fewer, which takes 40 ps off the
 # latency at WC. The placer picks the left edge for 2,800 of the 7,265 pins,
