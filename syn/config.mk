@@ -78,9 +78,13 @@ endif
 # die with the macros in a row at the left edge (place_macros.tcl). A bank's
 # sequencer holds one macro and the result memory's three. Die pins routed
 # across a macro have only M6 above it, which overflowed, so no pin is placed
-# on the edges beside the macro row.
+# on the edges beside the macro row. The logic fills a fifth of the column
+# beside the macros. At the default placement density it gathered in the
+# middle at 50 to 60 percent, where most detailed-router violations were M2
+# spacing at cell pins, so it is spread over the whole column.
 ifeq ($(DESIGN_NAME),pys_lpm_alloc_seq)
   export CORE_UTILIZATION =
+  export PLACE_DENSITY = 0.30
   export MACRO_PLACEMENT_TCL = $(SYN_DIR)place_macros.tcl
   ifeq ($(strip $(VERILOG_TOP_PARAMS)),MemIndex 20)
     export DIE_AREA = 0 0 120 190
