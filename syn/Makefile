@@ -41,7 +41,9 @@ check-report:
 # the target.
 LAYOUTS := $(shell awk '!/^\#/ && NF { print $$1 }' $(CURDIR)/layouts.txt)
 PNR_BUILD = $(BUILD)/pnr
-PNR_JOBS ?= 3
+# The detailed router of a wide unit took 7 to 9.4 GB and gate-reset 11.3 GB,
+# so two jobs at a time fit a 24 GB machine
+PNR_JOBS ?= 2
 
 STATUS_FILES = $(addsuffix /status,$(addprefix $(PNR_BUILD)/,$(LAYOUTS)))
 
