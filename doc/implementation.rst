@@ -1,7 +1,7 @@
 Implementation
 ==============
 
-The block is synthesized for ASAP7 by the stock OpenROAD flow at 400 MHz, a clock period of 2,500 ps. Synthesis uses the flow's Yosys script with the slang front end, and every RAM is built from the platform's ``fakeram7_2048x39`` macro inside ``pys_lpm_ram_sp``. The flow runs with its own scripts and platform files, and the project adds only a design configuration, the SDC, a timing report script and a simulation model of the macro, all in ``syn/``.
+The block is synthesized for ASAP7 by the stock OpenROAD flow at 400 MHz, a clock period of 2,500 ps. Synthesis uses the flow's Yosys script with the slang front end, and every RAM is built from the platform's ``fakeram7_2048x39`` macro inside ``pys_lpm_ram_sp``. The flow runs with its own scripts and platform files, and the project adds only a design configuration, the SDC, a timing report script, a simulation model of the macro and the scripts that lay the units out one by one, all in ``syn/``.
 
 Running synthesis
 -----------------
@@ -584,6 +584,100 @@ Resizing changed 104 drivers and did not move the worst slack. The worst path is
      - 863
      - 2,922,962.0
 
+Run 4 was made on the design as it stands. ``make synth`` took 1 h 6 min with two cores, on a machine running layouts beside it. Yosys took 59 minutes with a peak of 5.5 GB, well below the 15 to 16 GB of runs 1 to 3, and gave 1,015,088 cells, macros included.
+
+.. list-table:: Run 4, timing summary (ps)
+   :header-rows: 1
+   :widths: 50 25 25
+
+   * - Check
+     - WC
+     - BC
+   * - Worst setup slack, as synthesized and after resizing
+     - +122.4
+     - +1,363.9
+   * - Total negative setup slack
+     - 0
+     -
+   * - Failing setup endpoints
+     - 0
+     -
+   * - Worst hold slack, ideal clock
+     - 31.1
+     - -1.9
+
+The worst path now runs from a node bank's response tag (``g_bank[3].u_bank/up_rsp_tag_o[1]``) through the update bus arbiter to the engine's bus request register (``u_engine/u_access/bus_req_o[804]``). The list-to-bitmap conversion, the worst path of runs 1 to 3, is no longer the worst path of the engine. The worst path into the allocator has +300.2 ps, into the copier +819.8 ps and into the lookup pipeline, from a macro's read data, +843.0 ps.
+
+.. list-table:: Run 4, cells and area by unit
+   :header-rows: 1
+   :widths: 34 16 18 10 22
+
+   * - Unit (instance)
+     - Standard cells
+     - Standard-cell area (um\ :sup:`2`)
+     - Macros
+     - Macro area (um\ :sup:`2`)
+   * - Allocator (``u_alloc``)
+     - 253,547
+     - 30,332.8
+     - 23
+     - 77,900.5
+   * - Update engine (``u_engine``)
+     - 240,897
+     - 27,040.4
+     - 0
+     - 0
+   * - Lookup pipeline (``u_lookup``)
+     - 238,670
+     - 28,839.3
+     - 0
+     - 0
+   * - Node banks (``g_bank``)
+     - 118,280
+     - 17,755.8
+     - 640
+     - 2,167,665.9
+   * - Update bus arbiter (``u_arb``)
+     - 57,272
+     - 5,663.4
+     - 0
+     - 0
+   * - Array copier (``u_copy``)
+     - 43,388
+     - 5,674.0
+     - 0
+     - 0
+   * - Root table (``u_root``)
+     - 34,247
+     - 5,805.4
+     - 8
+     - 27,095.8
+   * - Register block (``u_regs``)
+     - 8,958
+     - 1,335.5
+     - 0
+     - 0
+   * - Result memory (``u_result``)
+     - 7,848
+     - 718.6
+     - 192
+     - 650,299.8
+   * - Command intake (``u_cmd``)
+     - 5,245
+     - 716.9
+     - 0
+     - 0
+   * - Top level
+     - 6,736
+     - 1,036.9
+     - 0
+     - 0
+   * - Total
+     - 1,015,088
+     - 124,919.1
+     - 863
+     - 2,922,962.0
+
 Unit runs
 ~~~~~~~~~
 
@@ -765,7 +859,354 @@ It passed, with 11 completions and 17 results matching the model in 2,857 cycles
 
 On the netlist of run 3 (the design with the split allocator sequencer and group moves), ``make -C syn NETLIST=... gate-test`` ran end to end as one target and passed with the same 11 completions and 17 results in 2,857 cycles. It took 42 minutes from the rewrite to the result on a machine running CI beside it. ``gate-reset`` passed on the same netlist in 42 minutes, about 30 of them for the Icarus compile.
 
+On the netlist of run 4, the design as it stands, ``make -C syn gate-reset`` passed in 9 min 34 s with a peak of 11.3 GB, the control outputs known in the 4 reset cycles and the 64 after. ``make -C syn gate-test`` then passed with 11 completions and 17 results matching the model in 2,868 cycles, in 19 min 3 s from the rewrite to the result with a peak of 8.6 GB.
+
 ``gate-reset`` passed on the netlist of run 1. Icarus took about 28 minutes to compile the netlist, with a peak of 10.3 GB, and about 12 minutes to load and simulate the 68 cycles.
+
+Layout
+------
+
+The full design has about a million cells and 863 macros, far past the 40,000 cells up to which the stock flow takes a block whole, so ``make pnr`` lays it out unit by unit. Every unit goes from RTL to a routed layout on its own, with the configuration and SDC of ``make synth`` and its module named as ``DESIGN_NAME``. ``syn/layouts.txt`` lists the layouts, one row per module with logic of its own:
+
+- A leaf unit, or a unit whose children stay together under about 40,000 cells, is laid out whole (the allocator sequencer with its range queue, ready blocks, links and head-bit macro, the command intake with its FIFO).
+- A unit whose parameters change its logic is laid out once per kind. The allocator sequencer is laid out for a bank (``MemIndex`` 0) and for the result memory (``MemIndex`` 20). The 20 walk stages differ only in the stage number they compare, and stage 10 is laid out.
+- A unit past 40,000 cells is laid out without the children that have rows of their own (the word ``without`` and the child modules in its row). ``syn/glue.tcl`` elaborates the unit with those children as black boxes and removes them, so that their pins become ports of the unit. ``syn/glue_prune.py`` then drops every port that only passes a signal between ports, because such a net is a wire between two children with no logic to lay out. What is left is the unit's own logic, with a port for each signal it exchanges with a child. The lookup pipeline has no logic of its own, and its row says so instead of running the flow.
+- The update arbiter is laid out at a reduced size, with four banks instead of twenty (``NumBanks`` 4). It keeps every kind of master and target (engine, copier, allocator links, banks, result memory and root table), so only the width of its answer AND-OR (6 memories instead of 22) and of its target compares is smaller. The full arbiter has about 47,000 input bits, and OpenSTA keeps an arrival tag per input delay and compares them in one hash bucket, so its first timing update on the full arbiter had not returned after 37 minutes.
+
+Each layout runs the flow through ``finish`` and then ``syn/pnr_check.tcl`` on ``6_final.odb``, with the clock propagated, the parasitics extracted by the flow (``6_final.spef``) and recovery and removal checked. ``syn/pnr_unit.sh`` fails the layout unless the check gives, each exactly once, a clock period equal to that of the SDC, a worst setup and hold slack of zero or more at WC and at BC, no unrouted signal net and no violation left by the detailed router. A flow that stops, a missing report or an unreadable figure fails it too. The status file of the layout holds the verdict and the figures, and ``7_paths.rpt`` the worst paths. ``make pnr`` runs every row and the two gate-level checks on the netlist of ``make synth``, two jobs at a time (``PNR_JOBS``) and each layout on two cores (``NUM_CORES``), and fails if any of them fails. The two gate-level checks run one after the other, as one of the jobs. Two jobs fit a 24 GB machine, because the detailed router of a wide unit took up to 9.4 GB and ``gate-reset`` 11.3 GB. Three layouts beside a synthesis did not fit, and the kernel stopped routers of 7.7 to 9.4 GB. ``make -C syn pnr-<layout>`` runs one row.
+
+Every port of a unit keeps the budgets of the block's ports (500 ps of the cycle outside the unit, a minimum input delay of 50 ps, a minimum output delay of 0 ps), which stand for the logic of the neighbouring unit. So a path from one unit into another is timed in each layout against those budgets, and as a whole only by ``make synth``, before placement. A combinational unit between registers of other units (``pys_lpm_upd_node_info``, ``pys_lpm_upd_plan``) gets 1,500 ps for what has a whole cycle in the design.
+
+The port delays are referred to the ideal clock edge, while the clock inside a layout arrives 150 to 590 ps after it. An input that reaches a flop through little logic therefore needs about that latency of delay in front of the flop to meet hold, and reset removal needs the same at every flop. The repair after clock tree synthesis adds it as hold buffers. They stand for the clock latency of the neighbouring unit, which the SDC does not model, and they are the largest cell count of several layouts.
+
+.. list-table:: Layout settings
+   :header-rows: 1
+   :widths: 30 25 45
+
+   * - Variable
+     - Value
+     - Reason
+   * - ``IO_PLACER_H``, ``IO_PLACER_V``, ``PLACE_PINS_ARGS``
+     - M4 and M6, M5 and M7, a pin at every track
+     - A unit alone has a pin for every bit of its ports, up to 22,000 on the wide update paths.
+   * - ``CORE_UTILIZATION``
+     - 40, or lower where the pins need a longer edge
+     - ``pnr_unit.sh`` counts the port bits of the synthesized unit and lowers the utilisation until the core edge holds 25 pins per micron. A small core keeps the clock tree and the hold delay short.
+   * - ``CORE_UTILIZATION``, ``PLACE_PINS_ARGS``, ``IO_CONSTRAINTS``, ``CTS_CLUSTER_SIZE``, ``CTS_CLUSTER_DIAMETER``
+     - 20, a free track between pins, the clock pin in the middle of the left edge, clusters of 50 sinks and 100 um, for the own logic of the update walk
+     - About 3,200 of its 3,840 registers take an input port through one or two gates and gain 7,700 hold buffers in all. With a pin at every track the buffers beside the 2,800 pins of the left edge found no horizontal track, and global routing overflowed there. The larger clusters take a level off the clock tree and 40 ps off its latency.
+   * - ``CTS_BUF_LIST``
+     - ``BUFx12f_ASAP7_75t_R`` for the node bank
+     - The registers of the node bank lie in a strip 446 um long between the macro rows, so every clock path is about 450 um. A tree of BUFx12f reaches them 57 ps sooner than the flow's BUFx24 tree (533 against 590 ps at WC, in a clock tree synthesis rerun on the placed node bank) and needs 6,651 hold buffers instead of 7,435. Larger clusters, a shorter buffer distance and level balancing did no better.
+   * - ``PLACE_DENSITY``
+     - 0.30 for the allocator sequencers
+     - The logic fills a fifth of the column beside the macros. At the platform's 0.60 it gathered in the middle at 50 to 60 percent, and most detailed-router violations were M2 spacing at cell pins there.
+   * - ``PRE_CTS_TCL``, ``PRE_GLOBAL_ROUTE_TCL``
+     - ``syn/hold.tcl``
+     - The repairs after clock tree synthesis and global routing may use the platform's hold buffers (``HB1xp67`` to ``HB4xp67``, otherwise excluded with every ``xp`` cell), which give the delay with a third of the cells of ``BUFx2``, and may add as many buffers as the unit has cells. At the flow's default of 20 percent the repair stops the flow.
+   * - ``HOLD_SLACK_MARGIN``
+     - 10 ps
+     - The hold repair aims 10 ps above zero, because the extracted wires of the final layout take some of the margin it saw.
+   * - ``DIE_AREA``, ``CORE_AREA``, ``MACRO_PLACEMENT_TCL``, ``IO_CONSTRAINTS``
+     - per unit with macros
+     - The memories place their macros as arrays of facing pairs around pin channels (``syn/macro_array.tcl``), with the standard-cell rows cut inside the arrays of the node bank and the root table so that registers gather between the macro rows, and the clock pin beside them (``syn/clock_pin.tcl``). The allocator sequencers stand their 166.6 um macros in a row at the left edge (``syn/place_macros.tcl``), with no die pins on the edges beside the row, because pins routed across a macro have only M6.
+   * - ``SKIP_REPORT_METRICS``
+     - 1 for the update arbiter
+     - Every timing update of the arbiter takes minutes, for the reason above. The flow's step reports are left out, and ``pnr_check.tcl`` still times the final layout.
+
+Layout results
+~~~~~~~~~~~~~~
+
+The layouts were run one row at a time with ``make -C syn pnr-<layout>`` or ``layout-<layout>``, up to six at once on a machine with 8 cores and 24 GB beside a full synthesis, so ``make pnr`` has not been run as one target. "As it stands" in the table means that the unit's RTL, glue and settings have not changed since its run. "Earlier settings" means a run before the settings of the table above were complete (before ``syn/hold.tcl``, the pin spacing or the macro floorplans), which was not repeated. Slacks are in ps, from ``7_check.rpt``, and every passing layout has a clock period of 2,500 ps, no unrouted net and no router violation.
+
+.. list-table:: Layouts
+   :header-rows: 1
+   :widths: 20 18 22 10 10 10 10
+
+   * - Layout
+     - Run on
+     - Result
+     - WC setup
+     - WC hold
+     - BC setup
+     - BC hold
+   * - ``update_build``
+     - as it stands
+     - synthesis misses, not laid out
+     - -240.4 (synthesis)
+     -
+     -
+     -
+   * - ``update_arbiter``
+     - as it stands
+     - stopped in global placement
+     -
+     -
+     -
+     -
+   * - ``copier``
+     - earlier settings
+     - routing not finished
+     -
+     -
+     -
+     -
+   * - ``root_table``
+     - earlier settings
+     - router stopped for memory
+     -
+     -
+     -
+     -
+   * - ``list_conversion``
+     - as it stands
+     - routing not finished
+     -
+     -
+     -
+     -
+   * - ``result_memory``
+     - not run
+     -
+     -
+     -
+     -
+     -
+   * - ``node_bank``
+     - before its clock tree setting
+     - router stopped for memory
+     -
+     -
+     -
+     -
+   * - ``node_info``
+     - as it stands
+     - pass
+     - 94.4
+     - 50.0
+     - 816.3
+     - 50.0
+   * - ``update_move``
+     - earlier settings
+     - router stopped for memory
+     -
+     -
+     -
+     -
+   * - ``update_shrink``
+     - earlier settings
+     - not finished
+     -
+     -
+     -
+     -
+   * - ``walk_stage``
+     - earlier settings
+     - pass
+     - 390.3
+     - 19.1
+     - 1,340.7
+     - 21.2
+   * - ``alloc_seq_bank``
+     - as it stands
+     - pass
+     - 225.0
+     - 92.7
+     - 1,004.1
+     - 26.3
+   * - ``alloc_seq_result``
+     - as it stands
+     - pass
+     - 286.1
+     - 82.1
+     - 1,064.9
+     - 33.5
+   * - ``alloc_front``
+     - as it stands
+     - not finished
+     -
+     -
+     -
+     -
+   * - ``reclaim``
+     - as it stands
+     - pass
+     - 751.4
+     - 49.9
+     - 1,383.2
+     - 33.6
+   * - ``alloc_resv``
+     - as it stands
+     - pass
+     - 160.8
+     - 43.4
+     - 883.0
+     - 32.1
+   * - ``update_plan``
+     - as it stands
+     - pass, figures not kept
+     -
+     -
+     -
+     -
+   * - ``update_collapse``
+     - as it stands
+     - pass
+     - 585.0
+     - 117.6
+     - 1,036.4
+     - 83.1
+   * - ``update_split``
+     - as it stands
+     - pass
+     - 43.3
+     - 98.6
+     - 779.5
+     - 73.8
+   * - ``update_steps``
+     - as it stands
+     - pass
+     - 606.4
+     - 108.0
+     - 1,098.0
+     - 77.9
+   * - ``update_access``
+     - as it stands
+     - not finished
+     -
+     -
+     -
+     -
+   * - ``update_finish``
+     - as it stands
+     - routing not finished
+     -
+     -
+     -
+     -
+   * - ``update_restore``
+     - as it stands
+     - pass
+     - 736.6
+     - 20.7
+     - 1,149.9
+     - 23.4
+   * - ``update_blocks``
+     - as it stands
+     - pass, figures not kept
+     -
+     -
+     -
+     -
+   * - ``update_control``
+     - as it stands
+     - pass
+     - 1,179.4
+     - 33.7
+     - 1,628.9
+     - 29.6
+   * - ``registers``
+     - as it stands
+     - pass
+     - 1,059.4
+     - 33.5
+     - 1,566.7
+     - 28.3
+   * - ``intake``
+     - as it stands
+     - pass
+     - 1,650.9
+     - 13.3
+     - 1,847.9
+     - 28.6
+   * - ``result_stage``
+     - as it stands
+     - pass
+     - 596.1
+     - 14.0
+     - 1,365.2
+     - 30.9
+   * - ``command_in``
+     - as it stands
+     - pass
+     - 883.3
+     - 24.3
+     - 1,429.2
+     - 31.3
+   * - ``completion_out``
+     - as it stands
+     - pass
+     - 1,116.0
+     - 47.8
+     - 1,609.9
+     - 44.7
+   * - ``update_walk``
+     - as it stands
+     - router stopped for memory
+     -
+     -
+     -
+     -
+   * - ``update_apply``
+     - earlier settings
+     - stopped for memory
+     -
+     -
+     -
+     -
+   * - ``update_path``
+     - as it stands
+     - pass
+     - 987.1
+     - 30.5
+     - 1,267.7
+     - 28.2
+   * - ``update_engine``
+     - as it stands
+     - routing not finished
+     -
+     -
+     -
+     -
+   * - ``allocator``
+     - as it stands
+     - pass
+     - 932.2
+     - 40.5
+     - 1,233.9
+     - 42.3
+   * - ``lookup_pipeline``
+     - as it stands
+     - pass, no own logic
+     -
+     -
+     -
+     -
+   * - ``top``
+     - as it stands
+     - pass
+     - 1,423.0
+     - 56.5
+     - 1,464.6
+     - 26.7
+
+The layouts that fail or did not finish:
+
+- ``node_bank`` met hold after clock tree synthesis, with 7,435 hold buffers (43 percent of its cells) at a register clock latency of 579 ps at WC and 412 ps at BC. Global routing had no overflow. The detailed router left 3,211 violations after its first iteration, in 62 minutes, and was stopped by the kernel for memory at 8.7 GB in its second, with 2,393. The BUFx12f clock tree was set after that run and was run only through clock tree synthesis and the hold repair.
+- ``update_walk`` (own logic) went through global routing with no overflow, setup +4.4 ps and hold +20.2 ps after the repair, with 7,720 hold buffers on 19,636 cells. Its detailed router was stopped twice by the kernel for memory, at 7.7 GB and at 9.4 GB, the second time at 30 percent of its first iteration with 2,593 violations.
+- ``list_conversion`` went from 35,630 violations after the first pass of the detailed router to 231 after the ninth, in about 4.5 hours on two cores, and the run was stopped in the tenth, so it has no final figures. Global routing had no overflow, and most violations of the first iteration were M2 end-of-line spacing at cell pins.
+- ``update_arbiter`` (four banks) has 22,413 port bits, so ``pnr_unit.sh`` set its utilisation to 2.6 percent. Its global placement spent 81 minutes in the routability loop with a weighted congestion never below 1.26, and then diverged (``GPL-0305``). On earlier settings it reached routing, where the router was stopped for memory, and a timing probe after clock tree synthesis gave -11.8 ps at WC from ``row_owner_q`` to ``eng_req_ready_o`` and -68.7 ps of hold at BC. That path now has 315.5 ps of logic at synthesis instead of 470.4 ps, which no layout has confirmed.
+- ``update_build`` misses its port budgets already at synthesis, by 240.4 ps at WC from ``plan_i`` to ``write_o`` (1,740 ps of logic against the 1,500 ps between the budgets), so it has not been laid out. The unit is 57,000 cells, laid out whole.
+- ``root_table``, on earlier settings, had 5,290 violations in the second iteration of the detailed router, still rising, when the router was stopped for memory at 13.5 GB.
+- ``copier``, on earlier settings, needed 25,786 hold buffers and its routing did not finish.
+- ``update_move``, on earlier settings, had its router stopped for memory. ``update_shrink`` did not finish.
+- ``update_apply`` (own logic, 13,601 port bits, 4,361 gates and 2 flops) grew too large for the machine on earlier settings, in the flow and not in the glue step (which takes 56 MB). It has not been run since.
+- ``result_memory`` has not been run. ``alloc_front`` and ``update_access`` were started on the settings as they stand and have no result.
+- ``update_engine`` (own logic, 7,733 port bits, 2,283 gates and 1 flop) had 45 router violations left after seven iterations on its stubborn tiles, and ``update_finish`` was in the second iteration of its detailed router, when the runs were stopped, so neither has final figures.
+
+The detailed router took 1.4 to 9.4 GB per layout on two cores, about 3 GB for every 10 percent of the first iteration on the walk's own logic, so the kernel stopped the largest router whenever the machine ran short. The runs that the kernel stopped have not been repeated alone.
+
+The own logic of each "without" row was compared gate for gate with the unit minus its children, after the same Yosys mapping and optimization passes: 7,476 gates and 3,840 flops for the update walk, 4,361 gates and 2 flops for the update apply unit, 2,283 gates and 1 flop for the update engine.
 
 CI run time
 -----------
@@ -968,9 +1409,8 @@ So the two-core run stays under the 120-minute limit by 25 minutes, not by the w
 What was not run
 ----------------
 
-- Floorplan, placement, clock tree and routing. Recovery and removal of ``rst_ni``, hold with a real clock tree and wire delay are checked only there.
-- Synthesis of the full design with the internal error sources, the reserve restore, the conversion and removal moves, the registered conversion counts and the shared update bus row. Run 3 predates all five, and only the last two were synthesized, as units (Unit runs).
-- Setup timing of the arbiter with the shared bus row. Its unit synthesis finished, but the timing report did not.
-- ``gate-reset`` and ``gate-test`` on a netlist of the design as it stands, which has not been synthesized in full.
-- Unit synthesis of the units not listed under unit runs, and of the old update arbiter (stopped, see above). ``make synth`` does not split the design, although Yosys peaks at 16.3 GB.
+- ``make pnr`` as one run. Its layouts were run row by row, on the configurations the Layout results give, and several did not finish (Layout results).
+- A layout of the design as one block, or of any unit together with its neighbours, so no path that crosses a unit boundary has been timed with wires and a clock tree.
+- Setup timing of the full-size arbiter alone. Its unit synthesis finished, but the timing report did not. The arbiter is timed inside the full design by run 4.
+- Unit synthesis of the units not listed under unit runs, and of the old update arbiter (stopped, see above).
 - A list of the setup paths at the fast corner. Only its worst slack is reported.

@@ -70,7 +70,8 @@ make lint elab test formal mutants
 | `make capacity` | the long loads of `dv/tests/capacity_list.txt` (outside CI, several hours) |
 | `make placement` | the placement model: every capacity load and the cases of the placement review replayed through the specified placement rule with skip nodes and 2-unit lists and in the earlier formats, the IPv6 loads and review cases through the skip rows it replaced, and the loads through the rule it replaces, on a model of the banks (outside CI, about 50 seconds, fails when a required load is not placed in full) |
 | `make model` | Murphi models with rumur (outside CI, needs the Debian package `rumur`) |
-| `make synth` | ASAP7 synthesis and timing through the OpenROAD flow (outside CI, needs `FLOW_HOME`, about 2 hours and 17 GB) |
+| `make synth` | ASAP7 synthesis and timing through the OpenROAD flow (outside CI, needs `FLOW_HOME`, about 1 to 2 hours and 6 to 16 GB) |
+| `make pnr` | every unit of `syn/layouts.txt` through the OpenROAD flow to a routed layout on its own (a unit past 40,000 cells without the children that have rows of their own, the update arbiter at a reduced size of four banks), each checked for unrouted nets, detailed-router violations and setup and hold slack at both corners, then `gate-reset` and `gate-test` on the netlist of `make synth` (outside CI, after `make synth`, needs `FLOW_HOME`, many hours, fails today, see known issues). `make -C syn pnr-<layout>` runs one row |
 | `make -C syn gate-reset` | the synthesized netlist in Icarus with the platform's cell models from unknown values, control outputs through reset (outside CI, after `make synth`) |
 | `make -C syn gate-test`, `make -C syn gate-rtl` | a top-level test with vectors and expected values from the reference model, on the netlist in Verilator with every cell replaced by its Liberty function, and the same test on the RTL (outside CI, after `make synth`) |
 | `make coverage` | line and branch coverage of the unit testbenches and the top-level list with Verilator, summed per RTL file (outside CI) |
@@ -104,14 +105,15 @@ Each figure names the make target that measured it.
 | Capacity, 64K IPv6 /48s eight to a /41 | `make capacity` (`capacity_aggregates`) | all 65,536 routes, 7.08 bytes per route | 65,536 routes |
 | Capacity, 64K random IPv6 /128s | `make capacity` (`capacity_hosts`) | first no-memory at route 30,258, 32,738 routes held at 1,003 refusals (18,023 on the placement rule before) | 65,536 routes |
 | CI run time, clean clone, empty HOME | `.ci/run` | 23.5 minutes on eight cores, 95 minutes on two cores (`taskset -c 0,1`) on the design before the reported free counts | 30 minutes on eight cores, well under 120 on two |
-| Worst setup slack at the slow corner on data pins, before placement, full design (run 3) | `make synth` | +204.3 ps after resizing, no failing endpoint | 0 ps or more |
-| Standard cells and macros, same design | `make synth` | 1,069,037 standard cells, 126,373.6 um2, 863 macros | |
+| Worst setup slack at the slow corner on data pins, before placement, full design (run 4) | `make synth` | +122.4 ps after resizing, no failing endpoint | 0 ps or more |
+| Standard cells and macros, same design | `make synth` | 1,015,088 cells, 124,919.1 um2 of standard cells, 863 macros | |
 | Worst setup slack of the update engine alone, conversion counts registered | `make -C syn synth DESIGN_NAME=pys_lpm_upd_engine` | +159.4 ps | 0 ps or more |
 | Update arbiter alone, shared bus row | `make -C syn synth DESIGN_NAME=pys_lpm_upd_arb` | 57,302 cells, 5,666.0 um2 (106,373 with a request path per memory, 197,451 in run 3), timing not reported | |
-| Netlist of run 3, top-level test against the reference model | `make -C syn gate-test` | passes, 11 completions and 17 results in 2,857 cycles | passes |
-| Netlist of run 3 from unknown values | `make -C syn gate-reset` | passes, every control output known | passes |
+| Netlist of run 4, top-level test against the reference model | `make -C syn gate-test` | passes, 11 completions and 17 results in 2,868 cycles | passes |
+| Netlist of run 4 from unknown values | `make -C syn gate-reset` | passes, every control output known | passes |
+| Layouts of `syn/layouts.txt` that pass on the design and settings as they stand, each with every net routed, no router violation and no negative setup or hold slack at WC and BC | `make -C syn pnr-<layout>`, row by row | 21 of 37 | 37 of 37 (`make pnr`) |
 
-Every `make capacity` figure above was measured on the placement rule of the specification as built before the restart led by the refused group and the conversion moves at the parent's list array and the new node's leaf array, with the IPv6 leaf gap of 2 and without skip nodes. `make placement` replays the capacity profiles on modelled banks with no lookups, deletes or reclamation lag, and places every required profile in full under the rule of the specification, which adds the IPv6 leaf gap of 5 under a bitmap node, not built, and skip nodes and 2-unit lists, not built. Run 3 of the synthesis is of an earlier design. Its worst path is the engine's list-to-bitmap conversion, and area by unit is in the implementation notes. Runs 1 and 2, of earlier designs, gave +189.4 and +209.1 ps. The update-rate run also reports that up to 1,404 bank units and 65,386 result entries were held at once by the reclamation queue, returning tails and ready blocks. Its reclamation lag has a median of 486 cycles, but one block was seen free only after 19,004 cycles, an upper bound because a block parked in a ready block is seen only when it is used. The placed-and-routed figures have not been measured.
+Every `make capacity` figure above was measured on the placement rule of the specification as built before the restart led by the refused group and the conversion moves at the parent's list array and the new node's leaf array, with the IPv6 leaf gap of 2 and without skip nodes. `make placement` replays the capacity profiles on modelled banks with no lookups, deletes or reclamation lag, and places every required profile in full under the rule of the specification, which adds the IPv6 leaf gap of 5 under a bitmap node, not built, and skip nodes and 2-unit lists, not built. Run 4 of the synthesis is of the design as it stands, and area by unit is in the implementation notes. Runs 1 to 3, of earlier designs, gave +189.4, +209.1 and +204.3 ps. The update-rate run also reports that up to 1,404 bank units and 65,386 result entries were held at once by the reclamation queue, returning tails and ready blocks. Its reclamation lag has a median of 486 cycles, but one block was seen free only after 19,004 cycles, an upper bound because a block parked in a ready block is seen only when it is used. The layout figures of each unit are in the implementation notes (Layout results).
 
 ## Known issues
 
@@ -142,14 +144,23 @@ Each line is a missing feature, a missed or unmeasured target, a failing test or
 - The returning-block test of the result memory (`alloc_returning_tail_result`) needs the memory filled by about 390,000 inserts. It is in the `make capacity` list and has not been run. Its bank counterpart and the free-and-allocation test run in CI.
 - No port or register shows whether an allocation was served by the allocator's drain or by the engine's retry after idle, so `alloc_returning_tail_bank` shows only that the command is served.
 - A list group that empties opens again wherever the placement rule then points, so after churn in a full bank its array can sit in another bank (40 units moved from bank 2 to bank 3 in a probe). `alloc_churn_group` keeps one region of every node to keep free units comparable.
-- The last full `make synth` (run 3) is of the design before the internal error sources, the reserve restore, the conversion and removal moves, the registered conversion counts, the shared update bus row, the update stall flags of the memories and the placement counts and reservations of the allocator. The update arbiter with the shared bus row and the registered conversion counts were synthesized only as units (`make -C syn synth DESIGN_NAME=...`), and the others not at all.
-- The worst path before placement in run 3, the engine's list-to-bitmap conversion (47 cells), has 204.3 ps of slack before any wire delay. With the conversion counts registered, the engine unit's worst path is `bus_rsp_valid_i` to the shrink unit's `left_q` load enable at +159.4 ps, 15 of its 41 cells buffers, with the input at its 500 ps budget. Hold slack with an ideal clock is -1.9 ps at the fast corner, from a node bank write-data flop straight into a macro, to be fixed after clock tree synthesis.
-- The update arbiter with the shared bus row holds 57,302 cells in a unit synthesis (106,373 with a request path per memory), most of its logic now in the answers to the engine and the copier. Its timing report did not finish, so the bus row path has no measured slack.
-- The netlist checks have run on the run 3 netlist only, so not on the design as it stands. `make -C syn gate-test` passes there (42 minutes from the netlist rewrite to the result, most of it the Verilator and C++ builds), and so does `make -C syn gate-reset` (42 minutes in Icarus). `gate-test` is two-state, so unknown values are checked only by `gate-reset`, and no planted netlist fault has been run through it. The Liberty functions of the cells were compared with the platform's Verilog models once, for the 75 cell types of run 2, outside any make target.
+- The worst path of the last full `make synth` (run 4, the design as it stands) has 122.4 ps of setup slack before placement and any wire delay, from a node bank's response tag through the update bus arbiter to the engine's bus request register. Hold slack with an ideal clock is -1.9 ps at the fast corner, from a node bank write-data flop straight into a macro, which is repaired after clock tree synthesis in the node bank's layout.
+- The update arbiter holds 57,302 cells in a unit synthesis, and the timing report of that unit run did not finish. Its paths are timed inside the full design (run 4).
+- `make -C syn gate-test` and `make -C syn gate-reset` pass on the run 4 netlist (19 and 10 minutes). `gate-test` is two-state, so unknown values are checked only by `gate-reset`, and no planted netlist fault has been run through it. The Liberty functions of the cells were compared with the platform's Verilog models once, for the 75 cell types of run 2, outside any make target.
 - One drawn mutant survives and is listed in `dv/mutants/known_survivors.txt`. M21 (reset value of the engine's completion-sent flag) is equivalent by inspection, since every path into the only state that reads the flag clears it, and its eqy proof over the flattened engine (26,988 partitions) was stopped. M34 (reset value of a placement valid flop), a listed survivor until the bank choice was rewritten for the placement counts, is now killed by the allocator unit test, and its unfinished eqy file stays in `formal/eqy`. M05 and M06 are proved equivalent by eqy in `make mutants`. M36 left the table because its line went with the old bank choice, so the table holds 31 rows.
 - The reclamation queue proof is bounded to depth 64. The allocator's range queue and sequencers and the result memory have no proof.
 - The full sizes of the reduced tests and the engine's full-size churn run only in `make test-long`, outside CI, and have not been run on the design as it stands, apart from the full `memory_exhausted`, which passed (1,195 CPU seconds).
 - The lookup unit testbench still takes numbered seeds, because the named seeds tried miss two of its coverage bins (`list child rank 3+`, `read stage 1`).
 - `make coverage` has been run only for five unit testbenches (lookup, copy, cmd, regs, engine), at 99.2 percent of lines and 99.1 percent of branch arms. The top-level list and the allocator unit have not run with coverage, and no exclusions are defined. The engine bench takes every read request at once, so the wait arms of the engine's read states are never reached there.
 - CI misses its two-core timing aim, after two attempts at it. `.ci/run` took 95 minutes on two cores (`taskset -c 0,1`), under the 120-minute limit but not well under it, on the design before the reported free counts, whose two register tests add about 27 CPU seconds. On eight cores it took 23.5 minutes, within the 30-minute aim. The eleven bank-fill move tests (1,636 CPU seconds in the two-core run, each filling a bank through the command port), the mutant builds and runs (about 2,800) and the two equivalence proofs (about 1,200) are the largest costs left (implementation notes, CI run time).
-- Placement and routing (`make pnr`) is not run.
+- `make pnr` fails, and has not been run as one target. Run row by row (`make -C syn pnr-<layout>`), 21 of the 37 layouts pass on the design and settings as they stand, and the others miss or have no result (implementation notes, Layout results):
+  - `node_bank` meets hold after clock tree synthesis with 7,435 hold buffers, 43 percent of its cells, but its detailed router was stopped for memory at 8.7 GB with 2,393 violations left in its second iteration. Its BUFx12f clock tree, set after that run, has been run only through the hold repair.
+  - `update_walk` (own logic) goes through global routing with no overflow, setup +4.4 ps and hold +20.2 ps, and its detailed router was stopped for memory twice, at 9.4 GB with 2,593 violations at 30 percent of its first iteration.
+  - `list_conversion` had 231 router violations left after the ninth iteration of the detailed router (35,630 after the first), in about 4.5 hours, when the run was stopped.
+  - `update_arbiter` (four banks) diverges in global placement (`GPL-0305`) at the 2.6 percent utilisation that its 22,413 port bits give. On earlier settings it had -11.8 ps of setup at WC after clock tree synthesis, on a path that is now 155 ps shorter at synthesis, and -68.7 ps of hold at BC.
+  - `update_build` misses its port budgets already at synthesis, by 240.4 ps at WC from `plan_i` to `write_o`, and has not been laid out.
+  - `update_engine` (own logic) had 45 router violations left after seven iterations on its stubborn tiles, and `update_finish` was still in its detailed router, when the runs were stopped.
+  - `root_table` (router stopped for memory at 13.5 GB, 5,290 violations and rising), `copier` (25,786 hold buffers, routing not finished), `update_move` (router stopped for memory), `update_shrink` and `update_apply` (stopped for memory) were run only on earlier settings. `walk_stage` passed there and was not run again. `result_memory` has never been run, and `alloc_front` and `update_access` have no result.
+  - The detailed router takes 3 to 9.4 GB per layout on two cores, and 13.5 GB did not suffice for the root table, which with `gate-reset` beside it (11.3 GB) does not fit a 24 GB machine at the default of two jobs.
+- Every port of a layout is timed against the ideal clock edge with a 50 ps minimum input delay, while the clock inside arrives 150 to 590 ps later, so the hold repair adds a delay of about the clock latency in front of every register that an input reaches through little logic. These hold buffers stand for the clock latency of the neighbouring unit, which the SDC does not model, and they are the largest cell count of the node bank, the copier and the update walk, and what makes their routing long.
+- A path from one unit into another is timed in each layout only against the 500 ps budgets of its ports, and as a whole only before placement by `make synth`. No unit has been laid out together with its neighbours, and the full-size update arbiter has not been laid out (OpenSTA does not time its 47,000 input bits in a practical run).
